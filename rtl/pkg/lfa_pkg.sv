@@ -388,11 +388,60 @@ package lfa_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LINK_ALLOC = 12'h090;
   localparam logic [APB_ADDR_W-1:0] REG_LINK_SYNC_PERIOD = 12'h094;
   localparam logic [APB_ADDR_W-1:0] REG_LINK_INIT_TIMEOUT = 12'h098;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h0A4;
   localparam logic [APB_ADDR_W-1:0] REG_LINK_STATUS = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_TX_SYNC_LO = 12'h108;
   localparam logic [APB_ADDR_W-1:0] REG_TX_SYNC_HI = 12'h10C;
   localparam logic [APB_ADDR_W-1:0] REG_RX_SYNC_LO = 12'h110;
   localparam logic [APB_ADDR_W-1:0] REG_RX_SYNC_HI = 12'h114;
+
+  // Interrupt causes, bit positions in INT_STATUS and INT_ENABLE
+  localparam int unsigned INT_DROP = 0;
+  localparam int unsigned INT_LOSS = 1;
+  localparam int unsigned INT_RESTART = 2;
+  localparam int unsigned INT_LINK = 3;
+
+  // Event counters, 32-bit saturating, at REG_COUNTER0 + 4 * index; a write clears
+  localparam logic [APB_ADDR_W-1:0] REG_COUNTER0 = 12'h200;
+  localparam int unsigned NUM_COUNTERS = 52;
+
+  typedef enum logic [5:0] {
+    CNT_ADMIT_DROP      = 6'd0,
+    CNT_CEILING_ABORT   = 6'd1,
+    CNT_BAD_KEEP        = 6'd2,
+    CNT_SHORT_BEAT      = 6'd3,
+    CNT_FIELD_CHANGE    = 6'd4,
+    CNT_TOO_LONG        = 6'd5,
+    CNT_BAD_DEST        = 6'd6,
+    CNT_TX_RESTART_DROP = 6'd7,
+    CNT_CREDIT_RETURN   = 6'd8,
+    CNT_RESTART_SENT    = 6'd9,
+    CNT_HDR_FAIL        = 6'd10,
+    CNT_CRC_FAIL        = 6'd11,
+    CNT_HUNT_WORD       = 6'd12,
+    CNT_OVERRUN         = 6'd13,
+    CNT_LINK_INIT       = 6'd14,
+    CNT_OUT_OF_WINDOW   = 6'd15,
+    CNT_NO_CHUNK        = 6'd16,
+    CNT_DUPLICATE       = 6'd17,
+    CNT_EPOCH_DROP      = 6'd18,
+    CNT_RX_RESTART_DROP = 6'd19,
+    CNT_LATE_DROP       = 6'd20,
+    CNT_LOST_CELL       = 6'd21,
+    CNT_CUT_SHORT       = 6'd22,
+    CNT_FLUSH_DROP      = 6'd23,
+    CNT_OWNER_IDLE      = 6'd24,
+    CNT_ORPHAN_DROP     = 6'd25,
+    CNT_RESTART_DONE    = 6'd26,
+    CNT_RESTART_REPEAT  = 6'd27,
+    CNT_STALE_VS        = 6'd28,
+    CNT_PKT_IN0         = 6'd32,
+    CNT_CELL_IN0        = 6'd36,
+    CNT_CELL_OUT0       = 6'd40,
+    CNT_PKT_DELIVERED0  = 6'd44,
+    CNT_CELL_DELIVERED0 = 6'd48
+  } counter_e;
 
   // ---------------------------------------------------------------------------
   // Event pulses for the counters in lfa_pwr_csr
