@@ -1,0 +1,69 @@
+# Lydd-FA build and check targets
+
+export LFA_ROOT := $(CURDIR)
+BUILD ?= $(CURDIR)/build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+RTL_F := -f rtl/lfa.f
+MACRO_F := -f rtl/macros.f
+BUILD_DEFS_large :=
+BUILD_DEFS_small := +define+LFA_SMALL
+SLANG_DEFS_large :=
+SLANG_DEFS_small := -D LFA_SMALL
+
+VFLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	-CFLAGS -O2 -O2 --output-split 20000
+
+UNITS_WITH_TB := icred rob egrant
+
+.PHONY: all lint elab test test-unit test-top model mutants clean
+
+all: lint test elab
+
+# Lint: Verilator -Wall and slang, both builds
+lint:
+	@set -e; for build in large small; do \
+	  defs=$$( [ $$build = small ] && echo +define+LFA_SMALL ); \
+	  sdefs=$$( [ $$build = small ] && echo "-D LFA_SMALL" ); \
+	  echo "lint: verilator $$build"; \
+	  $(VERILATOR) --lint-only -Wall $$defs rtl/lint_waivers.vlt $(RTL_F) $(MACRO_F) --top-module lfa_top; \
+	  echo "lint: slang $$build"; \
+	  $(SLANG) -q $$sdefs $(RTL_F) $(MACRO_F) --top lfa_top; \
+	done
+	@echo "lint: PASSED"
+
+# Elaboration check in Yosys: latches, loops, undriven and multiply driven nets
+elab:
+	@set -e; for build in large small; do \
+	  scripts/elab.sh $$build $(BUILD)/elab-$$build; \
+	done
+	@echo "elab: PASSED"
+
+# Unit testbenches and top-level tests
+test: test-unit test-top
+
+test-unit:
+	@scripts/run_unit_tests.sh $(BUILD) $(UNITS_WITH_TB)
+
+test-top:
+	@scripts/run_top_tests.sh $(BUILD) dv/tests.list dv/known_issues.list
+
+ifneq ($(wildcard model/model.mk),)
+include model/model.mk
+else
+model:
+	@echo "model: model/model.mk is missing"; exit 1
+endif
+
+ifneq ($(wildcard mutants/mutants.mk),)
+include mutants/mutants.mk
+else
+mutants:
+	@echo "mutants: mutants/mutants.mk is missing"; exit 1
+endif
+
+clean:
+	rm -rf $(BUILD)
