@@ -14,7 +14,6 @@ module lfa_ram_1r1w #(
     output logic [        WIDTH-1:0] rdata_o
 );
 
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
 
   // Macro choice: 0 128x64, 1 64x64, 2 32x46, 3 flops
   localparam int unsigned KIND =

@@ -12,7 +12,6 @@ module lfa_ram_sp #(
     output logic [        WIDTH-1:0] rdata_o
 );
 
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
 
   // Macro choice: 0 256x256, 1 64x256, 2 256x128, 3 256x64, 4 256x32, 5 flops
   localparam int unsigned KIND =

@@ -60,7 +60,6 @@ package lfa_pkg;
 
   // Packets
   localparam int unsigned MAX_PKT_BYTES = 65536;
-  localparam int unsigned PKT_LEN_W = 17;
   localparam int unsigned LEN_W = 8;
 
   // Unit plumbing
@@ -87,6 +86,8 @@ package lfa_pkg;
   typedef logic [TIMER_W-1:0] timer_t;
 
   // VOQ and context numbering: {node, class}
+  // The field extractors read part of their argument by design
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic voq_t voq_of(node_t node, class_t cls);
     return {node, cls};
   endfunction
@@ -98,6 +99,7 @@ package lfa_pkg;
   function automatic class_t voq_class(voq_t voq);
     return voq[CLASS_W-1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Serial arithmetic on 16-bit sequence numbers and 14-bit chunk numbers
   function automatic logic seq_lt(seq_t a, seq_t b);
@@ -238,10 +240,12 @@ package lfa_pkg;
     return crc32_upd(crc_in, {32'd0, data}, 4);
   endfunction
 
-  // Payload granules of a data cell and its words on a link
+  // Payload granules of a data cell
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [4:0] cell_granules(logic [LEN_W-1:0] len_m1);
     return 5'(len_m1[7:4]) + 5'd1;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Unit messages

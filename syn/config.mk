@@ -1,0 +1,31 @@
+# Lydd-FA large build for the OpenROAD flow scripts, ASAP7
+
+export DESIGN_NAME = lfa_top
+export DESIGN_NICKNAME = lfa
+export PLATFORM = asap7
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 0
+
+export LFA_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES = $(shell sed -e 's|$${LFA_ROOT}|$(LFA_ROOT)|g' -e '/^+incdir/d' $(LFA_ROOT)/rtl/lfa.f)
+export VERILOG_INCLUDE_DIRS = $(LFA_ROOT)/rtl/include
+export SDC_FILE = $(LFA_ROOT)/syn/constraints.sdc
+
+LFA_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
+	fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(LFA_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(LFA_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
