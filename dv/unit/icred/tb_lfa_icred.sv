@@ -1,0 +1,1344 @@
+// Unit testbench for lfa_icred
+
+`timescale 1ns / 1ps
+
+module tb_lfa_icred;
+  import lfa_pkg::*;
+
+  // Latencies of the design that the checks allow for, in cycles
+  localparam int CUT_WINDOW = 2;
+  localparam int SETTLE = 4;
+  localparam int HIST = 8;
+  localparam int LIVE_LIMIT = 800;
+  localparam int STALL_LIMIT = 1000;
+  localparam int VOQS = NUM_VOQ;
+
+  typedef struct {
+    int         id;
+    voq_t       voq;
+    cell_desc_t desc;
+    longint     enq_t;
+    longint     deq_t;
+  } cell_t;
+
+  typedef struct {
+    longint     due;
+    grant_msg_t msg;
+  } pending_grant_t;
+
+  longint cyc;
+  logic clk;
+  logic rst_n;
+  int seed;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic seq_t round_up(seq_t seq);
+    return (seq[1:0] == 2'd0) ? seq : {seq[SEQ_W-1:2] + chunk_no_t'(1), 2'b00};
+  endfunction
+
+  function automatic chunk_no_t chunk_up(seq_t seq);
+    seq_t rounded;
+    rounded = round_up(seq);
+    return rounded[SEQ_W-1:2];
+  endfunction
+
+  function automatic void dump_voq(int v);
+    $display(
+        "dut: icnt %0d pend %0d seq %0d G %0d cred %0d%0d drop %0d open %0d vs_pend %0d sync %0d",
+        u_dut.icnt_q[v], u_dut.pend_q[v], u_dut.seq_q[v], u_dut.gedge_q[v], u_dut.cred2_q[v],
+        u_dut.cred1_q[v], u_dut.drop_q[v], u_dut.open_q[v], u_dut.vs_pend_q[v],
+        u_dut.sync_q[voq_node(voq_t'(v))]);
+    $display("dest: G %0d demand %0d expected %0d running %0d cap %0d ldem %0d", dest.gedge[v],
+             dest.demand[v], dest.expected[v], dest.running[voq_node(voq_t'(v))],
+             dest.cap[voq_node(voq_t'(v))], u_dut.ldem_q[v]);
+  endfunction
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model of the source side, written from the unit interfaces
+  // ---------------------------------------------------------------------------
+
+  class icred_ref;
+    cfg_t cfg;
+    longint holdoff_end;
+    longint off_t;
+
+    // per destination
+    bit enabled[NUM_NODES];
+    longint enable_t[NUM_NODES];
+    longint disable_t[NUM_NODES];
+    bit sync[NUM_NODES];
+    longint sync_t[NUM_NODES];
+    epoch_t epoch[NUM_NODES];
+    longint cut_t[NUM_NODES];
+    epoch_t old_epoch[NUM_NODES];
+    longint adopt_t[NUM_NODES];
+    bit adopted[NUM_NODES];
+    longint restart_vs_t[NUM_NODES];
+    longint restart_base_t[NUM_NODES];
+    int restart_vs_count;
+    int restart_vs_n[NUM_NODES];
+    int sync_mismatch[NUM_NODES];
+
+    // per VOQ
+    seq_t seq[NUM_VOQ];
+    bit open[NUM_VOQ];
+    seq_t old_seq[NUM_VOQ];
+    bit old_open[NUM_VOQ];
+    chunk_no_t gedge[NUM_VOQ];
+    longint gedge_t[NUM_VOQ];
+    longint last_chunk_t[NUM_VOQ];
+    seq_t last_chunk_seq[NUM_VOQ];
+    cell_t waiting[NUM_VOQ][$];
+    cell_t flight[NUM_VOQ][$];
+    longint empty_t[NUM_VOQ];
+    longint empty_span[NUM_VOQ];
+    longint last_out_t[NUM_VOQ];
+    seq_t reported[NUM_VOQ];
+    longint lag_chunk_t[NUM_VOQ];
+    longint lag_empty_t[NUM_VOQ];
+    bit ret_pend[NUM_VOQ];
+    seq_t ret_old[NUM_VOQ];
+    seq_t hist_sent[NUM_VOQ][HIST];
+    seq_t hist_demand[NUM_VOQ][HIST];
+    seq_t hist_demand_alt[NUM_VOQ][HIST];
+
+    // results
+    longint cell_bytes[NUM_CLASSES];
+    int cells_sent;
+    int cells_dropped;
+    int returns_seen;
+    int restarts_cut;
+    int adopts;
+    int vs_count;
+    bit stall_check;
+    bit dest_down[NUM_NODES];
+
+    function new();
+      cells_sent = 0;
+      cells_dropped = 0;
+      returns_seen = 0;
+      restarts_cut = 0;
+      adopts = 0;
+      vs_count = 0;
+      restart_vs_count = 0;
+      stall_check = 1'b0;
+      off_t = -100;
+      holdoff_end = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) cell_bytes[c] = 0;
+      for (int d = 0; d < NUM_NODES; d++) dest_down[d] = 1'b0;
+      reset_all(0);
+    endfunction
+
+    function void fail(string msg);
+      $fatal(1, "[%0d] %s", cyc, msg);
+    endfunction
+
+    function void reset_all(longint t);
+      for (int d = 0; d < NUM_NODES; d++) begin
+        enabled[d] = 1'b0;
+        enable_t[d] = t;
+        disable_t[d] = -1000;
+        sync[d] = 1'b0;
+        sync_t[d] = t;
+        epoch[d] = '0;
+        cut_t[d] = -1000;
+        old_epoch[d] = '0;
+        adopt_t[d] = -1000000;
+        adopted[d] = 1'b0;
+        restart_vs_t[d] = t;
+        restart_base_t[d] = t;
+        restart_vs_n[d] = 0;
+        sync_mismatch[d] = 0;
+      end
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        seq[v] = '0;
+        open[v] = 1'b0;
+        old_seq[v] = '0;
+        old_open[v] = 1'b0;
+        gedge[v] = '0;
+        gedge_t[v] = t;
+        last_chunk_t[v] = -1;
+        last_chunk_seq[v] = '0;
+        waiting[v].delete();
+        flight[v].delete();
+        empty_t[v] = t;
+        empty_span[v] = 0;
+        last_out_t[v] = t;
+        reported[v] = '0;
+        lag_chunk_t[v] = -1;
+        lag_empty_t[v] = -1;
+        ret_pend[v] = 1'b0;
+        ret_old[v] = '0;
+        for (int k = 0; k < HIST; k++) begin
+          hist_sent[v][k] = '0;
+          hist_demand[v][k] = '0;
+          hist_demand_alt[v][k] = '0;
+        end
+      end
+    endfunction
+
+    function void arm_stall(longint t);
+      stall_check = 1'b1;
+      for (int v = 0; v < NUM_VOQ; v++) last_out_t[v] = t;
+    endfunction
+
+    function int queued(int v);
+      return waiting[v].size() + flight[v].size();
+    endfunction
+
+    function seq_t demand(int v);
+      return seq[v] + seq_t'(queued(v));
+    endfunction
+
+    // Numbering towards d is cut: cells committed just before keep the old numbers
+    function void cut(int d, longint t);
+      cut_t[d] = t;
+      old_epoch[d] = epoch[d];
+      restart_base_t[d] = t;
+      restart_vs_t[d] = t;
+      restart_vs_n[d] = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int v = int'(voq_of(node_t'(d), class_t'(c)));
+        old_seq[v] = seq[v];
+        old_open[v] = open[v];
+        seq[v] = '0;
+        open[v] = 1'b0;
+        gedge[v] = '0;
+        gedge_t[v] = t;
+        last_chunk_t[v] = -1;
+        reported[v] = '0;
+        ret_pend[v] = 1'b0;
+        lag_chunk_t[v] = -1;
+        lag_empty_t[v] = -1;
+      end
+    endfunction
+
+    function void set_peer(int d, bit on, longint t);
+      if (on && !enabled[d]) begin
+        enabled[d] = 1'b1;
+        enable_t[d] = t;
+        restart_base_t[d] = t;
+        restart_vs_t[d] = t;
+        restart_vs_n[d] = 0;
+      end else if (!on && enabled[d]) begin
+        enabled[d]   = 1'b0;
+        disable_t[d] = t;
+        if (sync[d]) begin
+          sync[d]   = 1'b0;
+          sync_t[d] = t;
+        end
+        cut(d, t);
+        adopt_t[d] = -1000000;
+      end
+    endfunction
+
+    function void on_enq(cell_t item, longint t);
+      int v = int'(item.voq);
+      if (queued(v) == 0) begin
+        empty_span[v] = t - empty_t[v];
+        last_out_t[v] = t;
+      end
+      waiting[v].push_back(item);
+    endfunction
+
+    function void on_deq(int v, longint t, output cell_t item);
+      if (waiting[v].size() == 0) fail($sformatf("dequeue of empty VOQ %0d", v));
+      item = waiting[v].pop_front();
+      item.deq_t = t;
+      flight[v].push_back(item);
+    endfunction
+
+    function void on_flush(int v, longint t);
+      if (enabled[voq_node(voq_t'(v))]) fail($sformatf("flush of enabled VOQ %0d", v));
+      waiting[v].delete();
+      if (flight[v].size() == 0) empty_t[v] = t;
+    endfunction
+
+    function void resolved(int v, longint t);
+      last_out_t[v] = t;
+      if (queued(v) == 0) empty_t[v] = t;
+    endfunction
+
+    function void on_grant(grant_msg_t g, longint t);
+      int d = int'(g.peer);
+      int v = int'(voq_of(g.peer, g.cls));
+      if (!cfg.enable || !enabled[d]) return;
+      if (g.restart_ack) begin
+        if (t < holdoff_end) return;
+        if (sync[d] && (g.epoch == epoch[d])) return;
+        cut(d, t);
+        sync[d] = 1'b1;
+        sync_t[d] = t;
+        epoch[d] = g.epoch;
+        adopt_t[d] = t;
+        adopted[d] = 1'b1;
+        adopts++;
+        gedge[voq_of(g.peer, 2'd3)]   = g.grant_edge;
+        gedge_t[voq_of(g.peer, 2'd3)] = t;
+        for (int c = 0; c < NUM_CLASSES; c++) last_out_t[voq_of(g.peer, class_t'(c))] = t;
+      end else if (g.restart) begin
+        if ((t - adopt_t[d]) < longint'(cfg.guard_time)) return;
+        cut(d, t);
+        restarts_cut++;
+        if (sync[d]) sync_t[d] = t;
+        sync[d] = 1'b0;
+        adopt_t[d] = -1000000;
+      end else if (sync[d] && (g.epoch == epoch[d]) && chunk_lt(gedge[v], g.grant_edge)) begin
+        gedge[v]   = g.grant_edge;
+        gedge_t[v] = t;
+        // the sent edge already waits at the start of the new last chunk
+        if ((seq[v][1:0] == 2'd0) && (chunk_no_t'(seq[v] >> 2) == gedge[v] - 1'b1) &&
+            (waiting[v].size() >= 2) && (last_chunk_t[v] < 0)) begin
+          last_chunk_t[v]   = t;
+          last_chunk_seq[v] = seq[v];
+        end
+      end
+    endfunction
+
+    function void check_desc(cell_t head, logic [LEN_W-1:0] len_m1, logic first, logic last,
+                             logic aborted);
+      if ((head.desc.len_m1 != len_m1) || (head.desc.first != first) ||
+          (head.desc.last != last) || (head.desc.aborted != aborted)) begin
+        fail($sformatf("cell %0d fields changed", head.id));
+      end
+    endfunction
+
+    function void on_cell(tx_cell_t c, longint t);
+      int d = int'(c.dst);
+      int v = int'(voq_of(c.dst, c.cls));
+      cell_t head;
+      if (!cfg.enable && (t > off_t + SETTLE)) fail("cell while disabled");
+      if (flight[v].size() == 0) fail($sformatf("cell for VOQ %0d that was never dequeued", v));
+      head = flight[v].pop_front();
+      if (head.desc.slot != c.slot) begin
+        fail($sformatf("VOQ %0d out of order: slot %0d, expected %0d", v, c.slot, head.desc.slot));
+      end
+      check_desc(head, c.len_m1, c.first, c.last, c.aborted);
+      resolved(v, t);
+      if (!enabled[d] && (t > disable_t[d] + CUT_WINDOW))
+        fail($sformatf("cell to disabled %0d", d));
+
+      // Cells numbered before the cut took effect
+      if ((t <= cut_t[d] + CUT_WINDOW) && (c.epoch == old_epoch[d]) && (c.seq == old_seq[v])) begin
+        if (c.first == old_open[v]) fail($sformatf("VOQ %0d broken packet before cut", v));
+        old_seq[v]  = old_seq[v] + 1'b1;
+        old_open[v] = !c.last;
+        cells_sent++;
+        return;
+      end
+
+      if (!sync[d]) fail($sformatf("cell to unsynchronised %0d", d));
+      if (c.epoch != epoch[d])
+        fail($sformatf("VOQ %0d epoch %0d, expected %0d", v, c.epoch, epoch[d]));
+      if (c.seq != seq[v]) begin
+        // An idle return may have moved the counter before this cell
+        if ((c.cls != 2'd3) && (seq[v][1:0] != 2'd0) && (c.seq == round_up(
+                seq[v]
+            )) && (empty_span[v] + SETTLE >= longint'(cfg.idle_time))) begin
+          ret_pend[v] = 1'b1;
+          ret_old[v] = seq[v];
+          seq[v] = c.seq;
+        end else begin
+          fail($sformatf("VOQ %0d seq %0d, expected %0d", v, c.seq, seq[v]));
+        end
+      end
+      if (!chunk_lt(chunk_no_t'(c.seq >> 2), gedge[v])) begin
+        fail($sformatf("VOQ %0d seq %0d beyond grant edge %0d", v, c.seq, gedge[v]));
+      end
+      if (c.first == open[v]) fail($sformatf("VOQ %0d packet broken (first %0d)", v, c.first));
+      seq[v]  = seq[v] + 1'b1;
+      open[v] = !c.last;
+      // sent edge entered the last granted chunk with cells behind it
+      if ((seq[v][1:0] == 2'd0) && (chunk_no_t'(seq[v] >> 2) == gedge[v] - 1'b1) && (queued(
+              v
+          ) >= 2) && (t > gedge_t[v] + SETTLE) && (last_chunk_t[v] < 0)) begin
+        last_chunk_t[v]   = t;
+        last_chunk_seq[v] = seq[v];
+      end
+      cell_bytes[c.cls] += longint'(c.len_m1) + 1;
+      cells_sent++;
+    endfunction
+
+    function void on_rel(islot_t slot, class_t cls, longint t);
+      int v = -1;
+      int d;
+      cell_t head;
+      bit ok;
+      for (int n = 0; n < NUM_NODES; n++) begin
+        int u = int'(voq_of(node_t'(n), cls));
+        if ((flight[u].size() != 0) && (flight[u][0].desc.slot == slot)) v = u;
+      end
+      if (v < 0) fail($sformatf("release of slot %0d that is not the next cell of a VOQ", slot));
+      d = int'(voq_node(voq_t'(v)));
+      head = flight[v].pop_front();
+      ok = !enabled[d] || (disable_t[d] >= head.deq_t);
+      ok |= (cut_t[d] + CUT_WINDOW >= head.deq_t);
+      ok |= !head.desc.first && !open[v];
+      if (!ok) fail($sformatf("VOQ %0d cell %0d dropped without cause", v, head.id));
+      resolved(v, t);
+      cells_dropped++;
+    endfunction
+
+    function bit hist_has(int v, seq_t value, bit want_demand);
+      for (int k = 0; k < HIST; k++) begin
+        if (want_demand && (hist_demand_alt[v][k] == value)) return 1'b1;
+        if ((want_demand ? hist_demand[v][k] : hist_sent[v][k]) == value) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void on_vs(vs_msg_t m, longint t);
+      int d = int'(m.peer);
+      int v = int'(voq_of(m.peer, m.cls));
+      vs_count++;
+      if (!cfg.enable && (t > off_t + SETTLE)) fail("VOQ_STATE while disabled");
+      if (!enabled[d] && (t > disable_t[d] + SETTLE))
+        fail($sformatf("VOQ_STATE to disabled %0d", d));
+      if (m.restart) begin
+        if (t < holdoff_end) fail($sformatf("RESTART to %0d inside the hold-off", d));
+        if (sync[d] && (t > sync_t[d] + SETTLE)) fail($sformatf("RESTART to synchronised %0d", d));
+        if ((m.sent != '0) || (m.skip != '0)) fail("RESTART with counters");
+        // the first repeat may fall on any sweep, later ones are a period apart
+        if ((restart_vs_n[d] >= 2) &&
+            (t - restart_vs_t[d] < longint'(cfg.resync_period) - 2 * VOQS)) begin
+          fail($sformatf("RESTART to %0d repeated after %0d cycles", d, t - restart_vs_t[d]));
+        end
+        restart_vs_t[d] = t;
+        restart_vs_n[d]++;
+        restart_vs_count++;
+        return;
+      end
+      if ((t <= cut_t[d] + SETTLE) && (m.epoch == old_epoch[d])) return;
+      if (!sync[d]) fail($sformatf("VOQ_STATE to unsynchronised %0d", d));
+      if (m.epoch != epoch[d]) fail($sformatf("VOQ_STATE epoch %0d to %0d", m.epoch, d));
+      if (m.skip != m.sent) begin
+        if (m.cls == 2'd3) fail("credit return on class 3");
+        if ((m.sent != round_up(m.skip)) || (m.demand != m.sent) || (m.skip[1:0] == 2'd0)) begin
+          fail($sformatf("bad return edges skip %0d sent %0d demand %0d", m.skip, m.sent, m.demand
+               ));
+        end
+        if (ret_pend[v] && (ret_old[v] == m.skip)) begin
+          ret_pend[v] = 1'b0;
+        end else if ((m.skip == seq[v]) && (flight[v].size() == 0) && ((queued(
+                v
+            ) == 0) ? (t - empty_t[v] + SETTLE >= longint'(cfg.idle_time)) :
+                (empty_span[v] + SETTLE >= longint'(cfg.idle_time)))) begin
+          seq[v] = m.sent;
+        end else begin
+          fail($sformatf("VOQ %0d unexpected return skip %0d (seq %0d)", v, m.skip, seq[v]));
+        end
+        returns_seen++;
+        reported[v] = m.demand;
+        return;
+      end
+      if (!hist_has(v, m.sent, 1'b0))
+        fail($sformatf("VOQ %0d sent edge %0d, model %0d", v, m.sent, seq[v]));
+      if (!hist_has(v, m.demand, 1'b1)) begin
+        fail($sformatf("VOQ %0d demand edge %0d, model %0d", v, m.demand, demand(v)));
+      end
+      if (seq_lt(reported[v], m.demand)) reported[v] = m.demand;
+      if (queued(v) == 0) reported[v] = m.demand;
+      if ((last_chunk_t[v] >= 0) && !seq_lt(m.sent, last_chunk_seq[v])) last_chunk_t[v] = -1;
+    endfunction
+
+    // Per-cycle bookkeeping and liveness
+    // The design counts an enqueue a cycle after the pulse, and we see a commit a
+    // cycle after it happens, so both orders are kept for the demand edge.
+    function void tick(longint t, logic [NUM_NODES-1:0] peer_sync, bit enq_now, voq_t enq_voq);
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        hist_sent[v][t%HIST] = seq[v];
+        hist_demand[v][t%HIST] = demand(v);
+        hist_demand_alt[v][t%HIST] = demand(v) - seq_t'(enq_now && (enq_voq == voq_t'(v)));
+      end
+      if (!cfg.enable) return;
+      for (int d = 0; d < NUM_NODES; d++) begin
+        if (peer_sync[d] != sync[d]) begin
+          sync_mismatch[d]++;
+          if (sync_mismatch[d] > 200) fail($sformatf("peer_sync[%0d] is %0d", d, peer_sync[d]));
+        end else begin
+          sync_mismatch[d] = 0;
+        end
+        if (!enabled[d]) continue;
+        if (!sync[d]) begin
+          longint base = (restart_vs_t[d] > holdoff_end) ? restart_vs_t[d] : holdoff_end;
+          if (t - base > longint'(cfg.resync_period) + 3 * VOQS + LIVE_LIMIT) begin
+            fail($sformatf("no RESTART to %0d for %0d cycles", d, t - base));
+          end
+          continue;
+        end
+        if (t < sync_t[d] + SETTLE) continue;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          int v = int'(voq_of(node_t'(d), class_t'(c)));
+          // a destination that is down grants nothing
+          if (dest_down[d]) last_out_t[v] = t;
+          // demand moved a chunk past the last report
+          if (chunk_lt(chunk_up(reported[v]), chunk_up(demand(v)))) begin
+            if (lag_chunk_t[v] < 0) lag_chunk_t[v] = t;
+            if (t - lag_chunk_t[v] > LIVE_LIMIT) fail($sformatf("VOQ %0d demand not reported", v));
+          end else begin
+            lag_chunk_t[v] = -1;
+          end
+          if ((last_chunk_t[v] >= 0) && (t - last_chunk_t[v] > LIVE_LIMIT)) begin
+            fail($sformatf("VOQ %0d entered its last granted chunk unreported", v));
+          end
+          // queue emptied
+          if ((queued(v) == 0) && (reported[v] != seq[v]) && !ret_pend[v]) begin
+            if (lag_empty_t[v] < 0) lag_empty_t[v] = t;
+            if (t - lag_empty_t[v] > LIVE_LIMIT) fail($sformatf("VOQ %0d empty not reported", v));
+          end else begin
+            lag_empty_t[v] = -1;
+          end
+          // idle credit return
+          if ((c != 3) && (queued(
+                  v
+              ) == 0) && (seq[v][1:0] != 2'd0) &&
+                  (t - empty_t[v] > longint'(cfg.idle_time) + 3 * VOQS + LIVE_LIMIT)) begin
+            fail($sformatf("VOQ %0d kept part of a chunk", v));
+          end
+          // progress of a queue in credit
+          if (stall_check && (waiting[v].size() != 0) && (t - last_out_t[v] > STALL_LIMIT)) begin
+            $display(
+                "model: seq %0d G %0d waiting %0d flight %0d open %0d first %0d sync_t %0d cut_t %0d",
+                seq[v], gedge[v], waiting[v].size(), flight[v].size(), open[v],
+                waiting[v][0].desc.first, sync_t[d], cut_t[d]);
+            dump_voq(v);
+            fail($sformatf("VOQ %0d made no progress", v));
+          end
+        end
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Destination model: the egrant side of every peer
+  // ---------------------------------------------------------------------------
+
+  class dest_model;
+    cfg_t cfg;
+    bit running[NUM_NODES];
+    epoch_t epoch[NUM_NODES];
+    longint ack_t[NUM_NODES];
+    chunk_no_t gedge[NUM_VOQ];
+    seq_t demand[NUM_VOQ];
+    seq_t expected[NUM_VOQ];
+    int cap[NUM_NODES];
+    pending_grant_t queue[$];
+    int lose_ack_percent;
+    int stale_percent;
+    bit grant_on_arrival;
+    int acks_sent;
+    bit reset_pending[NUM_NODES];
+    longint reset_post_t[NUM_NODES];
+
+    function new();
+      for (int d = 0; d < NUM_NODES; d++) begin
+        running[d] = 1'b0;
+        epoch[d] = epoch_t'($urandom);
+        ack_t[d] = -1000000;
+        cap[d] = 2 + $urandom % 6;
+        reset_pending[d] = 1'b0;
+        reset_post_t[d] = 0;
+      end
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        gedge[v] = '0;
+        demand[v] = '0;
+        expected[v] = '0;
+      end
+      acks_sent = 0;
+      lose_ack_percent = 20;
+      stale_percent = 5;
+      grant_on_arrival = 1'b1;
+    endfunction
+
+    function void post(longint due, grant_msg_t msg);
+      pending_grant_t item;
+      int pos;
+      item.due = due;
+      item.msg = msg;
+      pos = queue.size();
+      while ((pos > 0) && (queue[pos-1].due > due)) pos--;
+      queue.insert(pos, item);
+    endfunction
+
+    function grant_msg_t grant_of(int v);
+      grant_msg_t msg;
+      msg = '0;
+      msg.peer = voq_node(voq_t'(v));
+      msg.cls = voq_class(voq_t'(v));
+      msg.epoch = epoch[voq_node(voq_t'(v))];
+      msg.grant_edge = gedge[v];
+      return msg;
+    endfunction
+
+    function void update(int v, longint t, bit reply);
+      chunk_no_t target;
+      chunk_no_t limit;
+      limit  = chunk_no_t'(expected[v] >> 2) + chunk_no_t'(cap[voq_node(voq_t'(v))]);
+      target = chunk_up(demand[v]);
+      if (chunk_lt(limit, target)) target = limit;
+      if ((voq_class(
+              voq_t'(v)
+          ) == 2'd3) && chunk_lt(
+              target, chunk_no_t'(expected[v] >> 2) + chunk_no_t'(cfg.standing_credit)
+          )) begin
+        target = chunk_no_t'(expected[v] >> 2) + chunk_no_t'(cfg.standing_credit);
+      end
+      if (chunk_lt(gedge[v], target)) begin
+        gedge[v] = target;
+        reply = 1'b1;
+      end
+      if (reply) post(t + 4 + $urandom % 40, grant_of(v));
+      if (chance(stale_percent) && (gedge[v] > 2)) begin
+        grant_msg_t stale = grant_of(v);
+        stale.grant_edge = gedge[v] - chunk_no_t'(1 + $urandom % 2);
+        post(t + 50 + $urandom % 100, stale);
+      end
+      if (chance(stale_percent)) begin
+        grant_msg_t other = grant_of(v);
+        other.epoch = other.epoch + epoch_t'(1 + $urandom % 3);
+        other.grant_edge = gedge[v] + chunk_no_t'(8);
+        post(t + $urandom % 100, other);
+      end
+    endfunction
+
+    function void restart_flow(int d, longint t);
+      grant_msg_t msg;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int v = int'(voq_of(node_t'(d), class_t'(c)));
+        gedge[v] = (c == 3) ? chunk_no_t'(cfg.standing_credit) : '0;
+        demand[v] = '0;
+        expected[v] = '0;
+      end
+      msg = '0;
+      msg.peer = node_t'(d);
+      msg.cls = 2'd3;
+      msg.epoch = epoch[d];
+      msg.grant_edge = chunk_no_t'(cfg.standing_credit);
+      msg.restart_ack = 1'b1;
+      ack_t[d] = t;
+      running[d] = 1'b1;
+      if (!chance(lose_ack_percent)) begin
+        post(t + 20 + $urandom % 200, msg);
+        acks_sent++;
+        if (chance(30)) post(t + 300 + $urandom % 500, msg);
+      end
+    endfunction
+
+    function void on_vs(vs_msg_t m, longint t);
+      int d = int'(m.peer);
+      int v = int'(voq_of(m.peer, m.cls));
+      if (m.restart) begin
+        reset_pending[d] = 1'b0;
+        if (running[d] && (t - ack_t[d] < longint'(cfg.guard_time))) begin
+          grant_msg_t msg = grant_of(int'(voq_of(m.peer, 2'd3)));
+          msg.restart_ack = 1'b1;
+          msg.grant_edge  = chunk_no_t'(cfg.standing_credit);
+          post(t + 10 + $urandom % 50, msg);
+          return;
+        end
+        epoch[d] = epoch[d] + 1'b1;
+        restart_flow(d, t);
+        return;
+      end
+      if (!running[d] || (m.epoch != epoch[d])) return;
+      if (seq_lt(demand[v], m.demand)) demand[v] = m.demand;
+      if (seq_lt(expected[v], m.sent)) expected[v] = m.sent;
+      update(v, t, 1'b1);
+    endfunction
+
+    function void on_cell(tx_cell_t c, longint t);
+      int v = int'(voq_of(c.dst, c.cls));
+      if (!running[c.dst] || (c.epoch != epoch[c.dst])) return;
+      if (seq_lt(expected[v], c.seq + 1'b1)) expected[v] = c.seq + 1'b1;
+      if (grant_on_arrival && (c.seq[1:0] == 2'd3)) update(v, t, 1'b0);
+    endfunction
+
+    // The destination resets: it stops the flow and asks for a restart
+    function void dest_reset(int d, longint t);
+      grant_msg_t msg;
+      running[d] = 1'b0;
+      reset_pending[d] = 1'b1;
+      reset_post_t[d] = t;
+      msg = '0;
+      msg.peer = node_t'(d);
+      msg.cls = class_t'($urandom);
+      msg.epoch = epoch_t'($urandom);
+      msg.restart = 1'b1;
+      post(t, msg);
+    endfunction
+
+    // GRANT with RESTART is repeated until the VOQ_STATE with RESTART arrives
+    function void tick(longint t);
+      for (int d = 0; d < NUM_NODES; d++) begin
+        if (reset_pending[d] && (t - reset_post_t[d] > longint'(cfg.resync_period))) begin
+          grant_msg_t msg;
+          msg = '0;
+          msg.peer = node_t'(d);
+          msg.cls = class_t'($urandom);
+          msg.restart = 1'b1;
+          reset_post_t[d] = t;
+          post(t, msg);
+        end
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  cfg_t cfg;
+  logic [NUM_VOQ-1:0] nonempty;
+  logic enq_valid;
+  voq_t enq_voq;
+  logic deq_req_valid;
+  voq_t deq_req_voq;
+  logic deq_rsp_valid;
+  voq_t deq_rsp_voq;
+  cell_desc_t deq_rsp_desc;
+  logic rel_valid;
+  islot_t rel_slot;
+  class_t rel_class;
+  logic flush_valid;
+  voq_t flush_voq;
+  logic flush_ready;
+  logic [NUM_CLASSES-1:0] class_ok;
+  logic cell_valid;
+  logic cell_ready;
+  tx_cell_t tx_cell;
+  logic vs_valid;
+  logic vs_ready;
+  vs_msg_t vs;
+  logic grant_valid;
+  logic grant_ready;
+  grant_msg_t grant;
+  logic [NUM_NODES-1:0] peer_sync;
+  icred_evt_t evt;
+
+  lfa_icred u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .nonempty_i   (nonempty),
+      .enq_valid_i  (enq_valid),
+      .enq_voq_i    (enq_voq),
+      .deq_valid_o  (deq_req_valid),
+      .deq_voq_o    (deq_req_voq),
+      .deq_valid_i  (deq_rsp_valid),
+      .deq_voq_i    (deq_rsp_voq),
+      .deq_desc_i   (deq_rsp_desc),
+      .rel_valid_o  (rel_valid),
+      .rel_slot_o   (rel_slot),
+      .rel_class_o  (rel_class),
+      .flush_valid_o(flush_valid),
+      .flush_voq_o  (flush_voq),
+      .flush_ready_i(flush_ready),
+      .class_ok_i   (class_ok),
+      .cell_valid_o (cell_valid),
+      .cell_ready_i (cell_ready),
+      .cell_o       (tx_cell),
+      .vs_valid_o   (vs_valid),
+      .vs_ready_i   (vs_ready),
+      .vs_o         (vs),
+      .grant_valid_i(grant_valid),
+      .grant_ready_o(grant_ready),
+      .grant_i      (grant),
+      .peer_sync_o  (peer_sync),
+      .evt_o        (evt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stimulus state
+  // ---------------------------------------------------------------------------
+
+  icred_ref ref_model;
+  dest_model dest;
+  islot_t free_slots[$];
+  int next_id;
+  int open_cells[NUM_VOQ];
+  int traffic_nodes[$];
+  int class_weight[NUM_CLASSES];
+  int enq_percent;
+  int ready_percent;
+  int vs_ready_percent;
+  int class_ok_percent;
+  bit traffic_on;
+  bit saturate;
+  cell_t rsp_pipe[IBUF_DEQ_LAT][$];
+  bit in_flight_cell;
+  tx_cell_t shown_cell;
+  bit shown_vs;
+  longint enable_off_t;
+  longint c3_elig_t;
+  longint c3_since[NUM_NODES];
+  int deq_count[NUM_CLASSES];
+  int evt_cells;
+  int cells_taken;
+  int evt_returns;
+  int evt_restarts;
+  int evt_drops;
+
+  function automatic void free_slot(islot_t slot);
+    free_slots.push_back(slot);
+  endfunction
+
+  // One cell for a random VOQ of the traffic set; packets stay whole per VOQ
+  function automatic bit make_cell(output cell_t item);
+    int d;
+    int c;
+    int pick;
+    int total;
+    int v;
+    if ((free_slots.size() == 0) || (traffic_nodes.size() == 0)) return 1'b0;
+    d = traffic_nodes[$urandom%traffic_nodes.size()];
+    total = 0;
+    for (int k = 0; k < NUM_CLASSES; k++) total += class_weight[k];
+    if (total == 0) return 1'b0;
+    pick = $urandom % total;
+    c = 0;
+    while (pick >= class_weight[c]) begin
+      pick -= class_weight[c];
+      c++;
+    end
+    v = int'(voq_of(node_t'(d), class_t'(c)));
+    // keep every backlogged VOQ topped up
+    if (saturate) begin
+      foreach (traffic_nodes[k]) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          int u = int'(voq_of(node_t'(traffic_nodes[k]), class_t'(cls)));
+          if ((class_weight[cls] != 0) && (ref_model.waiting[u].size() < ref_model.waiting[v].size())) begin
+            v = u;
+            c = cls;
+          end
+        end
+      end
+      if (ref_model.waiting[v].size() > 12) return 1'b0;
+    end
+    if (open_cells[v] == 0) begin
+      open_cells[v]   = (c == 3) ? 1 + $urandom % 2 : 1 + $urandom % 6;
+      item.desc.first = 1'b1;
+    end else begin
+      item.desc.first = 1'b0;
+    end
+    open_cells[v]--;
+    item.desc.last = (open_cells[v] == 0);
+    item.desc.aborted = item.desc.last && chance(3);
+    item.desc.len_m1 = item.desc.last ? LEN_W'($urandom) : '1;
+    item.desc.slot = free_slots.pop_front();
+    item.id = next_id++;
+    item.voq = voq_t'(v);
+    item.enq_t = cyc;
+    item.deq_t = -1;
+    return 1'b1;
+  endfunction
+
+  function automatic cfg_t default_cfg();
+    cfg_t c;
+    c = '0;
+    c.enable = 1'b1;
+    c.node_id = '0;
+    for (int k = 0; k < 3; k++) begin
+      c.dwrr_quantum[k]  = QUANTUM_W'(256 << ($urandom % 4));
+      c.egress_weight[k] = 8'd1;
+    end
+    c.resync_period = timer_t'(1500 + $urandom % 1000);
+    c.loss_timeout = timer_t'(2048);
+    c.drain_time = timer_t'(256);
+    c.guard_time = c.resync_period + timer_t'(300 + $urandom % 300);
+    c.idle_time = timer_t'(300 + $urandom % 700);
+    c.owner_idle_timeout = '1;
+    c.standing_credit = 3'(1 + $urandom % 2);
+    return c;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle loop: sample the edge, then drive the next cycle
+  // ---------------------------------------------------------------------------
+
+  task automatic reset_models();
+    free_slots.delete();
+    for (int s = 0; s < IBUF_SLOTS; s++) free_slots.push_back(islot_t'(s));
+    for (int v = 0; v < NUM_VOQ; v++) open_cells[v] = 0;
+    for (int k = 0; k < IBUF_DEQ_LAT; k++) rsp_pipe[k].delete();
+    ref_model.reset_all(cyc);
+    dest.queue.delete();
+    for (int d = 0; d < NUM_NODES; d++) dest.running[d] = 1'b0;
+    in_flight_cell = 1'b0;
+    shown_vs = 1'b0;
+    c3_elig_t = -1;
+    for (int d = 0; d < NUM_NODES; d++) c3_since[d] = -1;
+  endtask
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (rst_n) sample_and_drive();
+  end
+
+  task automatic sample_and_drive();
+    cell_t item;
+    logic [NUM_VOQ-1:0] nonempty_next;
+
+    ref_model.cfg = cfg;
+    dest.cfg = cfg;
+
+    // Inputs seen by the design in this cycle
+    if (grant_valid && grant_ready) begin
+      ref_model.on_grant(grant, cyc);
+    end
+
+    // Outputs of this cycle
+    if (cell_valid && !in_flight_cell) begin
+      ref_model.on_cell(tx_cell, cyc);
+      shown_cell = tx_cell;
+      in_flight_cell = 1'b1;
+    end else if (cell_valid && (tx_cell != shown_cell)) begin
+      $fatal(1, "[%0d] cell changed while waiting", cyc);
+    end
+    if (cell_valid && cell_ready) begin
+      cells_taken++;
+      dest.on_cell(tx_cell, cyc);
+      free_slot(tx_cell.slot);
+      in_flight_cell = 1'b0;
+    end
+    if (vs_valid && !shown_vs) begin
+      ref_model.on_vs(vs, cyc);
+      shown_vs = 1'b1;
+    end
+    if (vs_valid && vs_ready) begin
+      dest.on_vs(vs, cyc);
+      shown_vs = 1'b0;
+    end
+    if (rel_valid) begin
+      ref_model.on_rel(rel_slot, rel_class, cyc);
+      free_slot(rel_slot);
+    end
+    if (evt.restart_drop) evt_drops++;
+    if (evt.credit_return) evt_returns++;
+    if (evt.restart_sent) evt_restarts++;
+    for (int c = 0; c < NUM_CLASSES; c++) evt_cells += int'(evt.cell_out[c]);
+
+    // Nothing moves while the unit is off
+    if (!cfg.enable && (cyc > enable_off_t + 2) && deq_req_valid) begin
+      $fatal(1, "[%0d] dequeue while disabled", cyc);
+    end
+
+    // Class 3 goes first when it has a VOQ in credit
+    if (deq_req_valid && (voq_class(
+            deq_req_voq
+        ) != 2'd3) && (c3_elig_t >= 0) && (cyc - c3_elig_t >= 4)) begin
+      for (int d = 0; d < NUM_NODES; d++) begin
+        if (c3_since[d] >= 0) begin
+          $display("class 3 VOQ %0d eligible since %0d, model seq %0d G %0d", voq_of(
+                   node_t'(d), 2'd3), c3_since[d], ref_model.seq[voq_of(node_t'(d), 2'd3)],
+                   ref_model.gedge[voq_of(node_t'(d), 2'd3)]);
+          dump_voq(int'(voq_of(node_t'(d), 2'd3)));
+        end
+      end
+      $display("res_hi %0d class_ok %b", u_dut.res_hi_q, u_dut.class_ok_q);
+      $fatal(1, "[%0d] class %0d dequeued ahead of an eligible class 3 VOQ", cyc, voq_class(
+             deq_req_voq));
+    end
+
+    // ibuf: dequeue, its response, flush
+    for (int k = IBUF_DEQ_LAT - 1; k > 0; k--) rsp_pipe[k] = rsp_pipe[k-1];
+    rsp_pipe[0].delete();
+    if (deq_req_valid) begin
+      ref_model.on_deq(int'(deq_req_voq), cyc, item);
+      rsp_pipe[0].push_back(item);
+      deq_count[voq_class(deq_req_voq)]++;
+      if (voq_class(deq_req_voq) == 2'd3) c3_since[voq_node(deq_req_voq)] = -1;
+    end
+    if (rsp_pipe[IBUF_DEQ_LAT-1].size() != 0) begin
+      item = rsp_pipe[IBUF_DEQ_LAT-1][0];
+      deq_rsp_valid <= 1'b1;
+      deq_rsp_voq   <= item.voq;
+      deq_rsp_desc  <= item.desc;
+    end else begin
+      deq_rsp_valid <= 1'b0;
+    end
+    if (flush_valid && flush_ready) begin
+      foreach (ref_model.waiting[int'(flush_voq)][k])
+      free_slot(ref_model.waiting[int'(flush_voq)][k].desc.slot);
+      open_cells[int'(flush_voq)] = 0;
+      ref_model.on_flush(int'(flush_voq), cyc);
+    end
+
+    class3_watch();
+    for (int d = 0; d < NUM_NODES; d++) ref_model.dest_down[d] = !dest.running[d];
+    ref_model.tick(cyc, peer_sync, enq_valid, enq_voq);
+
+    // Next cycle
+    for (int v = 0; v < NUM_VOQ; v++) nonempty_next[v] = (ref_model.waiting[v].size() != 0);
+    nonempty <= nonempty_next;
+    if (traffic_on && cfg.enable && chance(enq_percent) && make_cell(item)) begin
+      enq_valid <= 1'b1;
+      enq_voq   <= item.voq;
+      ref_model.on_enq(item, cyc + 1);
+    end else begin
+      enq_valid <= 1'b0;
+    end
+    cell_ready  <= chance(ready_percent);
+    vs_ready    <= chance(vs_ready_percent);
+    flush_ready <= chance(60);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (chance(10)) class_ok[c] <= chance(class_ok_percent);
+    end
+    dest.tick(cyc);
+    if (!(grant_valid && !grant_ready)) begin
+      if ((dest.queue.size() != 0) && (dest.queue[0].due <= cyc)) begin
+        grant_valid <= 1'b1;
+        grant <= dest.queue.pop_front().msg;
+      end else begin
+        grant_valid <= 1'b0;
+      end
+    end
+  endtask
+
+  // Model view of class-3 VOQs that could be dequeued, each with the cycle it became so
+  task automatic class3_watch();
+    int c3_in_flight;
+    c3_in_flight = 0;
+    for (int d = 0; d < NUM_NODES; d++) begin
+      c3_in_flight += ref_model.flight[int'(voq_of(node_t'(d), 2'd3))].size();
+    end
+    c3_elig_t = -1;
+    for (int d = 0; d < NUM_NODES; d++) begin
+      int v;
+      v = int'(voq_of(node_t'(d), 2'd3));
+      if (ref_model.enabled[d] && ref_model.sync[d] && (cyc > ref_model.sync_t[d] + SETTLE) &&
+          (cyc > ref_model.cut_t[d] + SETTLE) && (ref_model.waiting[v].size() != 0) &&
+          (ref_model.waiting[v][0].desc.first || ref_model.open[v]) && class_ok[3] &&
+          cfg.enable && (c3_in_flight < 2) &&
+          chunk_lt(
+              chunk_no_t'((ref_model.seq[v] + seq_t'(ref_model.flight[v].size()) + 1) >> 2),
+              ref_model.gedge[v]
+          )) begin
+        if (c3_since[d] < 0) c3_since[d] = cyc;
+        if ((c3_elig_t < 0) || (c3_since[d] < c3_elig_t)) c3_elig_t = c3_since[d];
+      end else begin
+        c3_since[d] = -1;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenario
+  // ---------------------------------------------------------------------------
+
+  task automatic run(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic set_peers(logic [NUM_NODES-1:0] mask);
+    cfg.peer_mask = mask;
+    for (int d = 0; d < NUM_NODES; d++) ref_model.set_peer(d, mask[d], cyc + 1);
+  endtask
+
+  task automatic do_reset(logic [NUM_NODES-1:0] mask);
+    rst_n = 1'b0;
+    enq_valid = 1'b0;
+    deq_rsp_valid = 1'b0;
+    grant_valid = 1'b0;
+    cell_ready = 1'b0;
+    vs_ready = 1'b0;
+    flush_ready = 1'b0;
+    nonempty = '0;
+    class_ok = '1;
+    repeat (3) @(negedge clk);
+    reset_models();
+    ref_model.cfg = cfg;
+    dest.cfg = cfg;
+    rst_n = 1'b1;
+    ref_model.holdoff_end = cyc + 2 * longint'(cfg.guard_time) + 1;
+    set_peers(mask);
+
+    // An enqueue and a grant in the first cycle out of reset
+    begin
+      cell_t first_cell;
+      if (make_cell(first_cell)) begin
+        enq_valid = 1'b1;
+        enq_voq   = first_cell.voq;
+        ref_model.on_enq(first_cell, cyc);
+      end
+      grant = '0;
+      grant.peer = node_t'(traffic_nodes[0]);
+      grant.grant_edge = 14'd8;
+      grant_valid = 1'b1;
+    end
+  endtask
+
+  function automatic void expect_range(string what, real value, real low, real high);
+    if ((value < low) || (value > high)) begin
+      $fatal(1, "%s is %f, expected %f to %f", what, value, low, high);
+    end
+    $display("%s = %f (expected %f to %f)", what, value, low, high);
+  endfunction
+
+  // Wait until every queued cell of the enabled peers has gone
+  task automatic drain(int limit);
+    int left;
+    traffic_on = 1'b0;
+    for (int k = 0; k < limit; k++) begin
+      @(negedge clk);
+      left = 0;
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        if (ref_model.enabled[voq_node(voq_t'(v))]) left += ref_model.queued(v);
+      end
+      if ((left == 0) && !cell_valid) return;
+    end
+    $fatal(1, "[%0d] %0d cells still queued after draining", cyc, left);
+  endtask
+
+  logic [NUM_NODES-1:0] peers;
+  int restart_node;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_lfa_icred seed %0d, %0d nodes", seed, NUM_NODES);
+    cyc = 0;
+    ref_model = new();
+    dest = new();
+    next_id = 0;
+    evt_cells = 0;
+    evt_returns = 0;
+    evt_restarts = 0;
+    evt_drops = 0;
+    cells_taken = 0;
+    deq_count = '{default: 0};
+    enable_off_t = -100;
+    class_weight = '{30, 20, 20, 10};
+    enq_percent = 40;
+    ready_percent = 60;
+    vs_ready_percent = 60;
+    class_ok_percent = 90;
+    traffic_on = 1'b0;
+    saturate = 1'b0;
+    cfg = default_cfg();
+    peers = '0;
+    while ($countones(peers) < 6) peers[$urandom%NUM_NODES] = 1'b1;
+    traffic_nodes.delete();
+    for (int d = 0; d < NUM_NODES; d++) if (peers[d]) traffic_nodes.push_back(d);
+    do_reset(peers);
+
+    // Hold-off: cells queue, an early RESTART_ACK is ignored
+    traffic_on = 1'b1;
+    ref_model.stall_check = 1'b0;
+    run(int'(cfg.guard_time));
+    begin
+      grant_msg_t early;
+      early = '0;
+      early.peer = node_t'(traffic_nodes[0]);
+      early.cls = 2'd3;
+      early.epoch = 2'd1;
+      early.grant_edge = 14'd4;
+      early.restart_ack = 1'b1;
+      dest.post(cyc, early);
+    end
+    run(int'(cfg.guard_time) + 2000);
+    for (int k = 0; k < traffic_nodes.size(); k++) begin
+      if (!ref_model.sync[traffic_nodes[k]])
+        $fatal(1, "peer %0d not synchronised", traffic_nodes[k]);
+    end
+
+    // Mixed traffic with losses, stale grants and destination restarts
+    ref_model.arm_stall(cyc);
+    for (int round = 0; round < 6; round++) begin
+      run(3000 + $urandom % 3000);
+      restart_node = traffic_nodes[1+$urandom%(traffic_nodes.size()-1)];
+      if (!dest.reset_pending[restart_node] &&
+          (cyc - dest.ack_t[restart_node] > 2 * longint'(cfg.guard_time))) begin
+        dest.dest_reset(restart_node, cyc);
+      end
+      // a restart inside the guard time must be ignored
+      if (round == 2) begin
+        restart_node = traffic_nodes[0];
+        if (!dest.reset_pending[restart_node]) dest.dest_reset(restart_node, cyc);
+        wait_adopt(restart_node);
+        run(int'(cfg.guard_time) / 4);
+        dest.post(cyc, restart_grant(restart_node));
+        run(int'(cfg.guard_time));
+        if (!peer_sync[restart_node]) $fatal(1, "restart inside the guard time was taken");
+      end
+      // idle gap for credit returns
+      if (round == 3) begin
+        traffic_on = 1'b0;
+        run(int'(cfg.idle_time) + 3 * VOQS + 500);
+        traffic_on = 1'b1;
+      end
+    end
+
+    // Unit off: nothing dequeued or sent
+    cfg.enable = 1'b0;
+    enable_off_t = cyc;
+    ref_model.off_t = cyc;
+    ref_model.stall_check = 1'b0;
+    run(500);
+    cfg.enable = 1'b1;
+    run(2000);
+    ref_model.arm_stall(cyc);
+
+    // Peer disabled with cells queued, then enabled again
+    begin
+      int d;
+      int pick;
+      int most;
+      // the traffic node with the most cells waiting, so the flush has work
+      pick = traffic_nodes.size() - 1;
+      most = -1;
+      foreach (traffic_nodes[k]) begin
+        int queued_cells;
+        queued_cells = 0;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          queued_cells += ref_model.waiting[voq_of(node_t'(traffic_nodes[k]), class_t'(c))].size();
+        end
+        if ((k != 0) && (queued_cells > most)) begin
+          most = queued_cells;
+          pick = k;
+        end
+      end
+      d = traffic_nodes[pick];
+      traffic_nodes.delete(pick);
+      run(50);
+      peers[d] = 1'b0;
+      set_peers(peers);
+      run(int'(cfg.guard_time) + 200);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (ref_model.queued(int'(voq_of(node_t'(d), class_t'(c)))) != 0) begin
+          $fatal(1, "disabled peer %0d still has cells", d);
+        end
+        open_cells[voq_of(node_t'(d), class_t'(c))] = 0;
+      end
+      peers[d] = 1'b1;
+      set_peers(peers);
+      traffic_nodes.push_back(d);
+      run(3000);
+    end
+
+    // Grants only in answer to VOQ_STATE, so a backlog moves on the last-chunk report
+    dest.grant_on_arrival = 1'b0;
+    for (int d = 0; d < NUM_NODES; d++) dest.cap[d] = 2;
+    enq_percent = 70;
+    run(1500);
+    traffic_on = 1'b0;
+    run(3000);
+    traffic_on = 1'b1;
+    enq_percent = 40;
+    dest.grant_on_arrival = 1'b1;
+    for (int d = 0; d < NUM_NODES; d++) dest.cap[d] = 2 + $urandom % 6;
+    run(2000);
+
+    // DWRR shares with every class backlogged and plenty of credit
+    ref_model.stall_check = 1'b0;
+    class_weight = '{10, 10, 10, 0};
+    class_ok_percent = 100;
+    class_ok <= '1;
+    ready_percent = 50;
+    saturate = 1'b1;
+    enq_percent = 100;
+    for (int d = 0; d < NUM_NODES; d++) dest.cap[d] = 64;
+    run(3000);
+    begin
+      longint start[NUM_CLASSES];
+      real total;
+      real quantum_total;
+      for (int c = 0; c < NUM_CLASSES; c++) start[c] = ref_model.cell_bytes[c];
+      run(30000);
+      total = 0;
+      quantum_total = 0;
+      for (int c = 0; c < 3; c++) begin
+        total += real'(ref_model.cell_bytes[c] - start[c]);
+        quantum_total += real'(cfg.dwrr_quantum[c]);
+      end
+      for (int c = 0; c < 3; c++) begin
+        real share;
+        real want;
+        share = real'(ref_model.cell_bytes[c] - start[c]) / total;
+        want  = real'(cfg.dwrr_quantum[c]) / quantum_total;
+        expect_range($sformatf("class %0d share", c), share, want * 0.95 - 0.005,
+                     want * 1.05 + 0.005);
+      end
+    end
+
+    // Class 3 against saturated lower classes
+    class_weight = '{10, 10, 10, 15};
+    run(10000);
+    saturate = 1'b0;
+    enq_percent = 40;
+    ready_percent = 60;
+    class_ok_percent = 90;
+    ref_model.arm_stall(cyc);
+    class_weight = '{30, 20, 20, 10};
+    run(4000);
+
+    // Reset in the middle of traffic; the design starts again behind its hold-off
+    ref_model.stall_check = 1'b0;
+    do_reset(peers);
+    traffic_on = 1'b1;
+    run(2 * int'(cfg.guard_time) + 3000);
+    ref_model.arm_stall(cyc);
+    run(3000);
+
+    // Everything queued leaves
+    drain(20000);
+    run(int'(cfg.idle_time) + 3 * VOQS + 1000);
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (ref_model.ret_pend[v]) $fatal(1, "VOQ %0d return never reported", v);
+    end
+
+    $display(
+        "cells sent %0d, dropped %0d, VOQ_STATE %0d, returns %0d, restarts cut %0d, adopts %0d",
+        ref_model.cells_sent, ref_model.cells_dropped, ref_model.vs_count, ref_model.returns_seen,
+        ref_model.restarts_cut, ref_model.adopts);
+    $display(
+        "dequeues per class %0d %0d %0d %0d, events: cells %0d returns %0d restarts %0d drops %0d",
+        deq_count[0], deq_count[1], deq_count[2], deq_count[3], evt_cells, evt_returns,
+        evt_restarts, evt_drops);
+    if ((evt_cells > cells_taken) || (evt_cells + 1 < cells_taken)) begin
+      $fatal(1, "cell_out events %0d, cells taken %0d", evt_cells, cells_taken);
+    end
+    if ((evt_drops == 0) || (evt_drops > ref_model.cells_dropped)) begin
+      $fatal(1, "restart_drop events %0d, cells dropped %0d", evt_drops, ref_model.cells_dropped);
+    end
+    if (ref_model.returns_seen == 0) $fatal(1, "no credit return seen");
+    if (ref_model.restarts_cut == 0) $fatal(1, "no restart from a destination seen");
+    if (ref_model.cells_dropped == 0) $fatal(1, "no cell dropped by a restart");
+    // a reset may discard returns not yet sent
+    if ((evt_returns < ref_model.returns_seen) || (evt_returns > ref_model.returns_seen + 2)) begin
+      $fatal(1, "credit_return events %0d, returns seen %0d", evt_returns, ref_model.returns_seen);
+    end
+    if ((evt_restarts < ref_model.restart_vs_count) || (evt_restarts > ref_model.restart_vs_count + 1)) begin
+      $fatal(1, "restart_sent events %0d, RESTART seen %0d", evt_restarts,
+             ref_model.restart_vs_count);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  function automatic grant_msg_t restart_grant(int d);
+    grant_msg_t msg;
+    msg = '0;
+    msg.peer = node_t'(d);
+    msg.cls = 2'd0;
+    msg.epoch = dest.epoch[d];
+    msg.restart = 1'b1;
+    return msg;
+  endfunction
+
+  task automatic wait_adopt(int d);
+    for (int k = 0; k < 20000; k++) begin
+      @(negedge clk);
+      if (ref_model.sync[d] && (cyc - ref_model.adopt_t[d] < 10)) return;
+    end
+    $fatal(1, "no adopt for %0d", d);
+  endtask
+
+endmodule

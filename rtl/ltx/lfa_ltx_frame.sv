@@ -1,0 +1,156 @@
+// Word assembly, CRC and gasket output of one link.
+//
+// The sequencer in lfa_ltx_link asks for one word at a time. We read the
+// payload word from the transmit buffer, shift it by the 4-byte header tail,
+// run the CRC and queue the word for the gasket. A request is only made while
+// the output queue has room for it, so the pipeline never stalls internally.
+
+`include "lfa_assert.svh"
+
+module lfa_ltx_frame
+  import lfa_pkg::*;
+  import lfa_ltx_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   link_up_i,
+    // word requests
+    input  logic                   req_valid_i,
+    input  word_req_t              req_i,
+    input  logic      [ ROW_W-1:0] req_row_i,
+    output logic                   space_o,
+    // transmit buffer write
+    input  logic                   wr_valid_i,
+    input  logic      [ ROW_W-1:0] wr_row_i,
+    input  logic      [HOST_W-1:0] wr_data_i,
+    // gasket
+    output logic                   tx_valid_o,
+    input  logic                   tx_ready_i,
+    output logic      [LINK_W-1:0] tx_data_o
+);
+
+  logic [HOST_W-1:0] row_data;
+  logic s1_valid_q;
+  word_req_t s1_req_q;
+  logic [31:0] carry_q;
+  logic [31:0] crc_q;
+  logic [63:0] payload;
+  logic [63:0] payload_masked;
+  logic [31:0] word_lo;
+  logic [31:0] word_hi;
+  logic [63:0] crc_data;
+  logic [63:0] word;
+  logic [31:0] crc_base;
+  logic [31:0] crc64;
+  logic [31:0] crc32;
+  logic [LINK_W-1:0] out_q[OUT_DEPTH];
+  logic [OUT_PTR_W-1:0] out_head_q;
+  logic [OUT_PTR_W-1:0] out_tail_q;
+  logic [OUT_CNT_W-1:0] out_count_q;
+  logic push;
+  logic pop;
+
+  // Transmit buffer
+  lfa_ram_1r1w #(
+      .DEPTH(BUF_ROWS),
+      .WIDTH(HOST_W)
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .we_i   (wr_valid_i),
+      .waddr_i(wr_row_i),
+      .wdata_i(wr_data_i),
+      .re_i   (req_valid_i && req_i.read),
+      .raddr_i(req_row_i),
+      .rdata_o(row_data)
+  );
+
+  // Request stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_req_q   <= '0;
+    end else begin
+      s1_valid_q <= req_valid_i && link_up_i;
+      if (req_valid_i) begin
+        s1_req_q <= req_i;
+      end
+    end
+  end
+
+  // Word assembly
+  assign payload = row_data[LINK_W*s1_req_q.lane+:LINK_W];
+
+  always_comb begin
+    for (int byte_idx = 0; byte_idx < 8; byte_idx++) begin
+      payload_masked[8*byte_idx+:8] = s1_req_q.keep[byte_idx] ? payload[8*byte_idx+:8] : 8'd0;
+    end
+  end
+
+  assign word_lo  = s1_req_q.word1 ? s1_req_q.hdr[31:0] : carry_q;
+  assign crc_base = s1_req_q.word0 ? CRC32_INIT : crc_q;
+
+  // The last word carries the CRC of its own low half, so we feed the CRC
+  // from the word without its CRC half
+  assign crc_data = s1_req_q.word0 ? s1_req_q.hdr : {payload_masked[31:0], word_lo};
+
+  assign crc64 = crc_apply(CRC_MASK64, crc_base, crc_data);
+  assign crc32 = crc_apply(CRC_MASK32, crc_base, crc_data);
+
+  assign word_hi = s1_req_q.last ? ~crc32 : payload_masked[31:0];
+  assign word    = s1_req_q.word0 ? s1_req_q.hdr : {word_hi, word_lo};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_q <= '0;
+      crc_q   <= CRC32_INIT;
+    end else if (s1_valid_q) begin
+      if (s1_req_q.read) begin
+        carry_q <= payload_masked[63:32];
+      end
+      crc_q <= crc64;
+    end
+  end
+
+  // Output queue
+  assign push = s1_valid_q && link_up_i;
+  assign pop = tx_valid_o && tx_ready_i;
+  assign space_o = (out_count_q + OUT_CNT_W'(s1_valid_q)) < OUT_CNT_W'(OUT_DEPTH);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_head_q  <= '0;
+      out_tail_q  <= '0;
+      out_count_q <= '0;
+    end else if (!link_up_i) begin
+      out_head_q  <= '0;
+      out_tail_q  <= '0;
+      out_count_q <= '0;
+    end else begin
+      if (push) begin
+        out_tail_q <= out_tail_q + 1'b1;
+      end
+      if (pop) begin
+        out_head_q <= out_head_q + 1'b1;
+      end
+      out_count_q <= out_count_q + OUT_CNT_W'(push) - OUT_CNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      out_q[out_tail_q] <= word;
+    end
+  end
+
+  assign tx_valid_o = out_count_q != '0;
+  assign tx_data_o  = out_q[out_head_q];
+
+  // Assertions
+  `LFA_ASSERT_HANDSHAKE(a_tx, tx_valid_o, tx_ready_i, tx_data_o, clk_i, rst_ni && link_up_i)
+  `LFA_ASSERT(a_out_no_overflow, !(push && !pop && out_count_q == OUT_CNT_W'(OUT_DEPTH)), clk_i,
+              rst_ni)
+  `LFA_ASSERT(a_req_has_space, !req_valid_i || space_o, clk_i, rst_ni)
+  `LFA_ASSERT_KNOWN(a_tx_valid_known, tx_valid_o, clk_i, rst_ni)
+  `LFA_ASSERT(a_tx_data_known, !tx_valid_o || !$isunknown(tx_data_o), clk_i, rst_ni)
+
+endmodule
