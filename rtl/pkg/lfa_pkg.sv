@@ -2,8 +2,15 @@
 
 package lfa_pkg;
 
-  // Build selection
-`ifdef LFA_SMALL
+  // Build selection; LFA_TINY is a proof-size build that is never shipped
+`ifdef LFA_TINY
+  localparam int unsigned NUM_LINKS = 2;
+  localparam int unsigned BEAT_BYTES = 16;
+  localparam int unsigned NUM_NODES = 2;
+  localparam int unsigned IBUF_SLOTS = 16;
+  localparam int unsigned ROB_CHUNKS = 4;
+  localparam logic [3:0] BUILD_CODE = 4'd2;
+`elsif LFA_SMALL
   localparam int unsigned NUM_LINKS = 4;
   localparam int unsigned BEAT_BYTES = 16;
   localparam int unsigned NUM_NODES = 16;
