@@ -37,9 +37,9 @@ ${LFA_ROOT}/rtl/rob/lfa_rob_flush.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_out.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_sweep.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant.sv
-${LFA_ROOT}/rtl/egrant/lfa_egrant_gntq.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_pacer.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_pool.sv
+${LFA_ROOT}/rtl/egrant/lfa_egrant_queue.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_restart.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_rr.sv
 ${LFA_ROOT}/rtl/pwr_csr/lfa_pwr_csr.sv

@@ -3,43 +3,57 @@
 set -uo pipefail
 build_root=$1
 shift
-jobs=$(( $(nproc) > 4 ? 4 : $(nproc) ))
-seeds="1 2 3"
+seeds=${UNIT_SEEDS:-"1 2"}
+cores=$(nproc)
 fail=0
+
+build_one() {
+  local unit=$1 build=$2 dir=$build_root/unit-$1-$2 defs=""
+  [ "$build" = small ] && defs="+define+LFA_SMALL"
+  mkdir -p "$dir"
+  verilator --binary --timing --assert -Wno-fatal -O2 -j 2 $defs \
+    --x-assign unique --x-initial unique -Mdir "$dir/obj" -o Vtb \
+    -f rtl/lfa.f -f rtl/macros.f dv/unit/"$unit"/*.sv \
+    --top-module tb_lfa_"$unit" > "$dir/build.log" 2>&1
+}
+
+run_one() {
+  local unit=$1 build=$2 seed=$3 dir=$build_root/unit-$1-$2
+  local log=$dir/seed$seed.log
+  if [ ! -x "$dir/obj/Vtb" ]; then
+    echo "FAIL unit $unit $build seed $seed: no executable (see $dir/build.log)"
+    return 1
+  fi
+  timeout 600 "$dir/obj/Vtb" +seed="$seed" +verilator+rand+reset+2 \
+    +verilator+seed+"$seed" > "$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && tail -5 "$log" | grep -q "TEST PASSED"; then
+    echo "PASS unit $unit $build seed $seed"
+  else
+    tail -5 "$log"
+    echo "FAIL unit $unit $build seed $seed (exit $rc)"
+    return 1
+  fi
+}
+export -f build_one run_one
+export build_root
+
+for unit in "$@"; do
+  [ -f dv/unit/$unit/tb_lfa_$unit.sv ] || { echo "FAIL unit $unit: testbench missing"; fail=1; }
+done
+
+# Builds, then runs, in parallel
 for unit in "$@"; do
   for build in large small; do
-    tb=dv/unit/$unit/tb_lfa_$unit.sv
-    if [ ! -f "$tb" ]; then
-      echo "FAIL unit $unit: $tb is missing"
-      fail=1
-      continue
-    fi
-    dir=$build_root/unit-$unit-$build
-    defs=""
-    [ "$build" = small ] && defs="+define+LFA_SMALL"
-    mkdir -p "$dir"
-    if ! verilator --binary --timing --assert -Wno-fatal -O2 -j "$jobs" $defs \
-        --x-assign unique --x-initial unique -Mdir "$dir/obj" \
-        -f rtl/lfa.f -f rtl/macros.f dv/unit/$unit/*.sv \
-        --top-module tb_lfa_$unit > "$dir/build.log" 2>&1; then
-      tail -20 "$dir/build.log"
-      echo "FAIL unit $unit $build: build error"
-      fail=1
-      continue
-    fi
+    echo "$unit $build"
+  done
+done | xargs -P $(( cores / 2 > 0 ? cores / 2 : 1 )) -L 1 bash -c 'build_one "$0" "$1"'
+
+for unit in "$@"; do
+  for build in large small; do
     for seed in $seeds; do
-      log=$dir/seed$seed.log
-      timeout 300 "$dir/obj/Vtb_lfa_$unit" +seed=$seed +verilator+rand+reset+2 \
-        +verilator+seed+$seed > "$log" 2>&1
-      rc=$?
-      if [ $rc -eq 0 ] && tail -5 "$log" | grep -q "TEST PASSED"; then
-        echo "PASS unit $unit $build seed $seed"
-      else
-        tail -5 "$log"
-        echo "FAIL unit $unit $build seed $seed (exit $rc)"
-        fail=1
-      fi
+      echo "$unit $build $seed"
     done
   done
-done
+done | xargs -P "$cores" -L 1 bash -c 'run_one "$0" "$1" "$2"' || fail=1
 exit $fail

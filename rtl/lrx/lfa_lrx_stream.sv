@@ -1,0 +1,209 @@
+// One write stream to rob, shared by a fixed group of links
+//
+// A round-robin arbiter picks the next link whose oldest committed cell is a
+// data cell, in the same cycle as the last row read of the cell before, so
+// cells follow each other without a gap. Rows are read one per cycle while the
+// output FIFO has room for every read in flight, and payload past the cell
+// length is zeroed on the way out.
+
+`include "lfa_assert.svh"
+
+module lfa_lrx_stream
+  import lfa_pkg::*;
+  import lfa_lrx_pkg::*;
+#(
+    parameter int unsigned LINKS = 4
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic      [ LINKS-1:0]             head_valid_i,
+    input  lrx_desc_t [ LINKS-1:0]             head_i,
+    output logic      [ LINKS-1:0]             pop_o,
+    output logic      [ LINKS-1:0]             release_o,
+    output logic      [ LINKS-1:0]             rd_en_o,
+    output ring_row_t                          rd_addr_o,
+    input  logic      [ LINKS-1:0][HOST_W-1:0] rd_data_i,
+    output logic                               valid_o,
+    input  logic                               ready_i,
+    output logic                               sop_o,
+    output logic                               eop_o,
+    output rx_cell_t                           hdr_o,
+    output logic      [HOST_W-1:0]             data_o
+);
+
+  localparam int unsigned LINK_SEL_W = (LINKS > 1) ? $clog2(LINKS) : 1;
+  localparam int unsigned BEAT_W = LEN_W - BEAT_SHIFT;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_AW = $clog2(OUT_DEPTH);
+
+  typedef struct packed {
+    logic              sop;
+    logic              eop;
+    rx_cell_t          hdr;
+    logic [HOST_W-1:0] data;
+  } out_beat_t;
+
+  // Cell being read
+  logic active_q;
+  logic [LINK_SEL_W-1:0] link_q;
+  rx_cell_t cell_q;
+  ring_row_t row_q;
+  logic [BEAT_W-1:0] beat_q;
+
+  // Read in flight, one cycle behind the issue
+  logic pending_q;
+  logic [LINK_SEL_W-1:0] pending_link_q;
+  logic pending_sop_q;
+  logic pending_eop_q;
+  rx_cell_t pending_cell_q;
+
+  // Output FIFO
+  out_beat_t [OUT_DEPTH-1:0] out_q;
+  logic [OUT_AW-1:0] out_rd_q;
+  logic [OUT_AW-1:0] out_wr_q;
+  logic [OUT_AW:0] out_count_q;
+
+  logic [LINKS-1:0] request;
+  logic [LINKS-1:0] grant;
+  logic [LINK_SEL_W-1:0] grant_idx;
+  logic grant_any;
+  logic issue;
+  logic last_beat;
+  logic pick;
+  logic out_pop;
+  data_desc_t pick_desc;
+
+  for (genvar link = 0; link < LINKS; link++) begin : g_request
+    assign request[link] = head_valid_i[link] && (head_i[link].kind == DK_DATA);
+  end
+
+  assign issue = active_q && ((out_count_q + (OUT_AW + 1)'(pending_q)) < (OUT_AW + 1)'(OUT_DEPTH));
+  assign last_beat = beat_q == cell_q.len_m1[LEN_W-1:BEAT_SHIFT];
+  assign pick = (!active_q || (issue && last_beat)) && grant_any;
+  assign pick_desc = data_desc_t'(head_i[grant_idx].body[DATA_DESC_W-1:0]);
+
+  lfa_lrx_arb #(
+      .N(LINKS)
+  ) u_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (request),
+      .take_i(pick),
+      .gnt_o (grant),
+      .idx_o (grant_idx),
+      .any_o (grant_any)
+  );
+
+  assign pop_o = pick ? grant : '0;
+
+  always_comb begin
+    rd_en_o = '0;
+    release_o = '0;
+    rd_en_o[link_q] = issue;
+    release_o[link_q] = issue && last_beat;
+  end
+
+  assign rd_addr_o = row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      link_q <= '0;
+      row_q <= '0;
+      beat_q <= '0;
+      pending_q <= 1'b0;
+      pending_link_q <= '0;
+      pending_sop_q <= 1'b0;
+      pending_eop_q <= 1'b0;
+    end else begin
+      if (pending_q != issue) begin
+        pending_q <= issue;
+      end
+      if (issue) begin
+        pending_link_q <= link_q;
+        pending_sop_q <= beat_q == '0;
+        pending_eop_q <= last_beat;
+        row_q <= row_q + ring_row_t'(1);
+        beat_q <= beat_q + BEAT_W'(1);
+      end
+      if (pick) begin
+        active_q <= 1'b1;
+        link_q <= grant_idx;
+        row_q <= pick_desc.start[RING_AW-1:0];
+        beat_q <= '0;
+      end else if (issue && last_beat) begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      pending_cell_q <= cell_q;
+    end
+    if (pick) begin
+      cell_q <= pick_desc.hdr;
+    end
+  end
+
+  // Bytes past the length are zeroed on the last beat
+  out_beat_t arrive;
+
+  always_comb begin
+    arrive.sop  = pending_sop_q;
+    arrive.eop  = pending_eop_q;
+    arrive.hdr  = pending_cell_q;
+    arrive.data = rd_data_i[pending_link_q];
+    if (pending_eop_q) begin
+      for (int unsigned byte_idx = 0; byte_idx < BEAT_BYTES; byte_idx++) begin
+        if (byte_idx > int'(pending_cell_q.len_m1[BEAT_SHIFT-1:0])) begin
+          arrive.data[8*byte_idx+:8] = 8'd0;
+        end
+      end
+    end
+  end
+
+  assign out_pop = valid_o && ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_rd_q <= '0;
+      out_wr_q <= '0;
+      out_count_q <= '0;
+    end else begin
+      if (out_pop) begin
+        out_rd_q <= out_rd_q + OUT_AW'(1);
+      end
+      if (pending_q) begin
+        out_wr_q <= out_wr_q + OUT_AW'(1);
+      end
+      if (pending_q != out_pop) begin
+        out_count_q <= out_count_q + (OUT_AW + 1)'(pending_q) - (OUT_AW + 1)'(out_pop);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pending_q) begin
+      out_q[out_wr_q] <= arrive;
+    end
+  end
+
+  assign valid_o = out_count_q != '0;
+  assign sop_o   = out_q[out_rd_q].sop;
+  assign eop_o   = out_q[out_rd_q].eop;
+  assign hdr_o   = out_q[out_rd_q].hdr;
+  assign data_o  = out_q[out_rd_q].data;
+
+  `LFA_ASSERT_HANDSHAKE(a_out, valid_o, ready_i, {sop_o, eop_o, hdr_o, data_o}, clk_i, rst_ni)
+  `LFA_ASSERT(a_out_no_overflow, !pending_q || (out_count_q < (OUT_AW + 1)'(OUT_DEPTH)) || out_pop,
+              clk_i, rst_ni)
+  `LFA_ASSERT(a_pop_onehot, $onehot0(pop_o), clk_i, rst_ni)
+  `LFA_ASSERT(a_read_onehot, $onehot0(rd_en_o), clk_i, rst_ni)
+  `LFA_ASSERT(a_beat_in_cell, !active_q || (beat_q <= cell_q.len_m1[LEN_W-1:BEAT_SHIFT]), clk_i,
+              rst_ni)
+  `LFA_ASSERT_KNOWN(a_out_known, valid_o ? {sop_o, eop_o, hdr_o, data_o} : '0, clk_i, rst_ni)
+  `LFA_COVER(c_back_to_back, issue && last_beat && pick, clk_i, rst_ni)
+  `LFA_COVER(c_stalled, valid_o && !ready_i, clk_i, rst_ni)
+
+endmodule
