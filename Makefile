@@ -2,21 +2,12 @@
 
 export LFA_ROOT := $(CURDIR)
 BUILD ?= $(CURDIR)/build
-JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
 RTL_F := -f rtl/lfa.f
 MACRO_F := -f rtl/macros.f
-BUILD_DEFS_large :=
-BUILD_DEFS_small := +define+LFA_SMALL
-SLANG_DEFS_large :=
-SLANG_DEFS_small := -D LFA_SMALL
-
-VFLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	-CFLAGS -O2 -O2 --output-split 20000
-
 UNITS_WITH_TB := icred rob egrant
 
 .PHONY: all lint elab test test-unit test-top model mutants clean
@@ -26,10 +17,10 @@ all: lint test elab
 # Lint: Verilator -Wall and slang, both builds
 lint:
 	@set -e; for build in large small; do \
-	  defs=$$( [ $$build = small ] && echo +define+LFA_SMALL ); \
-	  sdefs=$$( [ $$build = small ] && echo "-D LFA_SMALL" ); \
+	  defs=; sdefs=; \
+	  if [ $$build = small ]; then defs=+define+LFA_SMALL; sdefs="-D LFA_SMALL"; fi; \
 	  echo "lint: verilator $$build"; \
-	  $(VERILATOR) --lint-only -Wall $$defs rtl/lint_waivers.vlt $(RTL_F) $(MACRO_F) --top-module lfa_top; \
+	  $(VERILATOR) --lint-only -Wall --quiet-stats $$defs rtl/lint_waivers.vlt $(RTL_F) $(MACRO_F) --top-module lfa_top; \
 	  echo "lint: slang $$build"; \
 	  $(SLANG) -q $$sdefs $(RTL_F) $(MACRO_F) --top lfa_top; \
 	done
