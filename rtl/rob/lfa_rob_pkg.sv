@@ -1,0 +1,96 @@
+// Types shared by the lfa_rob submodules
+
+package lfa_rob_pkg;
+
+  import lfa_pkg::*;
+
+  typedef logic [ROB_SLOT_W-1:0] rslot_t;
+  typedef logic [10:0] used_bytes_t;
+
+  // Slot life cycle
+  typedef enum logic [2:0] {
+    SLOT_EMPTY    = 3'd0,
+    SLOT_FILLING  = 3'd1,
+    SLOT_ARRIVED  = 3'd2,
+    SLOT_LOST     = 3'd3,
+    SLOT_RETURNED = 3'd4
+  } slot_state_e;
+
+  // Write stream state
+  typedef enum logic [1:0] {
+    WS_IDLE    = 2'd0,
+    WS_HDR     = 2'd1,
+    WS_WRITE   = 2'd2,
+    WS_DISCARD = 2'd3
+  } wstream_e;
+
+  // Restart flush
+  typedef enum logic [2:0] {
+    FL_IDLE  = 3'd0,
+    FL_WAIT  = 3'd1,
+    FL_OWN   = 3'd2,
+    FL_SLOT  = 3'd3,
+    FL_RESET = 3'd4,
+    FL_DONE  = 3'd5
+  } flush_e;
+
+  // Header kept per slot for release
+  typedef struct packed {
+    logic [LEN_W-1:0] len_m1;
+    logic             first;
+    logic             last;
+    logic             aborted;
+  } slot_desc_t;
+
+  // Egress queue entry: cell beats, a null beat, or nothing, and optionally a chunk free
+  typedef enum logic [1:0] {
+    OUT_NONE = 2'd0,
+    OUT_DATA = 2'd1,
+    OUT_NULL = 2'd2
+  } out_op_e;
+
+  typedef struct packed {
+    out_op_e          op;
+    rslot_t           slot;
+    logic [LEN_W-1:0] len_m1;
+    logic             last;
+    logic             cut;
+    class_t           cls;
+    node_t            src;
+    logic             free;
+    ctx_t             free_ctx;
+    pchunk_t          free_pchunk;
+  } out_entry_t;
+
+  // Chunk table match
+  typedef struct packed {
+    logic    hit;
+    pchunk_t pchunk;
+  } cam_t;
+
+  // Loss sweep record per context: the expected number it waits on and since when
+  typedef struct packed {
+    seq_t   wait_e;
+    timer_t since;
+  } stamp_t;
+
+  // Egress beat on its way to the host port
+  typedef struct packed {
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    logic              cut;
+    logic              null_beat;
+    class_t            cls;
+    node_t             src;
+  } beat_meta_t;
+
+  typedef struct packed {
+    logic [HOST_W-1:0] data;
+    beat_meta_t        meta;
+  } out_beat_t;
+
+  function automatic logic slot_done(slot_state_e state);
+    return state == SLOT_ARRIVED || state == SLOT_LOST || state == SLOT_RETURNED;
+  endfunction
+
+endpackage
