@@ -1,31 +1,670 @@
+// Egress credit scheduler. Each cycle at most one context is picked from hungry bitmaps
+// (restart standing chunks, then class 3, then the egress packet owners, then round robin)
+// and committed in the next cycle, where G moves up by one chunk, a free physical chunk is
+// placed in rob and a GRANT is queued. Picks read registered headroom flags that already count
+// the one commit in flight, so free chunks, pacer tokens and class pools are never overdrawn.
+
+`include "lfa_assert.svh"
+
 module lfa_egrant
   import lfa_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  cfg_t                                   cfg_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // cfg_t carries the fields of every unit, and egrant reads only its own
+    // verilator lint_off UNUSEDSIGNAL
+    input  cfg_t                           cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
     // VOQ_STATE from lrx, GRANT to ltx
-    input  logic                                   vs_valid_i,
-    output logic                                   vs_ready_o,
-    input  vs_msg_t                                vs_i,
-    output logic                                   grant_valid_o,
-    input  logic                                   grant_ready_i,
-    output grant_msg_t                             grant_o,
+    input  logic                           vs_valid_i,
+    output logic                           vs_ready_o,
+    input  vs_msg_t                        vs_i,
+    output logic                           grant_valid_o,
+    input  logic                           grant_ready_i,
+    output grant_msg_t                     grant_o,
     // rob
-    output logic                                   alloc_valid_o,
-    output chunk_alloc_t                           alloc_o,
-    input  logic                                   free_valid_i,
-    input  chunk_free_t                            free_i,
-    output logic                                   edge_valid_o,
-    output rob_edge_t                              edge_o,
-    output logic                                   flush_valid_o,
-    output node_t                                  flush_src_o,
-    input  logic                                   flush_done_i,
-    output epoch_t [NUM_NODES-1:0]                 peer_epoch_o,
-    output logic [NUM_NODES-1:0]                   peer_sync_o,
-    input  logic [NUM_CLASSES-1:0]                 owner_valid_i,
-    input  node_t [NUM_CLASSES-1:0]                owner_node_i,
-    output egrant_evt_t                            evt_o
+    output logic                           alloc_valid_o,
+    output chunk_alloc_t                   alloc_o,
+    input  logic                           free_valid_i,
+    input  chunk_free_t                    free_i,
+    output logic                           edge_valid_o,
+    output rob_edge_t                      edge_o,
+    output logic                           flush_valid_o,
+    output node_t                          flush_src_o,
+    input  logic                           flush_done_i,
+    output epoch_t       [  NUM_NODES-1:0] peer_epoch_o,
+    output logic         [  NUM_NODES-1:0] peer_sync_o,
+    input  logic         [NUM_CLASSES-1:0] owner_valid_i,
+    input  node_t        [NUM_CLASSES-1:0] owner_node_i,
+    output egrant_evt_t                    evt_o
 );
+
+  localparam int unsigned HELD_W = PCHUNK_CNT_W;
+  localparam int unsigned ROOM_W = HELD_W + 2;
+  localparam class_t TOP = class_t'(NUM_CLASSES - 1);
+
+  typedef logic [HELD_W-1:0] held_t;
+  typedef logic signed [ROOM_W-1:0] room_t;
+
+  // Context state
+  chunk_no_t [NUM_CTX-1:0] grant_edge_q;
+  seq_t [NUM_CTX-1:0] demand_q;
+  held_t [NUM_CTX-1:0] held_q;
+  logic [NUM_CTX-1:0] hungry_q;
+  logic [NUM_CTX-1:0] sent_known_q;
+
+  // Class holdings, with class 3 counted only beyond standing credit
+  held_t [2:0] class_held_q;
+  held_t top_extra_q;
+
+  // Registered inputs
+  logic ready_q;
+  logic free_valid_q;
+  chunk_free_t free_q;
+  logic [2:0] owner_valid_q;
+  node_t [2:0] owner_node_q;
+  logic [2:0] owner_changed_q;
+
+  // Per peer
+  logic [NUM_NODES-1:0] node_en;
+  logic [NUM_NODES-1:0] node_live;
+  logic [NUM_NODES-1:0] node_wait;
+  logic [NUM_NODES-1:0] node_ok;
+  logic [NUM_NODES-1:0] standing;
+  timer_t [NUM_NODES-1:0] cap_q;
+  logic cap_active;
+
+  // VOQ_STATE pipeline
+  logic vs_accept;
+  logic vs1_valid_q;
+  vs_msg_t vs1_q;
+  ctx_t vs1_ctx;
+  seq_t sent_rdata;
+  seq_t sent_stored;
+  logic sent_wr_valid_q;
+  ctx_t sent_wr_ctx_q;
+  seq_t sent_wr_q;
+  logic vs_update;
+  logic vs_newer;
+  seq_t sent_new;
+  seq_t skip_new;
+  seq_t demand_new;
+  logic vs_hungry;
+
+  // Pick stage
+  logic free_ok;
+  logic tokens_low_ok;
+  logic tokens_top_ok;
+  logic [2:0] class_one_q;
+  logic [2:0] class_two_q;
+  logic [2:0] other_one_q;
+  logic [2:0] other_two_q;
+  logic top_one_q;
+  logic top_two_q;
+  logic [2:0] class_ok;
+  logic [2:0] other_ok;
+  logic top_ok;
+  ctx_t [2:0] owner_ctx;
+  logic [NUM_CTX-1:0] owner_hot;
+  logic [NUM_NODES-1:0] top_req;
+  logic [2:0] owner_req;
+  logic [NUM_CTX-1:0] other_req;
+  logic top_valid;
+  node_t top_node;
+  logic owner_valid;
+  logic [1:0] owner_pick;
+  logic other_valid;
+  ctx_t other_ctx;
+  logic inject_valid;
+  node_t inject_node;
+  logic take_inject;
+  logic take_top;
+  logic take_owner;
+  logic take_other;
+  logic pick_valid;
+  ctx_t pick_ctx;
+
+  // Commit stage
+  logic commit_valid_q;
+  logic commit_inject_q;
+  ctx_t commit_ctx_q;
+  node_t commit_node;
+  class_t commit_class;
+  chunk_no_t commit_edge_new;
+  held_t commit_held_old;
+  logic commit_same_free;
+  held_t commit_held_new;
+  seq_t commit_demand;
+  logic commit_hungry;
+  pchunk_t commit_pchunk;
+  held_t free_held_new;
+  class_t free_class;
+
+  // Restart and queue
+  logic clear_valid;
+  node_t clear_node;
+  logic [NUM_NODES-1:0] ack_set;
+  logic [NUM_NODES-1:0] restart_set;
+  ctx_t queue_edge_ctx;
+  logic restart_done;
+  logic restart_repeat;
+  logic stale_vs;
+
+  // Class 3 is served first whoever owns its egress, so its owner is not used
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_owner;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_owner = owner_valid_i[TOP] ^ (|owner_node_i[TOP]);
+
+  // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q         <= 1'b0;
+      free_valid_q    <= 1'b0;
+      free_q          <= '0;
+      owner_valid_q   <= '0;
+      owner_node_q    <= '0;
+      owner_changed_q <= '0;
+    end else begin
+      ready_q      <= 1'b1;
+      free_valid_q <= free_valid_i;
+      if (free_valid_i) begin
+        free_q <= free_i;
+      end
+      for (int c = 0; c < 3; c++) begin
+        owner_valid_q[c] <= owner_valid_i[c];
+        owner_node_q[c] <= owner_node_i[c];
+        owner_changed_q[c] <= (owner_valid_i[c] != owner_valid_q[c]) ||
+            (owner_valid_i[c] && owner_node_i[c] != owner_node_q[c]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // VOQ_STATE pipeline
+  // ---------------------------------------------------------------------------
+
+  assign vs_ready_o = ready_q;
+  assign vs_accept  = vs_valid_i && vs_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vs1_valid_q <= 1'b0;
+      vs1_q       <= '0;
+    end else begin
+      vs1_valid_q <= vs_accept;
+      if (vs_accept) begin
+        vs1_q <= vs_i;
+      end
+    end
+  end
+
+  lfa_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(SEQ_W)
+  ) u_sent_ram (
+      .clk_i  (clk_i),
+      .we_i   (vs_update),
+      .waddr_i(vs1_ctx),
+      .wdata_i(sent_new),
+      .re_i   (vs_accept),
+      .raddr_i(voq_of(vs_i.peer, vs_i.cls)),
+      .rdata_o(sent_rdata)
+  );
+
+  assign vs1_ctx = voq_of(vs1_q.peer, vs1_q.cls);
+
+  // The RAM returns old contents for a write in the cycle of the read
+  assign sent_stored = (sent_wr_valid_q && sent_wr_ctx_q == vs1_ctx) ? sent_wr_q : sent_rdata;
+  assign vs_newer = !sent_known_q[vs1_ctx] || !seq_lt(vs1_q.sent, sent_stored);
+  assign sent_new = vs_newer ? vs1_q.sent : sent_stored;
+  // A late VOQ_STATE returns nothing, because its range may hold cells sent since
+  assign skip_new = vs_newer ? vs1_q.skip : sent_new;
+  assign demand_new = seq_lt(demand_q[vs1_ctx], vs1_q.demand) ? vs1_q.demand : demand_q[vs1_ctx];
+
+  always_comb begin
+    chunk_no_t grant_edge_now;
+    grant_edge_now = (commit_valid_q && commit_ctx_q == vs1_ctx) ? commit_edge_new :
+        grant_edge_q[vs1_ctx];
+    vs_hungry = seq_lt({grant_edge_now, 2'b00}, demand_new);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_wr_valid_q <= 1'b0;
+      sent_wr_ctx_q   <= '0;
+      sent_wr_q       <= '0;
+      edge_valid_o    <= 1'b0;
+      edge_o          <= '0;
+    end else begin
+      sent_wr_valid_q <= vs_update;
+      edge_valid_o    <= vs_update;
+      if (vs_update) begin
+        sent_wr_ctx_q <= vs1_ctx;
+        sent_wr_q     <= sent_new;
+        edge_o.ctx    <= vs1_ctx;
+        edge_o.sent   <= sent_new;
+        edge_o.skip   <= skip_new;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Restart and peer state
+  // ---------------------------------------------------------------------------
+
+  lfa_egrant_restart u_restart (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (cfg_i.enable),
+      .peer_mask_i     (cfg_i.peer_mask),
+      .drain_time_i    (cfg_i.drain_time),
+      .guard_time_i    (cfg_i.guard_time),
+      .resync_period_i (cfg_i.resync_period),
+      .standing_i      (cfg_i.standing_credit),
+      .vs_valid_i      (vs1_valid_q),
+      .vs_node_i       (vs1_q.peer),
+      .vs_epoch_i      (vs1_q.epoch),
+      .vs_restart_i    (vs1_q.restart),
+      .vs_update_o     (vs_update),
+      .node_en_o       (node_en),
+      .node_live_o     (node_live),
+      .node_wait_o     (node_wait),
+      .peer_epoch_o    (peer_epoch_o),
+      .peer_sync_o     (peer_sync_o),
+      .flush_valid_o   (flush_valid_o),
+      .flush_src_o     (flush_src_o),
+      .flush_done_i    (flush_done_i),
+      .inject_valid_o  (inject_valid),
+      .inject_node_o   (inject_node),
+      .inject_take_i   (take_inject),
+      .clear_valid_o   (clear_valid),
+      .clear_node_o    (clear_node),
+      .ack_set_o       (ack_set),
+      .restart_set_o   (restart_set),
+      .restart_done_o  (restart_done),
+      .restart_repeat_o(restart_repeat),
+      .stale_vs_o      (stale_vs)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Headroom flags
+  // ---------------------------------------------------------------------------
+
+  lfa_egrant_pool u_pool (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .take_i      (commit_valid_q),
+      .pchunk_o    (commit_pchunk),
+      .put_i       (free_valid_q),
+      .put_pchunk_i(free_q.pchunk),
+      .ok_o        (free_ok)
+  );
+
+  lfa_egrant_pacer u_pacer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rate_i        (cfg_i.pacer_rate),
+      .take_i        (commit_valid_q && !commit_inject_q),
+      .take_forced_i (commit_valid_q && commit_inject_q),
+      .refund_valid_i(free_valid_q),
+      .used_bytes_i  (free_q.used_bytes),
+      .ok_low_o      (tokens_low_ok),
+      .ok_top_o      (tokens_top_ok)
+  );
+
+  // Class pools. Each flag pair is computed from the counts at the start of the cycle less
+  // the commit under way, and the pick in the next cycle discounts the commit then.
+  always_comb begin
+    for (int c = 0; c < 3; c++) begin
+      owner_ctx[c] = voq_of(owner_node_q[c], class_t'(c));
+    end
+    owner_hot = '0;
+    for (int c = 0; c < 3; c++) begin
+      if (owner_valid_q[c]) begin
+        owner_hot[owner_ctx[c]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_one_q <= '0;
+      class_two_q <= '0;
+      other_one_q <= '0;
+      other_two_q <= '0;
+      top_one_q   <= 1'b0;
+      top_two_q   <= 1'b0;
+    end else begin
+      for (int c = 0; c < 3; c++) begin
+        room_t class_room;
+        room_t other_room;
+        held_t owner_held;
+        logic  class_taking;
+        logic  other_taking;
+        owner_held = owner_valid_q[c] ? held_q[owner_ctx[c]] : '0;
+        class_taking = commit_valid_q && commit_class == class_t'(c);
+        other_taking = class_taking && !(owner_valid_q[c] && commit_ctx_q == owner_ctx[c]);
+        class_room = room_t'(cfg_i.class_pool[c]) - room_t'(class_held_q[c]) -
+            room_t'(class_taking);
+        other_room = room_t'(cfg_i.class_pool[c]) - room_t'(cfg_i.owner_reserve) -
+            (room_t'(class_held_q[c]) - room_t'(owner_held)) - room_t'(other_taking);
+        class_one_q[c] <= class_room >= room_t'(1);
+        class_two_q[c] <= class_room >= room_t'(2);
+        other_one_q[c] <= other_room >= room_t'(1);
+        other_two_q[c] <= other_room >= room_t'(2);
+      end
+      begin
+        room_t top_room;
+        top_room = room_t'(cfg_i.class_pool[TOP]) - room_t'(top_extra_q) -
+            room_t'(commit_valid_q && commit_class == TOP);
+        top_one_q <= top_room >= room_t'(1);
+        top_two_q <= top_room >= room_t'(2);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < 3; c++) begin
+      logic class_taking;
+      class_taking = commit_valid_q && commit_class == class_t'(c);
+      class_ok[c] = class_two_q[c] || (class_one_q[c] && !class_taking);
+      other_ok[c] = !owner_changed_q[c] && (other_two_q[c] || (other_one_q[c] &&
+          !(class_taking && !(owner_valid_q[c] && commit_ctx_q == owner_ctx[c]))));
+    end
+    top_ok = top_two_q || (top_one_q && !(commit_valid_q && commit_class == TOP));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Source cap
+  // ---------------------------------------------------------------------------
+
+  // A commit loads cap - 2, because the commit cycle itself is masked below and the counter
+  // reaches zero in the cycle of the earliest allowed pick.
+  assign cap_active = (cfg_i.source_cap >= timer_t'(2));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_q <= '0;
+    end else begin
+      for (int n = 0; n < NUM_NODES; n++) begin
+        if (commit_valid_q && !commit_inject_q && commit_node == node_t'(n)) begin
+          cap_q[n] <= cap_active ? cfg_i.source_cap - timer_t'(2) : '0;
+        end else if (cap_q[n] != '0) begin
+          cap_q[n] <= cap_q[n] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < NUM_NODES; n++) begin
+      node_ok[n] = node_live[n] && cap_q[n] == '0 &&
+          !(cap_active && commit_valid_q && commit_node == node_t'(n));
+      standing[n] = held_q[voq_of(node_t'(n), TOP)] < held_t'(cfg_i.standing_credit);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pick
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int n = 0; n < NUM_NODES; n++) begin
+      ctx_t ctx;
+      ctx = voq_of(node_t'(n), TOP);
+      top_req[n] = node_ok[n] && !(commit_valid_q && commit_ctx_q == ctx) && tokens_top_ok &&
+          free_ok &&
+          (standing[n] || (hungry_q[ctx] && top_ok));
+    end
+    for (int c = 0; c < 3; c++) begin
+      owner_req[c] = owner_valid_q[c] && hungry_q[owner_ctx[c]] && node_ok[owner_node_q[c]] &&
+          !(commit_valid_q && commit_ctx_q == owner_ctx[c]) && class_ok[c] && tokens_low_ok &&
+          free_ok;
+    end
+    for (int i = 0; i < NUM_CTX; i++) begin
+      class_t cls;
+      cls = voq_class(ctx_t'(i));
+      other_req[i] = 1'b0;
+      if (cls != TOP) begin
+        other_req[i] = hungry_q[i] && !owner_hot[i] && node_ok[voq_node(ctx_t'(i))] &&
+            !(commit_valid_q && commit_ctx_q == ctx_t'(i)) && class_ok[cls[1:0]] &&
+            other_ok[cls[1:0]] && tokens_low_ok && free_ok;
+      end
+    end
+  end
+
+  lfa_egrant_rr #(
+      .WIDTH(NUM_NODES)
+  ) u_top_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (top_req),
+      .advance_i(take_top),
+      .valid_o  (top_valid),
+      .idx_o    (top_node)
+  );
+
+  lfa_egrant_rr #(
+      .WIDTH(3)
+  ) u_owner_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (owner_req),
+      .advance_i(take_owner),
+      .valid_o  (owner_valid),
+      .idx_o    (owner_pick)
+  );
+
+  lfa_egrant_rr #(
+      .WIDTH(NUM_CTX)
+  ) u_other_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (other_req),
+      .advance_i(take_other),
+      .valid_o  (other_valid),
+      .idx_o    (other_ctx)
+  );
+
+  assign take_inject = inject_valid && free_ok;
+  assign take_top = !take_inject && top_valid;
+  assign take_owner = !take_inject && !top_valid && owner_valid;
+  assign take_other = !take_inject && !top_valid && !owner_valid && other_valid;
+  assign pick_valid = take_inject || take_top || take_owner || take_other;
+
+  always_comb begin
+    if (take_inject) begin
+      pick_ctx = voq_of(inject_node, TOP);
+    end else if (take_top) begin
+      pick_ctx = voq_of(top_node, TOP);
+    end else if (take_owner) begin
+      pick_ctx = owner_ctx[owner_pick];
+    end else begin
+      pick_ctx = other_ctx;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_q  <= 1'b0;
+      commit_inject_q <= 1'b0;
+      commit_ctx_q    <= '0;
+    end else begin
+      commit_valid_q  <= pick_valid;
+      commit_inject_q <= take_inject;
+      if (pick_valid) begin
+        commit_ctx_q <= pick_ctx;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit
+  // ---------------------------------------------------------------------------
+
+  assign commit_node = voq_node(commit_ctx_q);
+  assign commit_class = voq_class(commit_ctx_q);
+  assign commit_edge_new = grant_edge_q[commit_ctx_q] + 1'b1;
+  assign commit_held_old = held_q[commit_ctx_q];
+  assign commit_same_free = commit_valid_q && free_valid_q && free_q.ctx == commit_ctx_q;
+  assign commit_held_new = commit_same_free ? commit_held_old : commit_held_old + 1'b1;
+  assign commit_demand = (vs_update && vs1_ctx == commit_ctx_q) ? demand_new :
+      demand_q[commit_ctx_q];
+  assign commit_hungry = seq_lt({commit_edge_new, 2'b00}, commit_demand);
+  assign free_held_new = held_q[free_q.ctx] - 1'b1;
+  assign free_class = voq_class(free_q.ctx);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_o <= 1'b0;
+      alloc_o       <= '0;
+    end else begin
+      alloc_valid_o <= commit_valid_q;
+      if (commit_valid_q) begin
+        alloc_o.ctx      <= commit_ctx_q;
+        alloc_o.chunk_no <= grant_edge_q[commit_ctx_q];
+        alloc_o.pchunk   <= commit_pchunk;
+      end
+    end
+  end
+
+  // Context arrays
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_edge_q <= '0;
+      demand_q     <= '0;
+      held_q       <= '0;
+      hungry_q     <= '0;
+      sent_known_q <= '0;
+    end else begin
+      if (free_valid_q && !commit_same_free) begin
+        held_q[free_q.ctx] <= free_held_new;
+      end
+
+      if (commit_valid_q) begin
+        grant_edge_q[commit_ctx_q] <= commit_edge_new;
+        held_q[commit_ctx_q] <= commit_held_new;
+        hungry_q[commit_ctx_q] <= commit_hungry;
+      end
+
+      if (vs_update) begin
+        demand_q[vs1_ctx]     <= demand_new;
+        hungry_q[vs1_ctx]     <= vs_hungry;
+        sent_known_q[vs1_ctx] <= 1'b1;
+      end
+
+      if (clear_valid) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          grant_edge_q[voq_of(clear_node, class_t'(c))] <= '0;
+          demand_q[voq_of(clear_node, class_t'(c))]     <= '0;
+          hungry_q[voq_of(clear_node, class_t'(c))]     <= 1'b0;
+          sent_known_q[voq_of(clear_node, class_t'(c))] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Class counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_held_q <= '0;
+      top_extra_q  <= '0;
+    end else begin
+      held_t top_extra;
+      top_extra = top_extra_q;
+      for (int c = 0; c < 3; c++) begin
+        class_held_q[c] <= class_held_q[c] +
+            held_t'(commit_valid_q && commit_class == class_t'(c)) -
+            held_t'(free_valid_q && free_class == class_t'(c));
+      end
+      // A free is taken before a commit to the same context
+      if (free_valid_q && free_class == TOP &&
+          held_q[free_q.ctx] > held_t'(cfg_i.standing_credit)) begin
+        top_extra = top_extra - 1'b1;
+      end
+      if (commit_valid_q && commit_class == TOP &&
+          commit_held_old - held_t'(commit_same_free) >= held_t'(cfg_i.standing_credit)) begin
+        top_extra = top_extra + 1'b1;
+      end
+      top_extra_q <= top_extra;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // GRANT queue and events
+  // ---------------------------------------------------------------------------
+
+  lfa_egrant_queue u_queue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (cfg_i.enable),
+      .node_en_i     (node_en),
+      .node_live_i   (node_live),
+      .node_wait_i   (node_wait),
+      .epoch_i       (peer_epoch_o),
+      .answer_valid_i(vs_update),
+      .answer_ctx_i  (vs1_ctx),
+      .commit_valid_i(commit_valid_q && !commit_inject_q),
+      .commit_ctx_i  (commit_ctx_q),
+      .ack_set_i     (ack_set),
+      .restart_set_i (restart_set),
+      .edge_ctx_o    (queue_edge_ctx),
+      .edge_i        (grant_edge_q[queue_edge_ctx]),
+      .grant_valid_o (grant_valid_o),
+      .grant_ready_i (grant_ready_i),
+      .grant_o       (grant_o)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_o <= '0;
+    end else begin
+      evt_o.restart_done   <= restart_done;
+      evt_o.restart_repeat <= restart_repeat;
+      evt_o.stale_vs       <= stale_vs;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic commit_reason;
+  logic clear_clash;
+  int unsigned held_total;
+
+  assign commit_reason = commit_inject_q || hungry_q[commit_ctx_q] ||
+      (commit_class == TOP && commit_held_old < held_t'(cfg_i.standing_credit));
+  assign clear_clash = (commit_valid_q && commit_node == clear_node) ||
+      (vs_update && vs1_q.peer == clear_node);
+  assign held_total = 32'(class_held_q[0]) + 32'(class_held_q[1]) + 32'(class_held_q[2]) +
+      32'(top_extra_q);
+`endif
+
+  // Lint counts the disable-iff term of an assertion as a synchronous use of the reset
+  // verilator lint_off SYNCASYNCNET
+  `LFA_ASSERT(a_eg_free_held, free_valid_q |-> held_q[free_q.ctx] != '0, clk_i, rst_ni)
+  `LFA_ASSERT(a_eg_commit_reason, commit_valid_q |-> commit_reason, clk_i, rst_ni)
+  `LFA_ASSERT(a_eg_pick_live, (pick_valid && !take_inject) |-> node_live[voq_node(pick_ctx)],
+              clk_i, rst_ni)
+  `LFA_ASSERT(a_eg_clear_quiet, clear_valid |-> !clear_clash, clk_i, rst_ni)
+  `LFA_ASSERT(a_eg_held_total, held_total <= ROB_CHUNKS, clk_i, rst_ni)
+  `LFA_ASSERT(a_eg_free_class_held,
+              (free_valid_q && free_class != TOP) |-> class_held_q[free_class[1:0]] != '0, clk_i,
+              rst_ni)
+  `LFA_ASSERT_KNOWN(a_eg_alloc_known, alloc_valid_o, clk_i, rst_ni)
+  `LFA_ASSERT_KNOWN(a_eg_edge_known, edge_valid_o, clk_i, rst_ni)
+  `LFA_ASSERT_KNOWN(a_eg_free_known, free_valid_i, clk_i, rst_ni)
+  `LFA_ASSERT_KNOWN(a_eg_vs_known, vs_valid_i, clk_i, rst_ni)
+  `LFA_ASSERT(a_eg_alloc_payload_known, alloc_valid_o |-> !$isunknown(alloc_o), clk_i, rst_ni)
+  // verilator lint_on SYNCASYNCNET
+  `LFA_COVER(c_eg_owner_pick, take_owner, clk_i, rst_ni)
+  `LFA_COVER(c_eg_top_over_other, take_top && other_valid, clk_i, rst_ni)
+  `LFA_COVER(c_eg_same_ctx_free_commit, commit_valid_q && commit_same_free, clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,978 @@
+// Unit testbench of lfa_egrant: sources and rob are played here, the reference model checks
+
+module tb_lfa_egrant;
+  import lfa_pkg::*;
+  import lfa_egrant_ref_pkg::*;
+
+  typedef enum int {
+    SRC_IDLE,
+    SRC_RESTARTING,
+    SRC_SYNC
+  } src_state_e;
+
+  typedef enum int {
+    PLAN_NONE,
+    PLAN_REPEAT,
+    PLAN_RESTART
+  } src_plan_e;
+
+  typedef struct {
+    pchunk_t   pchunk;
+    chunk_no_t chunk_no;
+    longint    ready;
+  } held_chunk_t;
+
+  // Traffic knobs of one phase
+  typedef struct {
+    string name;
+    int cycles;
+    int peers;
+    int class_mask;
+    int demand_pct;
+    int top_pct;
+    int backlog;
+    int late_pct;
+    int return_pct;
+    int plan_pct;
+    int deaf_pct;
+    int ready_pct;
+    int vs_gap_pct;
+    int free_min;
+    int free_max;
+    bit full_chunks;
+    bit owner_mode;
+    int packet_max;
+    bit mid_reset;
+    bit toggle_peer;
+    int disabled_start;
+  } phase_t;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+
+  logic vs_valid;
+  logic vs_ready;
+  vs_msg_t vs;
+  logic grant_valid;
+  logic grant_ready;
+  grant_msg_t grant;
+  logic alloc_valid;
+  chunk_alloc_t alloc;
+  logic free_valid;
+  chunk_free_t free;
+  logic edge_valid;
+  rob_edge_t rob_edge;
+  logic flush_valid;
+  node_t flush_src;
+  logic flush_done;
+  epoch_t [NUM_NODES-1:0] peer_epoch;
+  logic [NUM_NODES-1:0] peer_sync;
+  logic [NUM_CLASSES-1:0] owner_valid;
+  node_t [NUM_CLASSES-1:0] owner_node;
+  egrant_evt_t evt;
+
+  lfa_egrant dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .vs_valid_i   (vs_valid),
+      .vs_ready_o   (vs_ready),
+      .vs_i         (vs),
+      .grant_valid_o(grant_valid),
+      .grant_ready_i(grant_ready),
+      .grant_o      (grant),
+      .alloc_valid_o(alloc_valid),
+      .alloc_o      (alloc),
+      .free_valid_i (free_valid),
+      .free_i       (free),
+      .edge_valid_o (edge_valid),
+      .edge_o       (rob_edge),
+      .flush_valid_o(flush_valid),
+      .flush_src_o  (flush_src),
+      .flush_done_i (flush_done),
+      .peer_epoch_o (peer_epoch),
+      .peer_sync_o  (peer_sync),
+      .owner_valid_i(owner_valid),
+      .owner_node_i (owner_node),
+      .evt_o        (evt)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  egrant_ref model;
+  phase_t ph;
+  longint cycle;
+  bit traffic_on;
+  bit trace;
+  bit vs_hold;
+  bit in_reset;
+
+  // Sources
+  src_state_e src_state[NUM_NODES];
+  epoch_t src_epoch[NUM_NODES];
+  int src_deaf[NUM_NODES];
+  longint src_restart_cycle[NUM_NODES];
+  longint src_ack_cycle[NUM_NODES];
+  src_plan_e src_plan[NUM_NODES];
+  longint src_plan_cycle[NUM_NODES];
+  chunk_no_t src_gedge[NUM_CTX];
+  seq_t src_demand[NUM_CTX];
+  seq_t src_sent[NUM_CTX];
+  seq_t src_reported[NUM_CTX];
+  vs_msg_t src_old[NUM_CTX];
+  bit src_old_valid[NUM_CTX];
+  longint src_old_cycle[NUM_CTX];
+  vs_msg_t vs_queue[$];
+  int active_nodes[$];
+
+  // Rob
+  held_chunk_t rob_chunks[NUM_CTX][$];
+  bit rob_flushing;
+  node_t rob_flush_node;
+  int rob_flush_wait;
+  logic [2:0] rob_owner_valid;
+  node_t rob_owner_node[3];
+  int rob_owner_left[3];
+  longint rob_owner_since[3];
+  int packets_done[3];
+
+  // Edges to rob, expected
+  seq_t edge_stored[NUM_CTX];
+  bit edge_known[NUM_CTX];
+  rob_edge_t edge_expect[$];
+
+  // Event counters
+  int cnt_done;
+  int cnt_repeat;
+  int cnt_stale;
+  int total_errors;
+  int total_allocs;
+
+  function automatic int rand_range(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return int'($urandom % 100) < pct;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+
+  function automatic cfg_t base_cfg();
+    cfg_t c;
+    c = '0;
+    c.resync_period = timer_t'(600);
+    c.drain_time = timer_t'(60);
+    c.guard_time = timer_t'(2000);
+    c.pacer_rate = RATE_W'(2048);
+    c.source_cap = '0;
+    c.standing_credit = 3'd1;
+    c.owner_reserve = PCHUNK_CNT_W'(ROB_CHUNKS / 16);
+    for (int k = 0; k < NUM_CLASSES; k++) c.class_pool[k] = PCHUNK_CNT_W'(ROB_CHUNKS / 8);
+    return c;
+  endfunction
+
+  function automatic void pick_peers(int count);
+    active_nodes.delete();
+    cfg.peer_mask = '0;
+    while (active_nodes.size() < count) begin
+      int n = rand_range(0, NUM_NODES - 1);
+      if (!cfg.peer_mask[n]) begin
+        cfg.peer_mask[n] = 1'b1;
+        active_nodes.push_back(n);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Source behaviour
+  // ---------------------------------------------------------------------------
+
+  function automatic void source_reset_all();
+    for (int n = 0; n < NUM_NODES; n++) begin
+      src_state[n] = SRC_IDLE;
+      src_epoch[n] = '0;
+      src_deaf[n] = 0;
+      src_plan[n] = PLAN_NONE;
+      src_restart_cycle[n] = 0;
+    end
+    for (int i = 0; i < NUM_CTX; i++) begin
+      src_gedge[i] = '0;
+      src_demand[i] = '0;
+      src_sent[i] = '0;
+      src_reported[i] = '0;
+    end
+    vs_queue.delete();
+  endfunction
+
+  function automatic void send_vs(ctx_t ctx, bit restart);
+    vs_msg_t m;
+    m.peer = voq_node(ctx);
+    m.cls = voq_class(ctx);
+    m.epoch = src_epoch[voq_node(ctx)];
+    m.sent = src_sent[ctx];
+    m.demand = src_demand[ctx];
+    m.skip = src_sent[ctx];
+    m.restart = restart;
+    // RESTART goes ahead of queued reports so that its timing against the guard holds
+    if (restart && !vs_hold) vs_queue.push_front(m);
+    else vs_queue.push_back(m);
+    if (!restart) begin
+      src_reported[ctx] = src_demand[ctx];
+      if (chance(50)) begin
+        src_old[ctx] = m;
+        src_old_valid[ctx] = 1;
+        src_old_cycle[ctx] = cycle;
+      end
+    end
+  endfunction
+
+  // A late copy lives no longer than the drain time, as in the fabric
+  function automatic bit late_ok(ctx_t ctx);
+    return src_old_valid[ctx] && cycle - src_old_cycle[ctx] < longint'(cfg.drain_time);
+  endfunction
+
+  function automatic void source_restart(int n);
+    src_state[n] = SRC_RESTARTING;
+    src_restart_cycle[n] = cycle;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      ctx_t ctx = voq_of(node_t'(n), class_t'(c));
+      src_gedge[ctx] = '0;
+      src_demand[ctx] = '0;
+      src_sent[ctx] = '0;
+      src_reported[ctx] = '0;
+    end
+    send_vs(voq_of(node_t'(n), class_t'(3)), 1'b1);
+  endfunction
+
+  function automatic void source_grant(grant_msg_t g);
+    int   n = int'(g.peer);
+    ctx_t ctx = voq_of(g.peer, g.cls);
+    if (g.restart) begin
+      if (src_state[n] == SRC_RESTARTING) return;
+      if (src_state[n] == SRC_SYNC && cycle - src_ack_cycle[n] < longint'(cfg.guard_time)) return;
+      if (src_deaf[n] > 0) begin
+        src_deaf[n]--;
+        return;
+      end
+      source_restart(n);
+    end else if (g.restart_ack) begin
+      if (src_state[n] == SRC_RESTARTING) begin
+        src_state[n] = SRC_SYNC;
+        src_ack_cycle[n] = cycle;
+        src_epoch[n] = g.epoch;
+        src_gedge[ctx] = g.grant_edge;
+        if (traffic_on && chance(ph.plan_pct)) begin
+          if (chance(50)) begin
+            src_plan[n] = PLAN_REPEAT;
+            src_plan_cycle[n] = cycle + longint'(cfg.guard_time) / 4;
+          end else begin
+            src_plan[n] = PLAN_RESTART;
+            src_plan_cycle[n] = cycle + longint'(cfg.guard_time) + 300;
+          end
+        end
+      end
+    end else if (src_state[n] == SRC_SYNC && g.epoch == src_epoch[n] && chunk_lt(
+            src_gedge[ctx], g.grant_edge
+        )) begin
+      src_gedge[ctx] = g.grant_edge;
+    end
+  endfunction
+
+  // One cycle of source activity
+  function automatic void source_step();
+    int   n;
+    ctx_t ctx;
+    int   cls;
+    if (active_nodes.size() == 0) return;
+
+    // Planned repeats and restarts
+    foreach (active_nodes[k]) begin
+      int p = active_nodes[k];
+      if (src_plan[p] != PLAN_NONE && cycle >= src_plan_cycle[p] && src_state[p] == SRC_SYNC) begin
+        if (src_plan[p] == PLAN_REPEAT) send_vs(voq_of(node_t'(p), class_t'(3)), 1'b1);
+        else source_restart(p);
+        src_plan[p] = PLAN_NONE;
+      end
+      if (src_state[p] == SRC_RESTARTING && cycle - src_restart_cycle[p] > 8000) begin
+        source_restart(p);
+      end
+    end
+
+    n = active_nodes[rand_range(0, active_nodes.size()-1)];
+    do cls = rand_range(0, 3); while (!ph.class_mask[cls]);
+    ctx = voq_of(node_t'(n), class_t'(cls));
+
+    if (src_state[n] != SRC_SYNC) begin
+      // An unsynchronised source may still have an old VOQ_STATE in flight
+      if (chance(ph.late_pct) && late_ok(ctx)) begin
+        vs_queue.push_back(src_old[ctx]);
+        src_old_valid[ctx] = 0;
+      end
+      return;
+    end
+
+    // New cells
+    if (chance(
+            ph.demand_pct
+        ) && (cls != 3 || chance(
+            ph.top_pct
+        )) && int'(seq_t'(src_demand[ctx] - src_sent[ctx])) < ph.backlog) begin
+      src_demand[ctx] = src_demand[ctx] + seq_t'(rand_range(1, 12));
+    end
+
+    // Cells leave against credit
+    if (chance(60)) begin
+      seq_t limit = {src_gedge[ctx], 2'b00};
+      if (seq_lt(src_sent[ctx], limit) && seq_lt(src_sent[ctx], src_demand[ctx])) begin
+        int room = int'(seq_t'(limit - src_sent[ctx]));
+        int queued = int'(seq_t'(src_demand[ctx] - src_sent[ctx]));
+        int step = rand_range(1, 8);
+        if (step > room) step = room;
+        if (step > queued) step = queued;
+        src_sent[ctx] = src_sent[ctx] + seq_t'(step);
+      end
+    end
+
+    // Credit return from an empty queue holding part of a chunk
+    if (cls != 3 && src_sent[ctx] == src_demand[ctx] && src_sent[ctx][1:0] != 2'b00 && seq_lt(
+            src_sent[ctx], {src_gedge[ctx], 2'b00}
+        ) && chance(
+            ph.return_pct
+        )) begin
+      vs_msg_t m;
+      seq_t boundary = {src_sent[ctx][15:2] + 1'b1, 2'b00};
+      m.peer = node_t'(n);
+      m.cls = class_t'(cls);
+      m.epoch = src_epoch[n];
+      m.skip = src_sent[ctx];
+      m.sent = boundary;
+      m.demand = boundary;
+      m.restart = 1'b0;
+      src_sent[ctx] = boundary;
+      src_demand[ctx] = boundary;
+      src_reported[ctx] = boundary;
+      vs_queue.push_back(m);
+      return;
+    end
+
+    // Threshold crossings, resync, late and duplicated reports
+    if (vs_queue.size() > 4) return;
+    if (int'(seq_t'(src_demand[ctx] - src_reported[ctx])) >= 4 || (seq_lt(
+            src_sent[ctx], src_demand[ctx]
+        ) && !seq_lt(
+            src_sent[ctx], {src_gedge[ctx] - 1'b1, 2'b00}
+        )) || chance(
+            3
+        )) begin
+      send_vs(ctx, 1'b0);
+    end else if (chance(ph.late_pct) && chance(20)) begin
+      // A report of the previous epoch, as if held in the fabric past the drain time
+      vs_msg_t m;
+      m.peer = node_t'(n);
+      m.cls = class_t'(cls);
+      m.epoch = src_epoch[n] - 1'b1;
+      m.sent = seq_t'($urandom);
+      m.demand = m.sent + seq_t'(rand_range(0, 400));
+      m.skip = m.sent;
+      m.restart = 1'b0;
+      vs_queue.push_back(m);
+    end else if (chance(ph.late_pct) && late_ok(ctx)) begin
+      vs_queue.push_back(src_old[ctx]);
+      src_old_valid[ctx] = 0;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Rob behaviour
+  // ---------------------------------------------------------------------------
+
+  function automatic void rob_reset();
+    for (int i = 0; i < NUM_CTX; i++) rob_chunks[i].delete();
+    rob_flushing   = 0;
+    rob_flush_wait = 0;
+    for (int c = 0; c < 3; c++) begin
+      rob_owner_valid[c] = 1'b0;
+      rob_owner_node[c]  = '0;
+      rob_owner_left[c]  = 0;
+      rob_owner_since[c] = cycle;
+    end
+  endfunction
+
+  function automatic void rob_take_free(ctx_t ctx);
+    held_chunk_t h = rob_chunks[ctx].pop_front();
+    free_valid = 1'b1;
+    free.ctx = ctx;
+    free.pchunk = h.pchunk;
+    if (ph.full_chunks || chance(60)) free.used_bytes = 11'(CHUNK_BYTES);
+    else free.used_bytes = 11'(rand_range(0, CHUNK_BYTES));
+  endfunction
+
+  function automatic void rob_new_owner(int c);
+    int pick[$];
+    foreach (active_nodes[k]) begin
+      if (rob_chunks[voq_of(
+              node_t'(active_nodes[k]), class_t'(c)
+          )].size() > 0 || src_demand[voq_of(
+              node_t'(active_nodes[k]), class_t'(c)
+          )] != src_sent[voq_of(
+              node_t'(active_nodes[k]), class_t'(c)
+          )]) begin
+        pick.push_back(active_nodes[k]);
+      end
+    end
+    if (pick.size() == 0) begin
+      rob_owner_valid[c] = 1'b0;
+      return;
+    end
+    rob_owner_valid[c] = 1'b1;
+    rob_owner_node[c]  = node_t'(pick[rand_range(0, pick.size()-1)]);
+    rob_owner_left[c]  = rand_range(2, ph.packet_max);
+    rob_owner_since[c] = cycle;
+  endfunction
+
+  // Drive the free port and flush_done for the next cycle
+  function automatic void rob_step();
+    free_valid = 1'b0;
+    free = '0;
+    flush_done = 1'b0;
+
+    // A flush frees every chunk of the source, one a cycle, then reports done
+    if (rob_flushing) begin
+      if (rob_flush_wait > 0) begin
+        rob_flush_wait--;
+        return;
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        ctx_t ctx = voq_of(rob_flush_node, class_t'(c));
+        if (rob_chunks[ctx].size() > 0) begin
+          rob_take_free(ctx);
+          return;
+        end
+      end
+      flush_done   = 1'b1;
+      rob_flushing = 0;
+      return;
+    end
+
+    // Owners hand over when their packet has drained
+    if (ph.owner_mode) begin
+      for (int c = 0; c < 3; c++) begin
+        if (!rob_owner_valid[c] || rob_owner_left[c] <= 0) begin
+          if (rob_owner_valid[c]) packets_done[c]++;
+          rob_new_owner(c);
+        end
+      end
+    end else if (chance(1)) begin
+      int c = rand_range(0, 2);
+      if (chance(30)) rob_owner_valid[c] = 1'b0;
+      else rob_new_owner(c);
+    end
+
+    // Frees: class 3 and, outside owner mode, every class drain when due
+    for (int tries = 0; tries < 4; tries++) begin
+      ctx_t ctx;
+      int   c;
+      if (ph.owner_mode && chance(70)) begin
+        c = rand_range(0, 2);
+        if (!rob_owner_valid[c]) continue;
+        ctx = voq_of(rob_owner_node[c], class_t'(c));
+      end else begin
+        ctx = voq_of(node_t'(active_nodes[rand_range(0, active_nodes.size()-1)]),
+                     class_t'(rand_range(0, 3)));
+        c = int'(voq_class(ctx));
+        if (ph.owner_mode && c != 3) continue;
+      end
+      // A chunk drains once the source has sent or returned all four of its cells
+      if (rob_chunks[ctx].size() > 0 && rob_chunks[ctx][0].ready <= cycle && !seq_lt(
+              src_sent[ctx], {rob_chunks[ctx][0].chunk_no + 1'b1, 2'b00}
+          )) begin
+        rob_take_free(ctx);
+        if (ph.owner_mode && c != 3) rob_owner_left[c]--;
+        return;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-cycle monitor and drivers, at the falling edge
+  // ---------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    if (!in_reset) begin
+      owner_snap_t owners;
+      cycle++;
+      model.cycle = cycle;
+
+      // Pulses of this cycle
+      if (trace) begin
+        if (flush_valid) $display("%0d FLUSH %0d", cycle, flush_src);
+        if (alloc_valid) begin
+          $display("%0d ALLOC ctx %0d chunk %0d p%0d", cycle, alloc.ctx, alloc.chunk_no,
+                   alloc.pchunk);
+        end
+      end
+      if (flush_valid) begin
+        model.on_flush(flush_src);
+        for (int c = 0; c < NUM_CLASSES; c++) edge_known[voq_of(flush_src, class_t'(c))] = 0;
+        if (rob_flushing) model.error("flush while a flush is running");
+        rob_flushing   = 1;
+        rob_flush_node = flush_src;
+        rob_flush_wait = rand_range(1, 6);
+      end
+      if (alloc_valid) begin
+        held_chunk_t h;
+        model.on_alloc(alloc);
+        total_allocs++;
+        h.pchunk = alloc.pchunk;
+        h.chunk_no = alloc.chunk_no;
+        h.ready = cycle + longint'(rand_range(ph.free_min, ph.free_max));
+        rob_chunks[alloc.ctx].push_back(h);
+      end
+      if (edge_valid) begin
+        if (edge_expect.size() == 0) begin
+          model.error("edge to rob without a VOQ_STATE");
+        end else begin
+          rob_edge_t e;
+          e = edge_expect.pop_front();
+          if (e != rob_edge) begin
+            model.error($sformatf(
+                        "edge ctx %0d sent %0d skip %0d, expected ctx %0d %0d %0d",
+                        rob_edge.ctx,
+                        rob_edge.sent,
+                        rob_edge.skip,
+                        e.ctx,
+                        e.sent,
+                        e.skip
+                        ));
+          end
+        end
+      end
+      cnt_done += int'(evt.restart_done);
+      cnt_repeat += int'(evt.restart_repeat);
+      cnt_stale += int'(evt.stale_vs);
+
+      // Owner-mode progress: a packet never waits for ever
+      if (ph.owner_mode) begin
+        for (int c = 0; c < 3; c++) begin
+          if (rob_owner_valid[c] && cycle - rob_owner_since[c] > 6000) begin
+            model.error($sformatf("class %0d owner %0d stalled", c, rob_owner_node[c]));
+            rob_owner_since[c] = cycle;
+          end
+        end
+      end
+
+      // Inputs for the next rising edge
+      if (traffic_on) source_step();
+      if (!vs_hold) begin
+        vs_valid = 1'b0;
+        if (vs_queue.size() > 0 && !chance(ph.vs_gap_pct)) begin
+          vs_valid = 1'b1;
+          vs = vs_queue[0];
+        end
+      end
+      grant_ready = chance(ph.ready_pct);
+      rob_step();
+      for (int c = 0; c < 3; c++) begin
+        owner_valid[c] = rob_owner_valid[c];
+        owner_node[c]  = rob_owner_node[c];
+      end
+
+      // Transfers at that edge
+      if (trace) begin
+        if (vs_valid && vs_ready) begin
+          $display("%0d VS n%0d c%0d e%0d sent %0d dem %0d skip %0d rs %0d", cycle, vs.peer,
+                   vs.cls, vs.epoch, vs.sent, vs.demand, vs.skip, vs.restart);
+        end
+        if (flush_done) $display("%0d FLUSH_DONE", cycle);
+        if (free_valid) begin
+          $display("%0d FREE ctx %0d p%0d used %0d", cycle, free.ctx, free.pchunk, free.used_bytes);
+        end
+        if (grant_valid && grant_ready) begin
+          $display("%0d GRANT n%0d c%0d e%0d edge %0d rs %0d ack %0d", cycle, grant.peer,
+                   grant.cls, grant.epoch, grant.grant_edge, grant.restart, grant.restart_ack);
+        end
+      end
+      vs_hold = vs_valid && !vs_ready;
+      if (vs_valid && vs_ready) begin
+        vs_msg_t m;
+        ctx_t ctx;
+        m   = vs_queue.pop_front();
+        ctx = voq_of(m.peer, m.cls);
+        if (!m.restart && model.pstate[m.peer] == PS_SYNC && m.epoch == model.epoch[m.peer] &&
+            model.enabled(
+                m.peer
+            )) begin
+          rob_edge_t e;
+          bit newer;
+          newer = !edge_known[ctx] || !seq_lt(m.sent, edge_stored[ctx]);
+          e.ctx = ctx;
+          e.sent = newer ? m.sent : edge_stored[ctx];
+          e.skip = newer ? m.skip : e.sent;
+          edge_stored[ctx] = e.sent;
+          edge_known[ctx] = 1;
+          edge_expect.push_back(e);
+        end
+        model.on_vs(m);
+      end
+      if (free_valid) model.on_free(free);
+      if (grant_valid && grant_ready) begin
+        model.on_grant(grant, peer_sync[grant.peer], peer_epoch[grant.peer]);
+        source_grant(grant);
+      end
+
+      for (int c = 0; c < 3; c++) begin
+        owners.valid[c] = owner_valid[c];
+        owners.node[c]  = owner_node[c];
+      end
+      model.tick(owners);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+
+  // Control steps land between the rising and falling edges, away from both samplers
+  task automatic ctrl_step(int count);
+    repeat (count) begin
+      @(posedge clk);
+      #2;
+    end
+  endtask
+
+  task automatic apply_reset();
+    in_reset = 1;
+    rst_n = 1'b0;
+    vs_valid = 1'b0;
+    vs_hold = 0;
+    free_valid = 1'b0;
+    flush_done = 1'b0;
+    grant_ready = 1'b0;
+    owner_valid = '0;
+    ctrl_step(3);
+    source_reset_all();
+    cnt_done   = 0;
+    cnt_repeat = 0;
+    cnt_stale  = 0;
+    rob_reset();
+    edge_expect.delete();
+    for (int i = 0; i < NUM_CTX; i++) edge_known[i] = 0;
+    model.reset(cycle);
+    model.cfg = '0;
+    rst_n = 1'b1;
+    in_reset = 0;
+  endtask
+
+  task automatic finish_phase();
+    total_errors += model.errors;
+    $display("%0d phase %s: %0d allocs (%0d demand, %0d standing, %0d restart), %0d answers,",
+             cycle, ph.name, model.n_alloc, model.n_demand_grants, model.n_standing_grants,
+             model.n_restart_allocs, model.n_answers);
+    $display("    %0d acks, %0d repeats, %0d restart grants, %0d stale, checks %0d/%0d/%0d,",
+             model.n_acks, model.n_repeats, model.n_restart_grants, model.n_stale,
+             model.n_top_checks, model.n_owner_checks, model.n_other_checks);
+    $display("    class 3 waiting at %0d grants, owners at %0d, %0d peers flushed on disable",
+             model.n_top_waiting, model.n_owner_waiting, model.n_drops);
+    $display("    packets %0d/%0d/%0d, %0d errors", packets_done[0], packets_done[1],
+             packets_done[2], model.errors);
+    if (model.n_alloc == 0 || model.n_acks == 0) begin
+      $display("ERROR phase %s made no grants or restarts", ph.name);
+      total_errors++;
+    end
+  endtask
+
+  // Take a synchronised peer out of the mask, as software may
+  function automatic int peer_off();
+    foreach (active_nodes[k]) begin
+      int n = active_nodes[k];
+      if (src_state[n] == SRC_SYNC && model.pstate[n] == PS_SYNC && src_plan[n] == PLAN_NONE) begin
+        cfg.peer_mask[n] = 1'b0;
+        model.set_cfg(cfg);
+        src_state[n] = SRC_IDLE;
+        return n;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic run_phase(phase_t p, cfg_t c);
+    longint start;
+    int toggle_node = -1;
+    ph = p;
+    model = new();
+    for (int k = 0; k < 3; k++) packets_done[k] = 0;
+    apply_reset();
+    cfg = c;
+    model.top_traffic = p.class_mask[3];
+    pick_peers(p.peers);
+    for (int k = 0; k < p.peers; k++) begin
+      if (chance(p.deaf_pct)) src_deaf[active_nodes[k]] = rand_range(1, 2);
+    end
+
+    // Traffic from peers while the block is disabled is dropped
+    traffic_on = 1;
+    if (p.disabled_start > 0) begin
+      for (int k = 0; k < p.peers; k++) begin
+        src_state[active_nodes[k]] = SRC_SYNC;
+      end
+      cfg.enable = 1'b0;
+      model.set_cfg(cfg);
+      ctrl_step(p.disabled_start);
+      traffic_on = 0;
+      ctrl_step(20);
+      source_reset_all();
+      traffic_on = 1;
+    end
+
+    // Access in the first cycle after reset and enable
+    cfg.enable = 1'b1;
+    model.set_cfg(cfg);
+    start = cycle;
+    while (cycle - start < longint'(p.cycles)) begin
+      ctrl_step(1);
+      if (p.toggle_peer && cycle - start == longint'(p.cycles) / 8) toggle_node = peer_off();
+      if (p.toggle_peer && toggle_node >= 0 &&
+          cycle - start == longint'(p.cycles) / 8 + longint'(cfg.guard_time) + 300) begin
+        cfg.peer_mask[toggle_node] = 1'b1;
+        model.set_cfg(cfg);
+        toggle_node = -1;
+      end
+      if (p.mid_reset && cycle - start == longint'(p.cycles) / 2) begin
+        $display("%0d reset under traffic", cycle);
+        total_errors += model.errors;
+        model.errors = 0;
+        apply_reset();
+        model.top_traffic = p.class_mask[3];
+        model.set_cfg(cfg);
+        for (int k = 0; k < p.peers; k++) begin
+          if (chance(p.deaf_pct)) src_deaf[active_nodes[k]] = rand_range(1, 2);
+        end
+      end
+    end
+
+    // Drain: no new traffic, ltx always ready, every answer must arrive
+    traffic_on   = 0;
+    ph.ready_pct = 100;
+    ctrl_step(int'(cfg.guard_time) + 1000);
+    model.final_check(cnt_done, cnt_repeat, cnt_stale);
+    finish_phase();
+  endtask
+
+  // Pacer: saturating demand, the rate is set by the bucket alone
+  task automatic check_pacer_rate(longint window, longint allocs_before);
+    longint granted = longint'(model.n_alloc) - allocs_before;
+    longint expect_chunks = window * longint'(cfg.pacer_rate) / 16 / longint'(CHUNK_BYTES);
+    $display("    pacer: %0d chunks in %0d cycles, rate allows %0d", granted, window,
+             expect_chunks);
+    if (granted < expect_chunks - 6 || granted > expect_chunks + 10) begin
+      model.error($sformatf("pacer gave %0d chunks, expected %0d", granted, expect_chunks));
+    end
+  endtask
+
+  initial begin
+    int seed;
+    phase_t p;
+    cfg_t c;
+    longint t0;
+    longint a0;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    $display("seed %0d, %0d contexts, %0d chunks", seed, NUM_CTX, ROB_CHUNKS);
+    cycle = 0;
+    in_reset = 1;
+    rst_n = 1'b0;
+    cfg = '0;
+    vs = '0;
+    free = '0;
+    owner_node = '0;
+    for (int i = 0; i < NUM_CTX; i++) src_old_valid[i] = 0;
+    model = new();
+
+    // Mixed traffic with restarts, repeats, late reports and a reset under traffic
+    p = '{
+        name: "mixed",
+        cycles: 14000,
+        peers: 12,
+        class_mask: 15,
+        demand_pct: 70,
+        top_pct: 100,
+        backlog: 120,
+        late_pct: 15,
+        return_pct: 20,
+        plan_pct: 60,
+        deaf_pct: 30,
+        ready_pct: 60,
+        vs_gap_pct: 30,
+        free_min: 4,
+        free_max: 300,
+        full_chunks: 0,
+        owner_mode: 0,
+        packet_max: 8,
+        mid_reset: 1,
+        toggle_peer: 1,
+        disabled_start: 300
+    };
+    c = base_cfg();
+    if (chance(50)) c.source_cap = timer_t'(rand_range(2, 12));
+    c.standing_credit = 3'(rand_range(1, 3));
+    run_phase(p, c);
+
+    // Pools larger than the buffer: free chunks are the limit
+    p = '{
+        name: "buffer",
+        cycles: 8000,
+        peers: 16,
+        class_mask: 15,
+        demand_pct: 90,
+        top_pct: 5,
+        backlog: 400,
+        late_pct: 2,
+        return_pct: 5,
+        plan_pct: 0,
+        deaf_pct: 0,
+        ready_pct: 80,
+        vs_gap_pct: 10,
+        free_min: 200,
+        free_max: 900,
+        full_chunks: 0,
+        owner_mode: 0,
+        packet_max: 8,
+        mid_reset: 0,
+        toggle_peer: 0,
+        disabled_start: 0
+    };
+    c = base_cfg();
+    c.pacer_rate = RATE_W'(4095);
+    for (int k = 0; k < NUM_CLASSES; k++) c.class_pool[k] = PCHUNK_CNT_W'(ROB_CHUNKS);
+    c.owner_reserve = '0;
+    run_phase(p, c);
+
+    // Class 3 first and owners first under a slow pacer, with egress owners holding classes
+    p = '{
+        name: "order",
+        cycles: 12000,
+        peers: 6,
+        class_mask: 15,
+        demand_pct: 80,
+        top_pct: 3,
+        backlog: 200,
+        late_pct: 0,
+        return_pct: 0,
+        plan_pct: 0,
+        deaf_pct: 0,
+        ready_pct: 90,
+        vs_gap_pct: 20,
+        free_min: 4,
+        free_max: 20,
+        full_chunks: 1,
+        owner_mode: 1,
+        packet_max: 40,
+        mid_reset: 0,
+        toggle_peer: 0,
+        disabled_start: 0
+    };
+    c = base_cfg();
+    c.pacer_rate = RATE_W'(1024);
+    c.standing_credit = 3'd2;
+    for (int k = 0; k < NUM_CLASSES; k++) c.class_pool[k] = PCHUNK_CNT_W'(ROB_CHUNKS / 4);
+    run_phase(p, c);
+
+    // Owner deadlock case: non-owners of every class want more than the pool
+    p = '{
+        name: "owners",
+        cycles: 12000,
+        peers: 4,
+        class_mask: 7,
+        demand_pct: 95,
+        top_pct: 100,
+        backlog: 800,
+        late_pct: 0,
+        return_pct: 0,
+        plan_pct: 0,
+        deaf_pct: 0,
+        ready_pct: 70,
+        vs_gap_pct: 10,
+        free_min: 2,
+        free_max: 80,
+        full_chunks: 1,
+        owner_mode: 1,
+        packet_max: 64,
+        mid_reset: 0,
+        toggle_peer: 0,
+        disabled_start: 0
+    };
+    c = base_cfg();
+    c.pacer_rate = RATE_W'(4095);
+    run_phase(p, c);
+    for (int k = 0; k < 3; k++) begin
+      if (packets_done[k] < 4) begin
+        $display("ERROR class %0d finished only %0d packets", k, packets_done[k]);
+        total_errors++;
+      end
+    end
+
+    // Pacer rate over a long run, full chunks so nothing is refunded
+    p = '{
+        name: "pacer",
+        cycles: 3000,
+        peers: 8,
+        class_mask: 7,
+        demand_pct: 100,
+        top_pct: 100,
+        backlog: 800,
+        late_pct: 0,
+        return_pct: 0,
+        plan_pct: 0,
+        deaf_pct: 0,
+        ready_pct: 100,
+        vs_gap_pct: 0,
+        free_min: 1,
+        free_max: 4,
+        full_chunks: 1,
+        owner_mode: 0,
+        packet_max: 8,
+        mid_reset: 0,
+        toggle_peer: 0,
+        disabled_start: 0
+    };
+    c = base_cfg();
+    c.pacer_rate = RATE_W'(rand_range(64, 400));
+    for (int k = 0; k < NUM_CLASSES; k++) c.class_pool[k] = PCHUNK_CNT_W'(ROB_CHUNKS / 4);
+    ph = p;
+    model = new();
+    for (int k = 0; k < 3; k++) packets_done[k] = 0;
+    apply_reset();
+    model.top_traffic = 1'b0;
+    cfg = c;
+    pick_peers(p.peers);
+    traffic_on = 1;
+    cfg.enable = 1'b1;
+    model.set_cfg(cfg);
+    ctrl_step(p.cycles);
+    t0 = cycle;
+    a0 = longint'(model.n_alloc);
+    ctrl_step(10000);
+    check_pacer_rate(cycle - t0, a0);
+    traffic_on   = 0;
+    ph.ready_pct = 100;
+    ctrl_step(int'(cfg.guard_time) + 1000);
+    model.final_check(cnt_done, cnt_repeat, cnt_stale);
+    finish_phase();
+
+    if (total_errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", total_errors);
+      $fatal(1, "egrant unit test failed");
+    end
+  end
+
+endmodule

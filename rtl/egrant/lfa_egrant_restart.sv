@@ -1,0 +1,313 @@
+// Destination side of the restart protocol. Each enabled peer starts unsynchronised and is
+// asked to restart until its VOQ_STATE with RESTART arrives. One restart runs at a time. We
+// flush the four contexts in rob, wait out the drain time, clear the flow, take the next
+// epoch, place the standing class-3 chunks and answer with RESTART_ACK. A disabled peer
+// goes through the same flush and clear, without the epoch, the chunks or the answer.
+
+`include "lfa_assert.svh"
+
+module lfa_egrant_restart
+  import lfa_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   enable_i,
+    input  logic   [NUM_NODES-1:0] peer_mask_i,
+    input  timer_t                 drain_time_i,
+    input  timer_t                 guard_time_i,
+    input  timer_t                 resync_period_i,
+    input  logic   [          2:0] standing_i,
+    // VOQ_STATE in its second pipeline stage
+    input  logic                   vs_valid_i,
+    input  node_t                  vs_node_i,
+    input  epoch_t                 vs_epoch_i,
+    input  logic                   vs_restart_i,
+    output logic                   vs_update_o,
+    // per peer
+    output logic   [NUM_NODES-1:0] node_en_o,
+    output logic   [NUM_NODES-1:0] node_live_o,
+    output logic   [NUM_NODES-1:0] node_wait_o,
+    output epoch_t [NUM_NODES-1:0] peer_epoch_o,
+    output logic   [NUM_NODES-1:0] peer_sync_o,
+    // rob flush
+    output logic                   flush_valid_o,
+    output node_t                  flush_src_o,
+    input  logic                   flush_done_i,
+    // standing chunks of the restarted flow
+    output logic                   inject_valid_o,
+    output node_t                  inject_node_o,
+    input  logic                   inject_take_i,
+    output logic                   clear_valid_o,
+    output node_t                  clear_node_o,
+    // GRANT queue
+    output logic   [NUM_NODES-1:0] ack_set_o,
+    output logic   [NUM_NODES-1:0] restart_set_o,
+    // events
+    output logic                   restart_done_o,
+    output logic                   restart_repeat_o,
+    output logic                   stale_vs_o
+);
+
+  typedef enum logic [2:0] {
+    RS_IDLE,
+    RS_START,
+    RS_FLUSH,
+    RS_WAIT,
+    RS_DRAIN,
+    RS_ALLOC,
+    RS_SETTLE,
+    RS_DONE
+  } rs_state_e;
+
+  rs_state_e state_q;
+  node_t cur_q;
+  logic cur_drop_q;
+  timer_t count_q;
+  logic [2:0] placed_q;
+
+  logic [NUM_NODES-1:0] en;
+  logic [NUM_NODES-1:0] en_q;
+  logic [NUM_NODES-1:0] sync_q;
+  logic [NUM_NODES-1:0] busy_q;
+  logic [NUM_NODES-1:0] req_q;
+  logic [NUM_NODES-1:0] drop_q;
+  logic [NUM_NODES-1:0] want_q;
+  logic [NUM_NODES-1:0] guard_q;
+  epoch_t [NUM_NODES-1:0] epoch_q;
+  timer_t [NUM_NODES-1:0] ack_time_q;
+  timer_t now_q;
+  node_t sweep_q;
+  timer_t resync_q;
+  logic resync_tick;
+
+  logic pick_valid;
+  node_t pick_node;
+  logic vs_live;
+  logic vs_in_guard;
+  logic vs_start;
+  logic vs_repeat;
+  logic vs_unsync;
+  logic sweep_expired;
+  logic fsm_done;
+  logic clear_epoch;
+
+  assign en = {NUM_NODES{enable_i}} & peer_mask_i;
+
+  // VOQ_STATE classification
+  assign vs_live = vs_valid_i && en_q[vs_node_i];
+  assign vs_in_guard = guard_q[vs_node_i] &&
+      (timer_t'(now_q - ack_time_q[vs_node_i]) < guard_time_i);
+  assign vs_repeat = vs_live && vs_restart_i && !busy_q[vs_node_i] && sync_q[vs_node_i] &&
+      vs_in_guard;
+  assign vs_start = vs_live && vs_restart_i && !busy_q[vs_node_i] && !vs_repeat;
+  assign vs_update_o = vs_live && !vs_restart_i && sync_q[vs_node_i] &&
+      (vs_epoch_i == epoch_q[vs_node_i]);
+  assign vs_unsync = vs_live && !vs_restart_i && !sync_q[vs_node_i];
+  assign stale_vs_o = vs_live && !vs_restart_i && sync_q[vs_node_i] && !vs_update_o;
+  assign restart_repeat_o = vs_repeat;
+
+  // Queue of restarts waiting for the sequencer
+  lfa_egrant_rr #(
+      .WIDTH(NUM_NODES)
+  ) u_req_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req_q | drop_q),
+      .advance_i(state_q == RS_IDLE),
+      .valid_o  (pick_valid),
+      .idx_o    (pick_node)
+  );
+
+  // Restart sequencer
+  assign flush_valid_o = (state_q == RS_FLUSH);
+  assign flush_src_o = cur_q;
+  assign clear_valid_o = (state_q == RS_DRAIN) && (count_q == '0);
+  assign clear_epoch = clear_valid_o && !cur_drop_q;
+  assign clear_node_o = cur_q;
+  assign inject_valid_o = (state_q == RS_ALLOC) && en_q[cur_q] && (placed_q < standing_i);
+  assign inject_node_o = cur_q;
+  assign fsm_done = (state_q == RS_DONE);
+  assign restart_done_o = fsm_done && en_q[cur_q] && !cur_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= RS_IDLE;
+      cur_q      <= '0;
+      cur_drop_q <= 1'b0;
+      count_q    <= '0;
+      placed_q   <= '0;
+    end else begin
+      unique case (state_q)
+        RS_IDLE: begin
+          if (pick_valid) begin
+            cur_q      <= pick_node;
+            cur_drop_q <= !req_q[pick_node];
+            state_q    <= RS_START;
+          end
+        end
+        // One idle cycle lets a grant picked before the restart reach rob ahead of the flush
+        RS_START: state_q <= RS_FLUSH;
+        RS_FLUSH: state_q <= RS_WAIT;
+        RS_WAIT: begin
+          if (flush_done_i) begin
+            count_q <= drain_time_i;
+            state_q <= RS_DRAIN;
+          end
+        end
+        RS_DRAIN: begin
+          if (count_q == '0) begin
+            placed_q <= '0;
+            state_q  <= cur_drop_q ? RS_DONE : RS_ALLOC;
+          end else begin
+            count_q <= count_q - 1'b1;
+          end
+        end
+        RS_ALLOC: begin
+          if (inject_take_i) begin
+            placed_q <= placed_q + 1'b1;
+          end else if (!inject_valid_o) begin
+            count_q <= timer_t'(1);
+            state_q <= RS_SETTLE;
+          end
+        end
+        // Wait for the last standing chunk to commit before the answer reads the edge
+        RS_SETTLE: begin
+          if (count_q == '0) begin
+            state_q <= RS_DONE;
+          end else begin
+            count_q <= count_q - 1'b1;
+          end
+        end
+        RS_DONE:  state_q <= RS_IDLE;
+        default:  state_q <= RS_IDLE;
+      endcase
+    end
+  end
+
+  // Resync timer for RESTART requests to unsynchronised peers
+  assign resync_tick = (resync_q >= resync_period_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resync_q <= '0;
+    end else if (|want_q) begin
+      resync_q <= resync_tick ? timer_t'(1) : resync_q + 1'b1;
+    end
+  end
+
+  // Guard clock and expiry sweep
+  assign sweep_expired = guard_q[sweep_q] &&
+      (timer_t'(now_q - ack_time_q[sweep_q]) >= guard_time_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q   <= '0;
+      sweep_q <= '0;
+    end else if (|guard_q) begin
+      now_q   <= now_q + 1'b1;
+      sweep_q <= sweep_q + 1'b1;
+    end
+  end
+
+  // Peer state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      en_q          <= '0;
+      sync_q        <= '0;
+      busy_q        <= '0;
+      req_q         <= '0;
+      drop_q        <= '0;
+      want_q        <= '0;
+      guard_q       <= '0;
+      epoch_q       <= '0;
+      ack_time_q    <= '0;
+      ack_set_o     <= '0;
+      restart_set_o <= '0;
+    end else begin
+      en_q          <= en;
+      ack_set_o     <= '0;
+      restart_set_o <= '0;
+
+      if (resync_tick) begin
+        restart_set_o <= want_q & en_q & ~busy_q;
+      end
+
+      if (sweep_expired) begin
+        guard_q[sweep_q] <= 1'b0;
+      end
+
+      if (vs_unsync) begin
+        restart_set_o[vs_node_i] <= 1'b1;
+      end
+
+      if (vs_repeat) begin
+        ack_set_o[vs_node_i] <= 1'b1;
+      end
+
+      if (vs_start) begin
+        req_q[vs_node_i]  <= 1'b1;
+        busy_q[vs_node_i] <= 1'b1;
+        sync_q[vs_node_i] <= 1'b0;
+        want_q[vs_node_i] <= 1'b0;
+      end
+
+      if (state_q == RS_IDLE && pick_valid) begin
+        req_q[pick_node]  <= 1'b0;
+        drop_q[pick_node] <= 1'b0;
+      end
+
+      if (clear_epoch) begin
+        epoch_q[cur_q] <= epoch_q[cur_q] + 1'b1;
+      end
+
+      if (fsm_done && !cur_drop_q) begin
+        busy_q[cur_q] <= 1'b0;
+        if (en_q[cur_q]) begin
+          sync_q[cur_q]     <= 1'b1;
+          guard_q[cur_q]    <= 1'b1;
+          ack_time_q[cur_q] <= now_q;
+          ack_set_o[cur_q]  <= 1'b1;
+        end
+      end
+
+      // Enable edges. A disabled peer keeps only a restart already in the sequencer.
+      for (int n = 0; n < NUM_NODES; n++) begin
+        if (en[n] && !en_q[n]) begin
+          sync_q[n]        <= 1'b0;
+          want_q[n]        <= 1'b1;
+          restart_set_o[n] <= 1'b1;
+        end
+        if (!en[n] && en_q[n]) begin
+          drop_q[n] <= 1'b1;
+        end
+        if (!en[n]) begin
+          sync_q[n]        <= 1'b0;
+          want_q[n]        <= 1'b0;
+          req_q[n]         <= 1'b0;
+          guard_q[n]       <= 1'b0;
+          restart_set_o[n] <= 1'b0;
+          ack_set_o[n]     <= 1'b0;
+          if (!(state_q != RS_IDLE && !cur_drop_q && cur_q == node_t'(n))) begin
+            busy_q[n] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign node_en_o = en_q;
+  assign node_live_o = en_q & sync_q & ~busy_q;
+  assign node_wait_o = en_q & ~sync_q;
+  assign peer_epoch_o = epoch_q;
+  assign peer_sync_o = sync_q;
+
+  `LFA_ASSERT(a_rs_sync_not_busy, (sync_q & busy_q) == '0, clk_i, rst_ni)
+  `LFA_ASSERT(a_rs_req_busy, (req_q & ~busy_q) == '0, clk_i, rst_ni)
+  `LFA_ASSERT(a_rs_cur_busy, (state_q != RS_IDLE && !cur_drop_q) |-> busy_q[cur_q], clk_i, rst_ni)
+  `LFA_ASSERT(a_rs_inject_placed, inject_valid_o |-> placed_q < standing_i, clk_i, rst_ni)
+  `LFA_ASSERT(a_rs_done_flush, flush_done_i |-> state_q == RS_WAIT, clk_i, rst_ni)
+  `LFA_ASSERT_KNOWN(a_rs_flush_known, flush_valid_o, clk_i, rst_ni)
+  `LFA_COVER(c_rs_repeat, vs_repeat, clk_i, rst_ni)
+  `LFA_COVER(c_rs_queue, vs_start && state_q != RS_IDLE, clk_i, rst_ni)
+
+endmodule
