@@ -1,0 +1,1370 @@
+Interface specification
+=======================
+
+Lydd-FA connects a host that speaks AXI4-Stream to a fabric of switch
+elements. Packets from the host are cut into cells of up to 256 bytes, queued
+per destination and class, and sent on the fabric links only against credit
+that the destination has granted. Cells from up to 64 peers are put back in
+order per source and class and handed to the host as whole packets. This page
+specifies what is seen at the ports and in the registers, closely enough that
+a reference model and its tests can be written without the RTL. Where the
+page is silent, the testbench must accept any behaviour.
+
+The class model follows the reference document *Virtual SpaceWire Networks:
+A Mechanism for Real-Time Applications*, sections "Virtual Networks" and
+"Mixed speed networks and the babbling idiot node": class 3 has the whole
+bandwidth reserved, lower classes get what the higher classes leave, every
+class has its own buffer and credit on every link, and a babbling source is
+held back by the credit it receives.
+
+Builds
+------
+
+Both builds come from one source. ``+define+LFA_SMALL`` selects the small one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter (``lfa_pkg``)
+     - large
+     - small
+   * - ``NUM_LINKS``, fabric links
+     - 8
+     - 4
+   * - ``BEAT_BYTES``, host beat
+     - 32 (256 bits)
+     - 16 (128 bits)
+   * - ``NUM_NODES``, nodes
+     - 64
+     - 16
+   * - ``NODE_W``, node id width
+     - 6
+     - 4
+   * - ``IBUF_SLOTS``, ingress cell slots (256 B each)
+     - 1,024
+     - 256
+   * - ``ROB_CHUNKS``, egress chunks (1 KB, 4 slots each)
+     - 128
+     - 32
+   * - ``BUILD_CODE``
+     - 0
+     - 1
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk_i`` (333 MHz), and one asynchronous
+active-low reset, ``rst_ni``. There is no other clock domain, so a reset of
+the block is a reset of everything in it. The reset is synchronised inside:
+it asserts at once and releases two clock edges after ``rst_ni`` rises, so
+the block is still in reset for the two cycles after ``rst_ni`` rises. The
+first transfer on any port can happen on the third rising edge after
+``rst_ni`` rises.
+
+No port accepts a transfer while the logic behind it is in reset:
+
+* ``s_axis_tready_o`` is low. After reset it stays low until ``CTRL.enable``
+  is set.
+* ``pready_o`` is low, so an APB access that has started waits. It completes
+  in the first cycle after the reset ends and sees reset values.
+* ``link_rx_ready_o`` is low. It may stay low for up to 512 further cycles
+  while state held in RAM is initialised, and is then high in every cycle.
+* ``m_axis_tvalid_o`` and ``link_tx_valid_o`` are low.
+
+A reset of this adapter alone, with its peers and the switch elements
+running, looks like this from outside: every link goes through link
+initialisation (see `Link initialisation`_), and every enabled peer goes
+through the restart protocol (see `Restart`_) in both directions. Because
+of the restart hold-off, data flows again no earlier than ``2 x GUARD_TIME``
+cycles after the reset (16,384 cycles at reset values), so tests usually
+program a shorter guard time. Packets
+that were partly sent or partly delivered at the reset are lost at this
+adapter. At a peer they end cut short or are dropped, and are counted there.
+
+Host ingress
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``s_axis_tvalid_i``, ``s_axis_tready_o``
+     - 1
+     - beat handshake
+   * - ``s_axis_tdata_i``
+     - ``BEAT_BYTES`` x 8
+     - packet bytes, byte 0 in bits 7:0
+   * - ``s_axis_tkeep_i``
+     - ``BEAT_BYTES``
+     - valid bytes of the beat
+   * - ``s_axis_tlast_i``
+     - 1
+     - last beat of a packet
+   * - ``s_axis_tid_i``
+     - 2
+     - class of the packet (the stream it belongs to)
+   * - ``s_axis_tdest_i``
+     - ``NODE_W``
+     - destination node
+   * - ``s_axis_tuser_i``
+     - 2
+     - class, equal to ``tid``
+
+``s_axis_tready_o`` is high when the block is out of reset and
+``CTRL.enable`` is 1. It never falls because a class is short of buffer
+space, provided the ceilings are programmed as `Software rules`_ require.
+Clearing ``CTRL.enable`` takes ``tready`` low from the next cycle, and a
+packet that was open stays open and continues when the block is enabled again.
+
+Each class is its own AXI4-Stream stream, identified by ``tid``. Beats of
+different classes may interleave at any beat. Within a class, packets are
+contiguous, so the beats of a class form whole packets one after another.
+A packet is 1 byte to 64 KB (65,536 bytes). On every beat but the last,
+``tkeep`` must be all ones. On the last beat it must be contiguous from byte
+0 and not zero.
+
+Malformed packets
+~~~~~~~~~~~~~~~~~
+
+A beat that breaks a rule is malformed. The outcome depends on whether the
+beat is the first of its packet.
+
+* A malformed first beat drops the whole packet. No cell is sent, and the
+  rest of the packet (beats of the same ``tid`` up to ``tlast``) is accepted
+  and discarded.
+* A malformed later beat ends the packet. The cells already formed are sent,
+  and the last of them carries ``last`` and ``aborted``. The malformed beat and
+  the rest of the packet up to ``tlast`` are accepted and discarded. The
+  aborted cell always carries at least one byte, because the adapter holds a
+  full cell back until the next beat of its packet arrives.
+
+The cause is counted once per packet, in the first matching row of this
+table. Discarded beats are never counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - rule broken
+     - counter
+   * - field change
+     - ``tuser`` differs from ``tid``, or ``tdest`` differs from the
+       packet's first beat
+     - ``FIELD_CHANGE``
+   * - bad keep
+     - ``tkeep`` zero, or not contiguous from byte 0
+     - ``BAD_KEEP``
+   * - short beat
+     - ``tkeep`` not all ones on a beat without ``tlast``
+     - ``SHORT_BEAT``
+   * - too long
+     - the beat takes the packet past 65,536 bytes
+     - ``TOO_LONG``
+   * - bad destination (first beat only)
+     - ``PEER_MASK`` bit of ``tdest`` is 0
+     - ``BAD_DEST``
+
+Admission and ceilings
+~~~~~~~~~~~~~~~~~~~~~~
+
+The occupancy of a class is the number of ingress slots its cells hold. A
+slot is taken at the first beat of each cell and is given back when the cell
+has been sent on a link (or dropped at the source). Each class ``c`` has an
+admission threshold ``ADMIT_THRESH[c]`` and a hard ceiling ``CEILING[c]``,
+both in slots.
+
+* Admission is decided once per packet, at its first beat. A well-formed
+  first beat is admitted when the class occupancy is below both the
+  threshold and the ceiling. Otherwise the whole packet is discarded to
+  ``tlast`` and ``ADMIT_DROP`` counts it. An admitted packet counts once in
+  ``PKT_IN[c]``.
+* An admitted packet that needs a new slot while its class is at its
+  ceiling is ended like a malformed later beat: the held cell goes with
+  ``last`` and ``aborted``, the rest is discarded, and ``CEILING_ABORT``
+  counts it.
+
+Every cell handed to its queue counts once in ``CELL_IN[c]``. Because
+occupancy falls only as cells leave on the links, a testbench can check
+admission cycle-exactly only while the class cannot send (for example while
+its destination grants nothing).
+
+Host egress
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``m_axis_tvalid_o``, ``m_axis_tready_i``
+     - 1
+     - beat handshake
+   * - ``m_axis_tdata_o``
+     - ``BEAT_BYTES`` x 8
+     - packet bytes, byte 0 in bits 7:0, bytes past ``tkeep`` zero
+   * - ``m_axis_tkeep_o``
+     - ``BEAT_BYTES``
+     - contiguous from byte 0; zero only on a null beat
+   * - ``m_axis_tlast_o``
+     - 1
+     - last beat of a packet
+   * - ``m_axis_tid_o``
+     - 2 + ``NODE_W``
+     - ``{class, source node}``
+   * - ``m_axis_tdest_o``
+     - ``NODE_W``
+     - own node id (``NODE_ID``)
+   * - ``m_axis_tuser_o``
+     - 3
+     - ``{cut_short, class}``: bit 2 cut_short, bits 1:0 class
+
+Every payload byte of a packet leaves in order and packed, ``BEAT_BYTES`` per
+beat, with a partial beat only at the end. A cell carries 256 bytes (the last
+cell of a packet may carry fewer), so cell boundaries fall on beat
+boundaries: every 8 beats in the large build and every 16 in the small one.
+
+Ordering rules:
+
+* Per source, destination and class, packets are delivered in the order the
+  source host sent them, with none duplicated.
+* Packets of one class never interleave. Once the first beat of a packet has
+  left, the class belongs to that packet until its ``tlast``.
+* At a cell boundary of an open packet, a packet of another class may be
+  inserted, and it has another ``tid``. Class 3 goes first. Classes 0 to 2
+  share the port by weighted round robin with ``EGRESS_WEIGHT`` cells per
+  turn.
+* Delivery is cut-through: a cell can leave as soon as it and every cell
+  before it in its flow have arrived. The packet's later cells may still be
+  on the fabric.
+
+A packet that is not delivered whole is marked, never silently shortened.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - egress beats
+   * - packet with an aborted cell (from a malformed or ceiling beat at the
+       source)
+     - the payload of every cell, then ``tlast`` and ``cut_short`` on the last
+       data beat of the aborted cell
+   * - packet cut short at egress (a lost cell, the owner idle timeout or a
+       restart flush) after its first beat left
+     - the beats of every cell released so far, then one null beat: ``tkeep``
+       zero, ``tdata`` zero, ``tlast`` and ``cut_short`` set
+   * - packet whose first cell was lost or flushed before release
+     - nothing
+
+``m_axis_tdest_o`` holds ``NODE_ID`` on every beat. ``CUT_SHORT`` counts
+every packet that ends with ``cut_short``. ``PKT_DELIVERED[c]`` counts every
+``tlast`` beat of class ``c`` and ``CELL_DELIVERED[c]`` every cell released.
+
+Fabric links
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``link_up_i[l]``
+     - ``NUM_LINKS``
+     - the PCS gasket has a working link
+   * - ``link_tx_valid_o[l]``, ``link_tx_ready_i[l]``
+     - ``NUM_LINKS``
+     - transmit word handshake
+   * - ``link_tx_data_o[l]``
+     - ``NUM_LINKS`` x 64
+     - transmit word
+   * - ``link_rx_valid_i[l]``, ``link_rx_ready_o[l]``
+     - ``NUM_LINKS``
+     - receive word handshake
+   * - ``link_rx_data_i[l]``
+     - ``NUM_LINKS`` x 64
+     - receive word
+
+A word moves in a cycle where valid and ready are both high, and valid never
+waits for ready. The words of a cell go in order and may be separated by idle
+cycles. While ``link_up_i[l]`` is low the adapter keeps ``link_tx_valid_o[l]``
+low, ignores the receive side of the link, and abandons any cell in progress
+in either direction. Out of reset and initialisation, ``link_rx_ready_o`` is
+always high. The receiver never back-pressures a link, and link credit keeps
+its buffer from overrunning.
+
+Cell format
+~~~~~~~~~~~
+
+A cell is a run of 64-bit words. Byte ``k`` of the cell is bits
+``8(k%8)+7 : 8(k%8)`` of word ``k/8``. Bytes 0 to 11 are the header, in which
+bit ``8k+j`` of the 96-bit header is bit ``j`` of byte ``k``. The header
+structs in ``lfa_pkg`` (``hdr_data_t``, ``hdr_vs_t``, ``hdr_grant_t``,
+``hdr_link_t``) give exactly this layout.
+
+A data cell carries ``len`` payload bytes (1 to 256) from byte 12, padded
+with zero bytes to ``16g`` bytes, where ``g = ceil(len/16)`` is its number of
+granules. The CRC-32 follows the padded payload as 4 bytes, least significant
+byte first. A data cell is therefore ``16 + 16g`` bytes, ``2 + 2g`` words (34
+words when full). A control cell is the header and the CRC only, 2 words,
+with the CRC in bits 63:32 of word 1.
+
+Reserved bits are zero when sent and ignored when received. Node fields are
+8 bits wide, their bits above ``NODE_W`` are sent as zero, and only the low
+``NODE_W`` bits are compared on receipt. In every cell, ``dst`` is the node
+the cell goes to and ``src`` the node that sent it.
+
+.. list-table:: Cell types (``ctype``, header bits 3:0)
+   :header-rows: 1
+
+   * - code
+     - type
+     - scope
+     - link credit cost
+   * - 0
+     - ``DATA``
+     - end to end, in its class
+     - ``1 + g`` granules of its class
+   * - 1
+     - ``VOQ_STATE``
+     - end to end, source to destination
+     - 1 granule of class 3
+   * - 2
+     - ``GRANT``
+     - end to end, destination to source
+     - 1 granule of class 3
+   * - 3, 4
+     - ``LINK_CREDIT``, ``LINK_SYNC``
+     - one hop
+     - none
+   * - 5 to 8
+     - ``PARK``, ``PARK_ACK``, ``UNPARK``, ``UNPARK_ACK``
+     - one hop
+     - none
+   * - 9, 10
+     - ``LINK_INIT``, ``LINK_INIT_ACK``
+     - one hop
+     - none
+   * - 11 to 15
+     - not used, treated as a failed header
+     -
+     -
+
+.. list-table:: Data cell header (``hdr_data_t``)
+   :header-rows: 1
+
+   * - header bits
+     - bytes
+     - field
+   * - 3:0
+     - 0
+     - ``ctype`` = 0
+   * - 5:4
+     - 0
+     - ``cls``, class
+   * - 7:6
+     - 0
+     - ``epoch`` of the flow
+   * - 15:8
+     - 1
+     - ``dst``
+   * - 23:16
+     - 2
+     - ``src``
+   * - 39:24
+     - 3, 4
+     - ``seq``, sequence number
+   * - 47:40
+     - 5
+     - ``len_m1``, payload bytes minus one
+   * - 48
+     - 6
+     - ``first`` cell of a packet
+   * - 49
+     - 6
+     - ``last`` cell of a packet
+   * - 50
+     - 6
+     - ``aborted``: the packet was ended early (``last`` is also set)
+   * - 87:51
+     - 6 to 10
+     - reserved
+   * - 95:88
+     - 11
+     - ``check``
+
+A packet of one cell has ``first`` and ``last`` both set.
+
+.. list-table:: VOQ_STATE header (``hdr_vs_t``)
+   :header-rows: 1
+
+   * - header bits
+     - bytes
+     - field
+   * - 7:0
+     - 0
+     - ``ctype`` = 1, ``cls``, ``epoch`` as in a data cell
+   * - 15:8, 23:16
+     - 1, 2
+     - ``dst`` (the destination), ``src`` (the source)
+   * - 39:24
+     - 3, 4
+     - ``sent``: next sequence number the source will use
+   * - 55:40
+     - 5, 6
+     - ``demand``: ``sent`` plus the cells queued
+   * - 71:56
+     - 7, 8
+     - ``skip``: start of the returned range ``[skip, sent)``
+   * - 72
+     - 9
+     - ``restart``
+   * - 87:73
+     - 9, 10
+     - reserved
+   * - 95:88
+     - 11
+     - ``check``
+
+.. list-table:: GRANT header (``hdr_grant_t``)
+   :header-rows: 1
+
+   * - header bits
+     - bytes
+     - field
+   * - 7:0
+     - 0
+     - ``ctype`` = 2, ``cls``, ``epoch``
+   * - 15:8, 23:16
+     - 1, 2
+     - ``dst`` (the source of the flow), ``src`` (the destination of the
+       flow)
+   * - 37:24
+     - 3, 4
+     - ``grant_edge``, cumulative, in chunks
+   * - 38
+     - 4
+     - ``restart``
+   * - 39
+     - 4
+     - ``restart_ack``
+   * - 87:40
+     - 5 to 10
+     - reserved
+   * - 95:88
+     - 11
+     - ``check``
+
+.. list-table:: Link-local header (``hdr_link_t``)
+   :header-rows: 1
+
+   * - header bits
+     - bytes
+     - field
+   * - 3:0
+     - 0
+     - ``ctype`` = 3 to 10
+   * - 7:4
+     - 0
+     - reserved
+   * - 15:8
+     - 1
+     - ``link``, the sender's link number
+   * - 23:16
+     - 2
+     - reserved
+   * - 39:24, 55:40, 71:56, 87:72
+     - 3 to 10
+     - ``count[0]`` to ``count[3]``, one 16-bit value per class
+   * - 95:88
+     - 11
+     - ``check``
+
+``count[c]`` is the cumulative credit limit of class ``c`` in
+``LINK_CREDIT`` and the cumulative granules sent in class ``c`` in
+``LINK_SYNC``. ``LINK_INIT`` and ``LINK_INIT_ACK`` carry the initialisation
+number in ``count[0]`` (see `Link initialisation`_). Other link-local cells
+carry zero counts.
+
+Header check and CRC
+~~~~~~~~~~~~~~~~~~~~
+
+Byte 11 is a CRC-8 over bytes 0 to 10: polynomial 0x07, initial value 0xFF,
+no reflection and no final inversion (``lfa_pkg::hdr_check``). Over the
+ASCII string ``123456789`` this CRC gives 0xFB.
+
+The CRC-32 is bit-exact with zlib's ``crc32()`` (reflected polynomial
+0xEDB88320, initial value 0xFFFFFFFF, final inversion) computed over the
+header and the padded payload, that is every byte of the cell before the CRC.
+
+Example: a class 3 data cell from node 1 to node 2, epoch 1, sequence 5, with
+a 20-byte payload of bytes 0x00 to 0x13, alone in its packet. It has 2
+granules, so 6 words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - header bytes 0 to 10
+     - ``70 02 01 05 00 13 03 00 00 00 00``
+   * - header check (byte 11)
+     - ``BD``
+   * - payload padded to 32 bytes
+     - ``00 01 .. 13`` then 12 zero bytes
+   * - zlib ``crc32`` of bytes 0 to 43
+     - ``0xB237491E``, sent as ``1E 49 37 B2``
+   * - words 0 to 5
+     - ``0003130005010270``, ``03020100BD000000``, ``0B0A090807060504``,
+       ``131211100F0E0D0C``, ``0000000000000000``, ``B237491E00000000``
+
+A control cell example: GRANT from node 2 to node 1, class 3, epoch 1,
+``grant_edge`` 1, ``restart_ack`` set. Its header is
+``72 01 02 01 80 00 00 00 00 00 00 35``, its CRC-32 is ``0x642C8343``, and its
+words are ``0000008001020172`` and ``642C834335000000``.
+
+Receiving cells
+~~~~~~~~~~~~~~~
+
+The receiver frames cells in band. It takes the header at the start of a
+cell, and when the check passes it knows the cell's length from ``ctype`` and
+``len_m1``. A header whose check fails, or whose ``ctype`` is 11 or above, is
+counted in ``HDR_FAIL``. The receiver then hunts word by word for the next
+word pair that forms a passing header, and every word discarded in the hunt
+counts in ``HUNT_WORD``. A cell whose CRC-32 fails is discarded and counted
+in ``CRC_FAIL``. A cell that passes but names another node in ``dst`` is
+discarded and counted in ``HDR_FAIL``. The data and end-to-end control cells
+of a class are held in that class's receive buffer until they move on, and a
+cell that arrives with no room left in its class is discarded and counted in
+``OVERRUN``. Link credit (below) prevents that unless the far end breaks it.
+
+Note that a false lock on payload is possible, because one word in 256 passes
+the header check. The false cell then fails its CRC, and its space is settled
+only through ``LINK_SYNC``, never from the failed header's class or length.
+
+Link credit
+~~~~~~~~~~~
+
+Each direction of each link has credit per class, counted in granules
+(16 bytes). A data cell costs ``1 + g`` granules of its class, and VOQ_STATE
+and GRANT cost 1 granule of class 3. Link-local cells cost nothing and are
+never buffered.
+
+The sender keeps, per class, ``sent[c]`` (granules sent) and ``limit[c]``
+(the far end's latest credit limit). The receiver keeps ``rcvd[c]`` (granules
+accounted) and ``ret[c]`` (granules returned). All are cumulative 16-bit
+counters and wrap, and every comparison uses serial arithmetic.
+
+* The receiver advertises ``limit[c] = LINK_ALLOC[c] + ret[c]`` (mod 2^16)
+  in ``LINK_CREDIT``. It sends ``LINK_CREDIT`` when a limit has changed since
+  the last one sent, and also every ``LINK_SYNC_PERIOD`` cycles.
+* The sender may start a cell of class ``c`` and cost ``k`` when
+  ``(limit[c] - sent[c]) mod 2^16`` is at least ``k`` and below 32,768. It
+  adds ``k`` to ``sent[c]`` when it starts the cell.
+* A cell that passes its CRC adds its cost to ``rcvd[c]`` on arrival and to
+  ``ret[c]`` when it leaves the receive buffer. Nothing else returns credit.
+* The sender sends ``LINK_SYNC`` with its ``sent[c]`` every
+  ``LINK_SYNC_PERIOD`` cycles. Because a link delivers in order, the
+  receiver then knows that every earlier cell has arrived or been lost. When
+  ``rcvd[c]`` is behind the received count, the receiver adds the shortfall
+  to both ``rcvd[c]`` and ``ret[c]`` at once.
+
+For example, with ``LINK_ALLOC`` 32 the first ``LINK_CREDIT`` after
+initialisation carries 32. A full data cell (17 granules) then leaves 15. If
+that cell fails its CRC, the next ``LINK_SYNC`` carries 17, the receiver
+finds ``rcvd`` at 0, credits 17, and its next ``LINK_CREDIT`` carries 49.
+
+An adapter chooses a link for every data and end-to-end control cell. It
+uses only usable links (up, initialised, not parked and not draining for a
+park) with credit for the class, prefers the one with the least backlog, and
+lets a class 3 cell overtake lower classes at the next cell boundary.
+Link-local cells go on their own link, ahead of data at a cell boundary.
+
+Link initialisation
+~~~~~~~~~~~~~~~~~~~
+
+Each end keeps, per link, a state ``INIT`` or ``UP``. A link enters ``INIT``
+at reset and when ``link_up_i`` rises. Initialising a link ("clearing" it)
+sets the transmit counts ``sent[c]`` and limits ``limit[c]`` to 0 and the
+receive counts ``rcvd[c]`` and ``ret[c]`` to 0, so the limit advertised
+equals the allocation. It also discards every received cell of the link that
+has not started onwards and clears the park state.
+
+* In ``INIT`` an end sends ``LINK_INIT`` at once and again every
+  ``LINK_INIT_TIMEOUT`` cycles, each time with a new initialisation number in
+  ``count[0]`` (one more than the last, from 0 after reset). It also answers
+  as below, and discards every other cell it receives.
+* On ``LINK_INIT``, in either state, an end clears the link and sends
+  ``LINK_INIT_ACK`` with the received ``count[0]``. If it is ``UP`` it
+  follows that with ``LINK_CREDIT``.
+* On ``LINK_INIT_ACK`` in ``INIT`` whose ``count[0]`` equals the number of
+  the last ``LINK_INIT`` it sent, an end clears the link, goes ``UP`` and
+  sends ``LINK_CREDIT``. Any other ``LINK_INIT_ACK`` is ignored.
+* Data and end-to-end control cells go only on ``UP`` links with credit.
+
+The echo of the initialisation number matters when a ``LINK_INIT`` repeat
+crosses the answer to the previous one. For example, an adapter sends
+``LINK_INIT`` 1, times out and sends ``LINK_INIT`` 2, then gets the answer
+to 1 and goes ``UP``. The switch element sends cells against the adapter's
+first ``LINK_CREDIT``, and only then receives ``LINK_INIT`` 2 and clears its
+transmit counts a second time. Had the adapter taken the answer to 1, its
+receive counts would now be ahead of the switch's send counts for good.
+
+The ``LINK_INIT`` counter counts every ``LINK_INIT`` received. The ``LINK_STATUS``
+register shows which links are ``UP``.
+
+Link parking
+~~~~~~~~~~~~
+
+The adapter parks links it does not need, to save power. It aims at a number
+of active links from a long running average of link words, with separate
+park and unpark thresholds, and never goes below two. All surplus links are
+parked together. A link is unparked at once when cells in credit wait for
+link capacity.
+
+To park a link, the adapter stops choosing it for new cells, waits until the
+far end has returned the credit of every class (``limit[c] - sent[c]`` is
+back to the allocation seen at initialisation), and sends ``PARK``. The far
+end stops sending cells on the link, sends ``PARK_ACK`` after its last cell,
+and from then on sends nothing on that link. The adapter keeps receiving
+until ``PARK_ACK``. To unpark it sends ``UNPARK``, the far end answers
+``UNPARK_ACK`` and both directions are usable again. A park cell that is not
+answered within ``LINK_INIT_TIMEOUT`` cycles is sent again, and the far end
+answers a repeat again. The adapter initiates every park and unpark, and it
+ignores ``PARK`` and ``UNPARK`` it receives. A link that loses ``link_up``
+is unusable at once, and after initialisation it starts unparked.
+``LINK_SYNC`` and ``LINK_CREDIT`` are not sent on a parked link.
+
+End-to-end credit
+-----------------
+
+A flow is the traffic from one source node to one destination node in one
+class. The source keeps one virtual output queue (VOQ) per destination and
+class, and the destination keeps one reorder context per source and class.
+
+Sequence numbers and chunks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The source gives each cell of a flow a 16-bit sequence number when it takes
+the cell from the VOQ to send it, not when the packet is written. Numbers
+start at 0 after each restart of the flow and go up by one per cell. Cell
+``s`` belongs to chunk ``s >> 2`` (14 bits) and uses slot ``s & 3`` of that
+chunk at the destination. A chunk is 4 cell slots (1 KB), and credit is
+counted in chunks, so every cell uses a whole slot whatever its length.
+Sequence numbers are compared in 16-bit and chunk numbers in 14-bit serial
+arithmetic (``seq_lt``, ``chunk_lt``).
+
+The destination gives credit as a grant edge ``G`` in chunks, cumulative per
+flow. The source may send cell ``s`` only while ``chunk_lt(s >> 2, G)``.
+
+Source side
+~~~~~~~~~~~
+
+Per VOQ the source keeps ``N`` (next sequence number), ``G``, and the
+demand, which is ``N`` plus the cells queued. It reports them in VOQ_STATE
+(``sent`` = ``N``, ``demand``, ``skip`` = ``N`` except on a credit return).
+A VOQ_STATE is sent for a VOQ:
+
+a. when the demand has moved at least one chunk (4 cells) past the last
+   demand reported,
+b. when ``N`` enters the last granted chunk while cells are still queued,
+c. when the queue becomes empty,
+d. on a credit return (below),
+e. from a background sweep, once every ``RESYNC_PERIOD`` cycles for every
+   active VOQ. A VOQ is active when it holds cells, when its last reported
+   demand is above ``N``, or when a restart is pending.
+
+Only the first of (a) and (b) in a chunk sends a message, so a steady flow
+costs at most one VOQ_STATE per chunk plus the sweep.
+
+A GRANT is taken only if its edge is newer, ``chunk_lt(G, grant_edge)``,
+and only if it carries the current epoch of a synchronised flow. An older or
+equal edge is ignored, which settles a resync that races a newer grant.
+
+Credit return: when a VOQ of class 0 to 2 has been empty for ``IDLE_TIME``
+cycles and ``N`` lies inside a granted chunk (``N & 3`` not 0 and
+``chunk_lt(N >> 2, G)``), the source moves ``N`` up to the next multiple of
+4 and sends VOQ_STATE with ``skip`` = old ``N`` and ``sent`` = new ``N``.
+``CREDIT_RETURN`` counts it. The destination marks the numbers in
+``[skip, sent)`` as returned, and the egress steps over them silently, inside
+a packet or between packets, because no cell ever carried them. For example,
+a class 0 flow at ``N`` = 0x0106 that goes idle sends ``skip`` 0x0106 and
+``sent`` 0x0108, and its next cell is 0x0108.
+
+Class 3 needs no request round trip. After a restart its grant edge starts
+at ``STANDING`` chunks (the standing credit), and the destination renews it
+as the chunks drain.
+
+Scheduling at the source: class 3 has strict priority, classes 0 to 2 share
+by deficit round robin with ``DWRR_QUANTUM[c]`` bytes per round, and within
+a class the eligible destinations are served round robin. A VOQ is eligible
+when it holds a cell, is in credit, its flow is synchronised, and some
+usable link has credit for its class.
+
+Destination side
+~~~~~~~~~~~~~~~~
+
+Per context the destination keeps ``G``, the demand edge ``D`` and the sent
+edge. A received VOQ_STATE of the current epoch raises ``D`` and the sent
+edge to the received values when those are newer in serial arithmetic, so a
+late VOQ_STATE never lowers them. Every VOQ_STATE is answered with a GRANT
+carrying the current ``G`` of its class. A VOQ_STATE of another epoch from a
+synchronised source is dropped and counted in ``STALE_VS``.
+
+The destination grants one chunk at a time per cycle, raising ``G`` by one
+and reserving one free chunk of its reorder buffer. A GRANT message carries
+the cumulative ``G`` and may cover several chunks. A chunk is granted to a
+context only when all of these hold:
+
+* a chunk of the reorder buffer is free, so granted space never exceeds free
+  reorder space and no cell is ever dropped for lack of room,
+* the pacer allows it (below),
+* at least ``SOURCE_CAP`` cycles have passed since the last grant to the
+  same source (0 means no cap),
+* the context wants it: its demand edge is above ``4G``, or for class 3 the
+  standing rule below applies,
+* the class pool has room (below).
+
+Contexts are served in this order: class 3 first, then the owners of the open
+egress packets of classes 0 to 2, then every other context round robin.
+
+Class 3 keeps ``STANDING`` chunks of standing credit per enabled peer,
+outside the pools. It is granted without a request and renewed while
+``G - (E >> 2)`` is below ``STANDING``, where ``E`` is the next sequence
+number the context expects. Beyond the standing credit, class 3 is granted on
+demand like the other classes, from ``CLASS_POOL[3]``, ahead of the other
+classes and inside the source cap. A babbling class 3 source is thus held to
+what its demand and the cap allow.
+
+Pools: the contexts of class ``c`` together hold at most ``CLASS_POOL[c]``
+chunks beyond the standing credit. For classes 0 to 2, the contexts that do
+not own the class's open egress packet together hold at most
+``CLASS_POOL[c] - OWNER_RESERVE``, so an owner never waits for a chunk behind
+contexts that cannot drain before its packet ends. A chunk is held from its
+grant until the destination frees it.
+
+Pacing: a grant costs 1,024 bytes of tokens, and when the chunk is freed the
+bytes it did not carry are refunded. Tokens accrue at ``PACER_RATE / 16``
+bytes per cycle. Over any window of ``W`` cycles the bytes granted minus the
+bytes refunded stay below ``PACER_RATE x W / 16`` plus 8 KB. Class 3 takes
+tokens first and may run a small debt.
+
+Reorder and delivery
+--------------------
+
+Each context keeps ``E``, the next sequence number it expects, and the
+chunks granted to it in grant order. Each slot of a granted chunk is in one
+of these states: empty, filling (header accepted, payload still being
+written), arrived, lost, or returned.
+
+An arriving data cell is checked in this order, and the first failing check
+drops it and counts it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - counter
+   * - the source is enabled, synchronised and not restarting
+     - ``RX_RESTART_DROP``
+   * - ``epoch`` is the flow's current epoch
+     - ``EPOCH_DROP``
+   * - ``seq`` lies in ``[E, E + 1024)``
+     - ``OUT_OF_WINDOW``
+   * - chunk ``seq >> 2`` is granted and held
+     - ``NO_CHUNK``
+   * - the slot is not lost
+     - ``LATE_DROP``
+   * - the slot is empty
+     - ``DUPLICATE``
+
+A dropped cell never touches another cell's slot. The egress releases
+cells of a context in sequence order. Returned slots are stepped over. When
+``E`` passes the end of a chunk and no slot of that chunk is filling, the
+chunk is freed.
+
+Loss timeout
+~~~~~~~~~~~~
+
+A context waits for cell ``E`` only on evidence that it was sent: a later
+slot is filling or has arrived, or the sent edge from VOQ_STATE is above
+``E``. A host that pauses in mid-packet is not a loss. When a context has
+waited for ``LOSS_TIMEOUT`` cycles, cell ``E`` is marked lost, ``LOST_CELL``
+counts it, and ``E`` moves on. The timeout fires no earlier than
+``LOSS_TIMEOUT`` cycles and no later than ``LOSS_TIMEOUT + 2 x NUM_NODES x
+4`` cycles after the evidence appears. A slot is never marked lost while it
+is filling, nor at or beyond the grant edge (``seq >> 2`` not below ``G``).
+
+After a lost cell, the context drops its cells up to the next cell with
+``first`` set, and counts them in ``ORPHAN_DROP``. If the context's packet
+had started on egress, it ends with a null beat and ``cut_short``. A cell
+that arrives for a slot already marked lost is dropped as late.
+
+Owner idle timeout
+~~~~~~~~~~~~~~~~~~
+
+The context whose packet holds an egress class is its owner. If the owner
+has released no beat for ``OWNER_IDLE`` cycles while its next cell has not
+arrived, the packet ends with a null beat and ``cut_short``, ``OWNER_IDLE``
+counts it, the class is free for other packets, and the context drops its
+cells up to the next first cell (``ORPHAN_DROP``). Back-pressure on
+``m_axis_tready_i`` never starts this timer, because the next cell has
+arrived. The reset value is the largest, far longer than any host pause.
+
+Restart
+-------
+
+A restart brings the source and destination ends of a flow pair (source
+``s`` to destination ``d``, all four classes together) back into step. The
+destination finishes every restart and gives it a new 2-bit epoch. Data
+cells and end-to-end control cells carry the epoch, and a cell from another
+epoch is dropped, so a stale cell from before a restart never lands in the
+new flow.
+
+After reset, after ``CTRL.enable`` is set, and when a peer's bit in
+``PEER_MASK`` is set, the adapter treats that peer as unsynchronised in both
+directions. ``TX_SYNC`` and ``RX_SYNC`` show the synchronised peers. While a
+peer is unsynchronised at the source, no data is sent to it. While it is
+unsynchronised at the destination, data from it is dropped.
+
+Three messages take part, all with ``cls`` 3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - message
+     - sent by
+     - fields
+   * - VOQ_STATE with ``restart``
+     - the source, to ask for a restart
+     - ``epoch`` = the source's current epoch (0 if it has none), edges 0
+   * - GRANT with ``restart``
+     - the destination, to make the source ask
+     - ``epoch`` 0, ``grant_edge`` 0
+   * - GRANT with ``restart_ack`` (the answer)
+     - the destination
+     - the new epoch, ``grant_edge`` = current class 3 edge (``STANDING``
+       in a first answer)
+
+Every other class starts at ``G`` = 0 and is granted on demand.
+
+Normal restart
+~~~~~~~~~~~~~~
+
+1. The source zeroes its sequence counters and grant edges for ``d``, drops
+   at dequeue the rest of every packet it had started towards ``d``
+   (counted in ``TX_RESTART_DROP``), and sends VOQ_STATE with ``restart``,
+   again every ``RESYNC_PERIOD`` cycles until it is answered.
+   ``RESTART_SENT`` counts every one sent.
+2. The destination that receives it flushes the four contexts of ``s``: the
+   open egress packets from ``s`` end with a null beat and ``cut_short``,
+   buffered cells are discarded (``FLUSH_DROP``), and their chunks are freed.
+   It waits ``DRAIN_TIME`` cycles and clears ``E`` and ``G``. It takes as
+   the new epoch its previous epoch plus one (mod 4), plus one more if that
+   equals the epoch in the VOQ_STATE, so the new epoch never equals the one
+   the source has been using. The previous epoch is 0 after reset. It grants
+   the standing class 3 credit, answers with GRANT ``restart_ack``, and
+   starts the guard time. ``RESTART_DONE`` counts it.
+3. A restarting source that receives ``restart_ack`` with an epoch other
+   than its own current one adopts it, starts from sequence 0, and starts
+   its own guard time.
+
+For example, a flow in epoch 2 whose source resets: the source sends
+VOQ_STATE ``restart`` with epoch 0 after its hold-off, the destination takes
+3 (2 + 1, and 3 is not 0), and the source adopts 3.
+
+Special cases
+~~~~~~~~~~~~~
+
+Guard time. A VOQ_STATE with ``restart`` that reaches a synchronised
+destination within ``GUARD_TIME`` cycles of its last answer is a repeat:
+the answer is sent again, with the same epoch and the current class 3 edge,
+nothing is flushed, and the guard time starts again. ``RESTART_REPEAT``
+counts it. A later one starts a new restart. Because every answer restarts
+the guard, every repeat that the source sent before it saw an answer arrives
+inside the guard.
+
+Hold-off. After its own reset an adapter waits ``2 x GUARD_TIME`` cycles
+before it takes part in any restart, as a source and as a destination. Until
+then it sends no VOQ_STATE or GRANT with ``restart``, ignores every GRANT,
+and ignores every VOQ_STATE. The timer starts when the reset ends and runs
+whether or not the block is enabled. The hold-off lets every message from
+before the reset, and every answer to one, leave the fabric first. Without
+it, a second source reset within the guard time is taken for a repeat and
+two packets are spliced, and a repeat from before a destination reset starts
+a restart that the source never sees.
+
+Destination reset. After its hold-off, a destination sends GRANT with
+``restart`` to each enabled peer, again every ``RESYNC_PERIOD`` cycles,
+until that peer's VOQ_STATE with ``restart`` arrives. A synchronised source
+that receives it starts at step 1, unless it adopted an epoch from that
+destination less than ``GUARD_TIME`` cycles earlier.
+
+Unsynchronised peers. A VOQ_STATE without ``restart`` from a source that is
+not synchronised at the destination is answered with GRANT ``restart``. A
+GRANT without ``restart`` or ``restart_ack`` from a destination that is not
+synchronised at the source is ignored.
+
+Software rule. A peer that is disabled in ``PEER_MASK`` (or an adapter with
+``CTRL.enable`` cleared) must stay disabled for at least ``GUARD_TIME``
+cycles before it is enabled again. Disabling a peer discards its queued
+cells at the source (``TX_RESTART_DROP``) and flushes its contexts at the
+destination, and standing credit is reserved only for enabled peers.
+
+Restart messages by state
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two tables give every restart state and what each message does in it.
+They are the tables of the restart model.
+
+.. list-table:: Source, per destination
+   :header-rows: 1
+
+   * - state
+     - GRANT
+     - GRANT ``restart``
+     - GRANT ``restart_ack``
+   * - hold-off
+     - ignored
+     - ignored
+     - ignored
+   * - restarting
+     - ignored
+     - ignored
+     - own epoch: ignored. Other epoch: adopt, go synchronised
+   * - synchronised
+     - own epoch and newer edge: taken. Otherwise ignored
+     - inside the guard: ignored. Otherwise restart
+     - ignored (the model shows that only a repeat with the own epoch can
+       arrive here)
+
+.. list-table:: Destination, per source
+   :header-rows: 1
+
+   * - state
+     - VOQ_STATE
+     - VOQ_STATE ``restart``
+     - data cell
+   * - hold-off
+     - ignored
+     - ignored
+     - dropped (``RX_RESTART_DROP``)
+   * - unsynchronised
+     - answered with GRANT ``restart``
+     - flush, go to draining
+     - dropped (``RX_RESTART_DROP``)
+   * - draining
+     - ignored
+     - ignored, the answer is coming
+     - dropped (``RX_RESTART_DROP``)
+   * - synchronised
+     - own epoch: taken and answered with GRANT. Other epoch: dropped
+       (``STALE_VS``)
+     - inside the guard: answer again. Otherwise flush, go to draining
+     - see `Reorder and delivery`_
+
+Registers
+---------
+
+The APB4 port is 32 bits wide with a 12-bit byte address and zero wait
+states. Outside reset ``pready_o`` is high in every cycle. A read returns
+the value the register holds in the setup cycle, so an event in the setup or
+access cycle is not seen by it. A write takes effect at the end of its
+access cycle and writes the byte lanes selected by ``pstrb_i``. ``pprot_i``
+is ignored. ``pslverr_o`` is raised in the access cycle for an address that
+is not in the map (this includes every address with bits 1:0 not zero and
+the reserved counter indices) and for a write to a read-only register, and
+such a write changes nothing. A read of an unmapped address returns 0. Field
+bits not listed read 0 and ignore writes.
+
+Configuration fields take effect at once, unless a row says otherwise.
+Software changes ``NODE_ID``, ``LINK_ALLOC`` and the pools only while
+``CTRL.enable`` is 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - fields
+     - reset, large [small]
+   * - 0x000
+     - ``ID``
+     - RO
+     - 31:0 ``0x4C464101``
+     - 0x4C464101
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - 3:0 ``BUILD_CODE``, 7:4 ``NUM_LINKS``, 15:8 ``NUM_NODES``, 23:16
+       ``BEAT_BYTES``
+     - 0x00204080 [0x00101041]
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0 ``enable``
+     - 0
+   * - 0x00C
+     - ``NODE_ID``
+     - RW
+     - ``NODE_W``-1:0 own node id
+     - 0
+   * - 0x010
+     - ``PEER_MASK_LO``
+     - RW
+     - bit ``n`` enables peer ``n`` (0 to 31, [0 to 15])
+     - 0
+   * - 0x014
+     - ``PEER_MASK_HI``
+     - RW
+     - bit ``n`` enables peer ``32 + n`` [reads 0]
+     - 0
+   * - 0x020 + 4c
+     - ``ADMIT_THRESH[c]``, c = 0..3
+     - RW
+     - 10:0 [8:0] slots
+     - 192 [48]
+   * - 0x030 + 4c
+     - ``CEILING[c]``, c = 0..3
+     - RW
+     - 10:0 [8:0] slots
+     - 256 [64]
+   * - 0x040 + 4c
+     - ``DWRR_QUANTUM[c]``, c = 0..2
+     - RW
+     - 15:0 bytes
+     - 2048
+   * - 0x04C
+     - ``EGRESS_WEIGHT``
+     - RW
+     - 7:0 class 0, 15:8 class 1, 23:16 class 2, cells per turn
+     - 0x00010101
+   * - 0x050
+     - ``RESYNC_PERIOD``
+     - RW
+     - 19:0 cycles
+     - 4096
+   * - 0x054
+     - ``LOSS_TIMEOUT``
+     - RW
+     - 19:0 cycles
+     - 2048
+   * - 0x058
+     - ``DRAIN_TIME``
+     - RW
+     - 19:0 cycles
+     - 256
+   * - 0x05C
+     - ``GUARD_TIME``
+     - RW
+     - 19:0 cycles
+     - 8192
+   * - 0x060
+     - ``IDLE_TIME``
+     - RW
+     - 19:0 cycles
+     - 1024
+   * - 0x064
+     - ``OWNER_IDLE``
+     - RW
+     - 19:0 cycles
+     - 0xFFFFF
+   * - 0x068
+     - ``PACER_RATE``
+     - RW
+     - 11:0 bytes per cycle x 16
+     - 512 [256]
+   * - 0x06C
+     - ``SOURCE_CAP``
+     - RW
+     - 19:0 cycles between grants to one source, 0 no cap
+     - 0
+   * - 0x070
+     - ``STANDING``
+     - RW
+     - 2:0 class 3 standing chunks per peer
+     - 1
+   * - 0x074
+     - ``OWNER_RESERVE``
+     - RW
+     - 7:0 [5:0] chunks
+     - 8 [2]
+   * - 0x080 + 4c
+     - ``CLASS_POOL[c]``, c = 0..3
+     - RW
+     - 7:0 [5:0] chunks
+     - 16 [4]
+   * - 0x090
+     - ``LINK_ALLOC``
+     - RW
+     - 8c+7:8c class ``c`` granules
+     - 0x20202020
+   * - 0x094
+     - ``LINK_SYNC_PERIOD``
+     - RW
+     - 19:0 cycles
+     - 256
+   * - 0x098
+     - ``LINK_INIT_TIMEOUT``
+     - RW
+     - 19:0 cycles
+     - 1024
+   * - 0x0A0
+     - ``INT_STATUS``
+     - W1C
+     - 0 ``DROP``, 1 ``LOSS``, 2 ``RESTART``, 3 ``LINK``
+     - 0
+   * - 0x0A4
+     - ``INT_ENABLE``
+     - RW
+     - 3:0, one bit per cause
+     - 0
+   * - 0x100
+     - ``LINK_STATUS``
+     - RO
+     - 7:0 ``link_up``, 15:8 ``UP`` (initialised), one bit per link
+     - 0 (follows the links)
+   * - 0x108, 0x10C
+     - ``TX_SYNC_LO``, ``TX_SYNC_HI``
+     - RO
+     - one bit per peer: synchronised as a destination of our data
+     - 0
+   * - 0x110, 0x114
+     - ``RX_SYNC_LO``, ``RX_SYNC_HI``
+     - RO
+     - one bit per peer: synchronised as a source of data to us
+     - 0
+   * - 0x200 + 4i
+     - ``COUNTER[i]``, i = 0..51
+     - RO, clear on write
+     - 31:0 count
+     - 0
+
+Timer registers count clock cycles. A value of 0 in ``RESYNC_PERIOD``,
+``LINK_SYNC_PERIOD`` or ``LINK_INIT_TIMEOUT`` is taken as 1.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits and saturates at 0xFFFFFFFF. A write of any value to
+a counter clears it and raises no ``pslverr``. Counter indices 29 to 31 are
+reserved and not mapped. A counter adds the number of events in a cycle, so
+two links failing a CRC in one cycle add 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - index
+     - name (``CNT_*``)
+     - counts
+     - interrupt
+   * - 0
+     - ``ADMIT_DROP``
+     - packets refused at admission
+     - ``DROP``
+   * - 1
+     - ``CEILING_ABORT``
+     - packets ended at a class ceiling
+     - ``DROP``
+   * - 2 to 6
+     - ``BAD_KEEP``, ``SHORT_BEAT``, ``FIELD_CHANGE``, ``TOO_LONG``,
+       ``BAD_DEST``
+     - malformed packets, by cause
+     - ``DROP``
+   * - 7
+     - ``TX_RESTART_DROP``
+     - cells dropped at the source by a restart or a disabled peer
+     - ``DROP``
+   * - 8
+     - ``CREDIT_RETURN``
+     - credit returns sent
+     - none
+   * - 9
+     - ``RESTART_SENT``
+     - VOQ_STATE with ``restart`` sent
+     - none
+   * - 10
+     - ``HDR_FAIL``
+     - headers failed or misrouted, all links
+     - ``DROP``
+   * - 11
+     - ``CRC_FAIL``
+     - cells failed CRC-32, all links
+     - ``DROP``
+   * - 12
+     - ``HUNT_WORD``
+     - words discarded while hunting, all links
+     - ``DROP``
+   * - 13
+     - ``OVERRUN``
+     - cells discarded for lack of link buffer, all links
+     - ``DROP``
+   * - 14
+     - ``LINK_INIT``
+     - ``LINK_INIT`` cells received, all links
+     - none
+   * - 15 to 20
+     - ``OUT_OF_WINDOW``, ``NO_CHUNK``, ``DUPLICATE``, ``EPOCH_DROP``,
+       ``RX_RESTART_DROP``, ``LATE_DROP``
+     - data cells dropped at the destination, by check
+     - ``DROP``
+   * - 21
+     - ``LOST_CELL``
+     - slots marked lost
+     - ``LOSS``
+   * - 22
+     - ``CUT_SHORT``
+     - egress packets ended with ``cut_short``
+     - ``LOSS``
+   * - 23
+     - ``FLUSH_DROP``
+     - cells discarded by a restart flush
+     - ``DROP``
+   * - 24
+     - ``OWNER_IDLE``
+     - owner idle timeouts (each also ends a packet cut short)
+     - none
+   * - 25
+     - ``ORPHAN_DROP``
+     - cells dropped after a loss or an owner idle timeout
+     - ``DROP``
+   * - 26
+     - ``RESTART_DONE``
+     - restarts finished at the destination
+     - ``RESTART``
+   * - 27
+     - ``RESTART_REPEAT``
+     - repeats answered inside the guard time
+     - none
+   * - 28
+     - ``STALE_VS``
+     - VOQ_STATE of another epoch dropped
+     - none
+   * - 32 + c
+     - ``PKT_IN0`` + c
+     - packets admitted in class ``c``
+     - none
+   * - 36 + c
+     - ``CELL_IN0`` + c
+     - cells queued in class ``c``
+     - none
+   * - 40 + c
+     - ``CELL_OUT0`` + c
+     - data cells sent on the links in class ``c``
+     - none
+   * - 44 + c
+     - ``PKT_DELIVERED0`` + c
+     - packets delivered in class ``c`` (``tlast`` beats)
+     - none
+   * - 48 + c
+     - ``CELL_DELIVERED0`` + c
+     - cells released on egress in class ``c``
+     - none
+
+Interrupt
+~~~~~~~~~
+
+An event sets its cause bit in ``INT_STATUS`` in the cycle after it
+happens, whatever ``INT_ENABLE`` holds. The ``LINK`` cause is set when any
+link enters or leaves ``UP`` (a change in ``LINK_STATUS`` bits 15:8). Writing 1 to a bit clears it, and
+writing 0 leaves it. ``irq_o`` is high while ``INT_STATUS & INT_ENABLE`` is
+not zero, and it is a level.
+
+Concurrent events
+-----------------
+
+Where two requests meet on one address or resource in one cycle, the outcome
+is as follows. "Either" means the order is free and the testbench must accept
+both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests in the same cycle
+     - outcome
+   * - APB write to a counter, and an event on that counter
+     - the write wins, the counter reads 0
+   * - APB read of a counter, and an event on it
+     - the read returns the value before the event
+   * - W1C of an ``INT_STATUS`` bit, and a new event of that cause
+     - the event wins, the bit stays set
+   * - a cell arriving for a slot, and the loss sweep marking that slot lost
+       (up to the cycle in which the slot would become filling)
+     - the slot is lost, the cell is dropped (``LATE_DROP``)
+   * - a slot already filling, and the sweep visiting its context
+     - the slot stays filling and is not marked lost
+   * - two cells for the same slot on the two receive streams
+     - either is accepted, the other is dropped as ``DUPLICATE``
+   * - a chunk freed, and a grant that could use it
+     - the freed chunk is granted no earlier than the next cycle
+   * - a GRANT and a VOQ_STATE with ``restart`` crossing on the fabric
+     - the GRANT is ignored at the restarting source, and the destination
+       restarts (see `Restart`_)
+   * - a GRANT with an older edge than one already taken (a resync answer
+       racing a new grant)
+     - ignored
+   * - a VOQ_STATE and a credit return of the same VOQ
+     - the credit return is sent, and it carries the current demand
+   * - ``link_up_i`` falling during a cell on that link
+     - the cell is abandoned in both directions
+   * - ``CTRL.enable`` cleared while a packet is open at ingress
+     - ``tready`` falls, and the packet continues on re-enable
+   * - ``PEER_MASK`` bit cleared while cells for that peer are queued
+     - the cells are discarded and counted in ``TX_RESTART_DROP``
+   * - cells of two classes ready at an egress cell boundary
+     - class 3 first, then weighted round robin among classes 0 to 2
+
+Software rules
+--------------
+
+The block relies on software for these rules, and does not check them.
+
+* The ceilings add up to no more than ``IBUF_SLOTS``, and each admission
+  threshold is below its ceiling.
+* ``sum(CLASS_POOL) + STANDING x (enabled peers) <= ROB_CHUNKS``, and
+  ``OWNER_RESERVE`` is below every ``CLASS_POOL[c]`` of classes 0 to 2. The
+  destination never grants beyond its free chunks in any case.
+* Each ``LINK_ALLOC`` class is at least 17 granules (one full cell), and
+  the four add up to no more than 128 granules (the 2 KB receive buffer).
+* ``RESYNC_PERIOD`` is longer than the longest time a cell can spend in the
+  fabric, ``GUARD_TIME`` is longer than ``RESYNC_PERIOD`` plus a fabric round
+  trip, and ``LOSS_TIMEOUT`` is longer than a fabric round trip.
+* A peer, or the whole block, stays disabled for at least ``GUARD_TIME``
+  cycles before it is enabled again.
+
+Rules settled by the protocol models
+------------------------------------
+
+The protocol models (see the models page) found these cases. Each rule is
+already stated above, and each case is also a test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - rule
+   * - The destination resets while a source's restart repeat is still in
+       flight. The repeat arrives after the reset and starts a restart with
+       epoch 1, the epoch the source already runs in, so the source ignores
+       the answer as a repeat and keeps a grant edge the destination never
+       gave.
+     - Hold-off after a destination reset, as after a source reset.
+   * - The destination resets while the source runs in epoch 1 with cells in
+       flight. After the hold-off the restart picks epoch 1 again, and a cell
+       of the old flow that the VOQ_STATE ``restart`` overtook is taken into
+       the new one.
+     - The new epoch skips the epoch the VOQ_STATE ``restart`` reports.
+   * - The first answer is lost, a repeat is answered, and the guard, timed
+       from the first answer, runs out while a later repeat is still in
+       flight. That repeat starts a second restart, and an old answer then
+       moves the running source back to the first epoch, so a packet is
+       spliced.
+     - Every answer restarts the guard, and a synchronised source ignores
+       every ``restart_ack``.
+   * - The sweep marks slot ``E`` lost in the cycle in which the header that
+       was looked up in the cycle before marks the same slot filling.
+     - The slot is lost and the cell is dropped (``LATE_DROP``). The accept
+       stage sees the sweep's mark of the same cycle.

@@ -1,0 +1,214 @@
+Protocol models
+===============
+
+Two Murphi models check the protocols that the adapter depends on most
+before their RTL is written. ``model/lfa_restart.m`` is the message protocol
+between one source and one destination, with credit, restart, epochs, the
+guard time and the hold-offs. ``model/lfa_rob_pipe.m`` is the reorder buffer
+pipeline of ``lfa_rob``, cycle by cycle, where arrivals, release, the loss
+sweep and chunk allocation meet on the same tables. Both are checked with
+rumur (``make model``). Every rule they led to is written into the interface
+specification.
+
+Restart model
+-------------
+
+The model has one source and one destination, each with its restart state
+machine from the interface specification, and one flow between them. The
+four classes are folded into one. Nothing is lost by that, because a restart
+acts on all four classes of a flow pair together, the epoch belongs to the
+pair, and the credit of each class works the same way. The folded class has
+the standing credit of class 3 in the answer and is granted further on
+demand, so it stands for both kinds.
+
+The source host offers two packets of two cells each over a run. The
+destination has ``BUF`` slots, grants up to its free space, releases in
+order and may declare a cell lost. Each direction of the fabric holds up to
+two messages as an unordered set, so any message can overtake any other.
+A fault rule loses or duplicates any message in flight. Either adapter can
+reset at any time.
+
+Every message that a state receives is handled explicitly, following the
+tables in the specification, and the model raises an error for the few that
+the protocol says cannot occur: a GRANT at the destination, a data cell of
+the current epoch beyond the grant edge, and an answer with a new epoch at a
+synchronised source.
+
+Checks:
+
+* In-order delivery with no splice. An observer on the egress side checks
+  that a packet's second cell comes from the same packet as its first, that
+  packets are delivered in order, and that none is delivered twice.
+* Credit never above free space. While both ends are synchronised in the
+  same epoch, the source's grant edge is at most the destination's, and the
+  destination grants at most its free slots.
+* No deadlock. Every reachable state has a rule enabled, and the only state
+  allowed to do nothing is the quiescent one with both ends synchronised.
+* Progress. From every state the flow pair can get back into step, and
+  every packet offered can be delivered or counted as lost.
+
+How time is modelled
+~~~~~~~~~~~~~~~~~~~~
+
+The protocol uses three timers: the guard time, the source guard after an
+adoption, and the hold-off of twice the guard time. The model has no clock.
+Instead, each timer may run out only once the condition that its length
+guarantees holds, and every message carries observer flags that say which
+events happened while it was in flight:
+
+* The destination guard runs out once no message is in flight that was sent
+  before its last answer or before the source adopted the epoch. This
+  holds in the design when the guard time is longer than two fabric transit
+  times, which the software rule (a resync period plus a round trip) gives.
+* The source guard runs out once nothing sent before the adoption is in
+  flight.
+* A hold-off ends once nothing sent before the reset is in flight. For the
+  source it also waits for the destination guard and any drain to finish.
+
+A message sent while a flagged one is still in flight was sent soon after
+the event too, so it inherits the flag. Each timer in the model is thus
+allowed to run out whenever the real one could, and earlier than that.
+
+The resync period is longer than a message lives in the fabric, so each end
+has at most one of its own periodic messages (VOQ_STATE, GRANT ``restart``)
+in flight. The destination may declare a cell lost at any time once that
+cell was sent in its current epoch, which covers every choice of the real
+sweep and timeout.
+
+What the restart model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Sequence numbers do not wrap. Serial arithmetic and the 1,024-cell window
+  are left to the reorder tests.
+* The sent and demand edges of VOQ_STATE, the threshold triggers, and
+  credit return with its returned range.
+* Several flow pairs, the pools, the pacer and the source cap.
+* The link layer (link credit, ``LINK_SYNC``, link initialisation).
+* The run has at most two packets, one reset per side, and a bounded number
+  of message faults. The four runs below divide these bounds so that each
+  stays well under five minutes.
+
+Reorder pipeline model
+----------------------
+
+The model is one rule per clock cycle. Its nondeterministic inputs are the
+receive stream (idle, a cell header, or the cell's last beat), a chunk
+allocation from egrant, whether the sweep's timeout has run out, and egress
+ready. Two contexts share two physical chunks of two slots each, and each
+context is granted two chunks over the run, so a chunk freed by one context
+is granted to the other.
+
+Its tables are those of ``lfa_rob``: the chunk table (valid, context, chunk
+number), the slot table (empty, filling, arrived, lost, released, with the
+context and sequence number of the cell in it as observer tags), and per
+context ``E``, the grant edge and the chunk list. The stages and the only
+bypass are those the architecture states:
+
+* Lookup (cycle ``t``) reads the window, the chunk table and the slot state.
+* Accept (cycle ``t + 1``) marks the slot filling, or arrived when the last
+  beat comes in the same cycle, and sees the sweep's mark of the same cycle.
+* The sweep visits one context per cycle and may mark ``E`` lost when its
+  slot is empty and its chunk is granted.
+* Release walks the head chunk, one beat per cycle, steps over lost slots,
+  and keeps a released slot taken until its chunk is freed.
+* A chunk is freed once ``E`` has left it and none of its slots is filling.
+  egrant sees the free one cycle later.
+
+Checks: no slot or chunk owned twice, a cell written only into a chunk its
+context owns, release in order and only of the expected cell, no chunk freed
+with an undelivered cell (nothing lost without a counted cause), no filling
+slot marked lost or freed, and the sweep never at or past the grant edge.
+
+What the pipeline model leaves out: the second receive stream (two cells for
+one slot in one cycle are settled by the rule that one wins), returned slots
+from credit return, egress class arbitration and the owner idle timeout,
+sequence wrap, and the evidence for the sweep (its timeout may run out in
+any cycle).
+
+Results
+-------
+
+``make model`` builds each run with rumur, compiles it with
+``gcc -O2 -mcx16``, and fails on any error. Run times are wall-clock with
+two verifier threads, and the whole target takes about two and a half
+minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - model and bounds
+     - states
+     - time
+   * - ``restart_faults``
+     - restart, no resets, 3 faults, 2 slots
+     - 610,916
+     - 26 s
+   * - ``restart_src_reset``
+     - restart, one source reset, 2 faults, 1 slot
+     - 491,123
+     - 18 s
+   * - ``restart_dst_reset``
+     - restart, one destination reset, 2 faults, 1 slot
+     - 515,844
+     - 17 s
+   * - ``restart_both_resets``
+     - restart, one reset each side, 1 fault, 1 slot
+     - 704,728
+     - 19 s
+   * - ``rob_pipe``
+     - reorder pipeline
+     - 67,906
+     - 6 s
+
+``make model-findings`` switches off, one at a time, each rule that a
+finding below led to, and passes only if every such run fails.
+
+Findings
+--------
+
+Destination reset and a stale repeat (``no_dst_hold_off``). A source
+restarts, its first VOQ_STATE ``restart`` is lost, and the answer to the
+second (epoch 1) is lost too. A third is answered with epoch 2 after the
+guard, and a fourth is still in flight when the destination resets. The
+source adopts epoch 2. The fourth repeat then reaches the reset destination,
+which restarts the flow with epoch 1, and that answer reaches a source that
+is already running. Whether the source ignores it (the ends stay in
+different epochs, and every VOQ_STATE is dropped as stale) or adopts it, the
+restart was started by a message older than the reset. Depending on the
+search order of the two verifier threads, the run may instead report a
+shorter form of the same case, in which the new epoch equals the source's
+and the source keeps a grant edge of 2 against the destination's 1. Fix: a
+hold-off after a destination reset as well.
+
+Epoch after a destination reset (``no_epoch_skip``). The source runs in
+epoch 1 and has sent cells 0 and 1. The destination resets, and after its
+hold-off asks for a restart. The source restarts and reports epoch 1, and
+the destination (previous epoch 0 after reset) picks 1 again. Cell 1 of the
+old flow, overtaken by the VOQ_STATE, then arrives and is taken into the new
+flow beyond its grant edge. Fix: the new epoch skips the epoch that the
+VOQ_STATE ``restart`` reports.
+
+Guard timed from the first answer. This was found by an earlier version of
+the restart model that counted time in ticks. The first answer is lost, a
+repeat is answered, and the guard runs out (timed from the first answer)
+while a third repeat is still in flight. That repeat starts a second
+restart with epoch 2, which the source adopts. The repeated answer with
+epoch 1 then reaches the running source, which adopts it because it is a
+new epoch, and after the next epoch 2 answer it starts again from sequence
+0 while the destination expects 1. The second packet's last cell follows the
+first packet's first cell. Fix: every answer restarts the guard, and a
+synchronised source ignores every ``restart_ack``. The current model builds
+both in. It also raises an error if an answer with a new epoch ever reaches
+a synchronised source, and none does.
+
+Sweep and accept in one cycle (``no_lost_bypass``). A header for cell 0 of a
+context is looked up in cycle ``t`` and finds its slot empty. In cycle
+``t + 1`` the sweep marks that slot lost while the accept stage marks it
+filling, so the cell would be written into a slot that ``E`` steps over and
+whose chunk can be freed and granted again. Fix: the accept stage sees the
+sweep's mark of the same cycle and drops the cell.
+
+Released slots. The pipeline model keeps a released slot taken until its
+chunk is freed. Clearing it to empty at release makes no difference, since
+the lookup also checks the window, so either choice is safe in the RTL.

@@ -1,0 +1,670 @@
+-- Lydd-FA restart protocol: one source, one destination, classes folded into one
+
+const
+  NUM_PKTS: 2;        -- packets the source host offers over the whole run
+  SEQ_MAX: 4;         -- two cells per packet
+  BUF: 1;             -- destination slots
+  STANDING: 1;
+  CAP_SD: 2;          -- messages in flight, source to destination
+  CAP_DS: 2;
+  MAX_SRC_RESETS: 1;
+  MAX_DST_RESETS: 1;
+  MAX_FAULTS: 1;      -- message losses and duplications in one run
+
+  -- Set to 0 to see the traces that led to these rules
+  DST_HOLD_OFF: 1;    -- destination ignores restart messages after its reset
+  EPOCH_SKIP: 1;      -- new epoch skips the one the source reports
+
+type
+  epoch_t: 0..3;
+  seq_t: 0..SEQ_MAX;
+  pid_t: 0..NUM_PKTS - 1;
+  kind_t: enum {DATA, VS, GRANT};
+
+  -- Fields a kind does not use stay undefined so equal messages compare equal.
+  -- The stale flags are observer state that stands for elapsed time.
+  msg_t: record
+    kind: kind_t;
+    epoch: epoch_t;
+    seq: seq_t;          -- DATA sequence, GRANT grant edge
+    pid: pid_t;          -- DATA only, observer tag of the packet
+    restart: boolean;
+    ack: boolean;
+    stale_src: boolean;      -- in flight at a source reset
+    stale_dst: boolean;      -- in flight at a destination reset
+    stale_adopt: boolean;    -- in flight when the source adopted an epoch
+    stale_answer: boolean;   -- in flight when the destination answered
+  end;
+
+  sd_idx_t: scalarset(CAP_SD);
+  ds_idx_t: scalarset(CAP_DS);
+
+  src_state_t: enum {S_HOLD, S_RESTART, S_SYNC};
+  dst_state_t: enum {D_HOLD, D_UNSYNC, D_FLUSH, D_SYNC};
+  slot_t: record
+    full: boolean;
+    pid: pid_t;
+  end;
+
+var
+  sd: array [sd_idx_t] of msg_t;
+  ds: array [ds_idx_t] of msg_t;
+  faults: 0..MAX_FAULTS;
+
+  -- source
+  src_state: src_state_t;
+  src_epoch: epoch_t;
+  src_guard: boolean;
+  src_next: seq_t;
+  src_grant: seq_t;
+  src_pid: 0..NUM_PKTS;
+  src_mid: boolean;
+  src_resets: 0..MAX_SRC_RESETS;
+
+  -- destination
+  dst_state: dst_state_t;
+  dst_epoch: epoch_t;
+  dst_asked: epoch_t;
+  dst_asked_stale: boolean;
+  dst_guard: boolean;
+  dst_expect: seq_t;
+  dst_grant: seq_t;
+  dst_slot: array [0..BUF - 1] of slot_t;
+  dst_resets: 0..MAX_DST_RESETS;
+
+  -- observer of the egress port
+  obs_open: pid_t;
+  obs_last: pid_t;
+  obs_orphan: boolean;
+  obs_sent: seq_t;     -- cells sent in the destination's current epoch
+
+-- Channels
+
+function sd_room(): boolean;
+begin
+  return exists i: sd_idx_t do isundefined(sd[i].kind) endexists;
+end;
+
+function ds_room(): boolean;
+begin
+  return exists i: ds_idx_t do isundefined(ds[i].kind) endexists;
+end;
+
+-- A resync period is longer than a message lives in the fabric, so an end
+-- has at most one of its own periodic messages in flight.
+function sd_has_vs(): boolean;
+begin
+  return exists i: sd_idx_t do !isundefined(sd[i].kind) & sd[i].kind = VS endexists;
+end;
+
+function ds_has_restart(): boolean;
+begin
+  return exists i: ds_idx_t do !isundefined(ds[i].kind) & ds[i].restart endexists;
+end;
+
+-- A message sent while a stale one is still in flight was sent soon after
+-- the reset too, so it is stale as well.
+function stale_in_flight_src(): boolean;
+begin
+  return (exists i: sd_idx_t do !isundefined(sd[i].kind) & sd[i].stale_src endexists)
+       | (exists i: ds_idx_t do !isundefined(ds[i].kind) & ds[i].stale_src endexists);
+end;
+
+function stale_in_flight_dst(): boolean;
+begin
+  return (exists i: sd_idx_t do !isundefined(sd[i].kind) & sd[i].stale_dst endexists)
+       | (exists i: ds_idx_t do !isundefined(ds[i].kind) & ds[i].stale_dst endexists);
+end;
+
+function stale_in_flight_adopt(): boolean;
+begin
+  return (exists i: sd_idx_t do !isundefined(sd[i].kind) & sd[i].stale_adopt endexists)
+       | (exists i: ds_idx_t do !isundefined(ds[i].kind) & ds[i].stale_adopt endexists);
+end;
+
+function stale_in_flight_answer(): boolean;
+begin
+  return (exists i: sd_idx_t do !isundefined(sd[i].kind) & sd[i].stale_answer endexists)
+       | (exists i: ds_idx_t do !isundefined(ds[i].kind) & ds[i].stale_answer endexists);
+end;
+
+procedure mark_all_adopt();
+begin
+  for i: sd_idx_t do
+    if !isundefined(sd[i].kind) then sd[i].stale_adopt := true; end;
+  end;
+  for i: ds_idx_t do
+    if !isundefined(ds[i].kind) then ds[i].stale_adopt := true; end;
+  end;
+end;
+
+procedure mark_all_answer();
+begin
+  for i: sd_idx_t do
+    if !isundefined(sd[i].kind) then sd[i].stale_answer := true; end;
+  end;
+  for i: ds_idx_t do
+    if !isundefined(ds[i].kind) then ds[i].stale_answer := true; end;
+  end;
+end;
+
+procedure sd_put(m: msg_t);
+begin
+  for i: sd_idx_t do
+    if isundefined(sd[i].kind) then
+      sd[i] := m;
+      sd[i].stale_src := m.stale_src | stale_in_flight_src();
+      sd[i].stale_dst := m.stale_dst | stale_in_flight_dst();
+      sd[i].stale_adopt := m.stale_adopt | stale_in_flight_adopt();
+      sd[i].stale_answer := m.stale_answer | stale_in_flight_answer();
+      return;
+    end;
+  end;
+  error "source channel full";
+end;
+
+procedure ds_put(m: msg_t);
+begin
+  for i: ds_idx_t do
+    if isundefined(ds[i].kind) then
+      ds[i] := m;
+      ds[i].stale_src := m.stale_src | stale_in_flight_src();
+      ds[i].stale_dst := m.stale_dst | stale_in_flight_dst();
+      ds[i].stale_adopt := m.stale_adopt | stale_in_flight_adopt();
+      ds[i].stale_answer := m.stale_answer | stale_in_flight_answer();
+      return;
+    end;
+  end;
+  error "destination channel full";
+end;
+
+-- Message builders
+
+procedure new_msg(var m: msg_t; kind: kind_t);
+begin
+  undefine m;
+  m.kind := kind;
+  m.stale_src := false;
+  m.stale_dst := false;
+  m.stale_adopt := false;
+  m.stale_answer := false;
+end;
+
+procedure send_data(epoch: epoch_t; seq: seq_t; pid: pid_t);
+var m: msg_t;
+begin
+  new_msg(m, DATA);
+  m.epoch := epoch;
+  m.seq := seq;
+  m.pid := pid;
+  sd_put(m);
+end;
+
+procedure send_vs(epoch: epoch_t; restart: boolean);
+var m: msg_t;
+begin
+  new_msg(m, VS);
+  m.epoch := epoch;
+  m.restart := restart;
+  sd_put(m);
+end;
+
+procedure send_grant(epoch: epoch_t; edge: seq_t; ack: boolean; stale_src: boolean);
+var m: msg_t;
+begin
+  new_msg(m, GRANT);
+  m.epoch := epoch;
+  m.seq := edge;
+  m.restart := false;
+  m.ack := ack;
+  m.stale_src := stale_src;
+  if ack then
+    mark_all_answer();
+    m.stale_answer := true;
+  end;
+  ds_put(m);
+end;
+
+procedure send_grant_restart(stale_src: boolean);
+var m: msg_t;
+begin
+  new_msg(m, GRANT);
+  m.restart := true;
+  m.ack := false;
+  m.stale_src := stale_src;
+  ds_put(m);
+end;
+
+-- Source actions
+
+procedure src_zero();
+begin
+  src_next := 0;
+  src_grant := 0;
+  -- the rest of a started packet is dropped at dequeue
+  src_mid := false;
+end;
+
+procedure src_begin_restart();
+begin
+  src_zero();
+  src_state := S_RESTART;
+  src_guard := false;
+end;
+
+procedure src_adopt(epoch: epoch_t; edge: seq_t);
+begin
+  src_zero();
+  src_epoch := epoch;
+  src_grant := edge;
+  src_guard := true;
+  src_state := S_SYNC;
+  mark_all_adopt();
+end;
+
+-- Destination actions
+
+procedure dst_clear_slots();
+begin
+  for k: 0..BUF - 1 do
+    dst_slot[k].full := false;
+    undefine dst_slot[k].pid;
+  end;
+end;
+
+procedure obs_cut();
+begin
+  -- the open packet ends cut short
+  undefine obs_open;
+  obs_orphan := false;
+  obs_sent := 0;
+end;
+
+procedure dst_flush(asked: epoch_t; stale: boolean);
+begin
+  dst_asked_stale := stale;
+  obs_cut();
+  dst_clear_slots();
+  dst_asked := asked;
+  dst_expect := 0;
+  dst_grant := 0;
+  dst_guard := false;
+  dst_state := D_FLUSH;
+end;
+
+startstate
+begin
+  undefine sd;
+  undefine ds;
+  faults := 0;
+
+  src_state := S_HOLD;
+  undefine src_epoch;
+  src_guard := false;
+  src_next := 0;
+  src_grant := 0;
+  src_pid := 0;
+  src_mid := false;
+  src_resets := 0;
+
+  if DST_HOLD_OFF = 1 then
+    dst_state := D_HOLD;
+  else
+    dst_state := D_UNSYNC;
+  end;
+  dst_epoch := 0;
+  undefine dst_asked;
+  undefine dst_asked_stale;
+  dst_guard := false;
+  dst_expect := 0;
+  dst_grant := 0;
+  dst_clear_slots();
+  dst_resets := 0;
+
+  undefine obs_open;
+  undefine obs_last;
+  obs_orphan := false;
+  obs_sent := 0;
+end;
+
+-- Fabric faults
+
+ruleset i: sd_idx_t do
+  rule "lose source message"
+    !isundefined(sd[i].kind) & faults < MAX_FAULTS
+  ==>
+  begin
+    faults := faults + 1;
+    undefine sd[i];
+  end;
+
+  rule "duplicate source message"
+    !isundefined(sd[i].kind) & sd_room() & faults < MAX_FAULTS
+  ==>
+  begin
+    faults := faults + 1;
+    sd_put(sd[i]);
+  end;
+end;
+
+ruleset i: ds_idx_t do
+  rule "lose destination message"
+    !isundefined(ds[i].kind) & faults < MAX_FAULTS
+  ==>
+  begin
+    faults := faults + 1;
+    undefine ds[i];
+  end;
+
+  rule "duplicate destination message"
+    !isundefined(ds[i].kind) & ds_room() & faults < MAX_FAULTS
+  ==>
+  begin
+    faults := faults + 1;
+    ds_put(ds[i]);
+  end;
+end;
+
+-- Adapter resets
+
+rule "source reset"
+  src_resets < MAX_SRC_RESETS
+==>
+begin
+  src_resets := src_resets + 1;
+  src_zero();
+  src_state := S_HOLD;
+  undefine src_epoch;
+  src_guard := false;
+  for i: sd_idx_t do
+    if !isundefined(sd[i].kind) then sd[i].stale_src := true; end;
+  end;
+  for i: ds_idx_t do
+    if !isundefined(ds[i].kind) then ds[i].stale_src := true; end;
+  end;
+end;
+
+rule "destination reset"
+  dst_resets < MAX_DST_RESETS
+==>
+begin
+  dst_resets := dst_resets + 1;
+  obs_cut();
+  dst_clear_slots();
+  if DST_HOLD_OFF = 1 then
+    dst_state := D_HOLD;
+  else
+    dst_state := D_UNSYNC;
+  end;
+  dst_epoch := 0;
+  undefine dst_asked;
+  undefine dst_asked_stale;
+  dst_guard := false;
+  dst_expect := 0;
+  dst_grant := 0;
+  for i: sd_idx_t do
+    if !isundefined(sd[i].kind) then sd[i].stale_dst := true; end;
+  end;
+  for i: ds_idx_t do
+    if !isundefined(ds[i].kind) then ds[i].stale_dst := true; end;
+  end;
+end;
+
+-- Timers. Each timer is replaced by the condition that its length
+-- guarantees, so every expiry the real timer allows is also allowed here.
+
+-- Hold-off of twice the guard time: everything sent before the reset and
+-- every answer to it is gone, and the destination guard has run out.
+rule "source hold-off ends"
+  src_state = S_HOLD & !stale_in_flight_src() & !dst_guard & dst_state != D_FLUSH
+==>
+begin
+  src_begin_restart();
+end;
+
+-- Guards: everything sent before the event that started the guard is gone.
+rule "source guard ends"
+  src_guard & !stale_in_flight_adopt()
+==>
+begin
+  src_guard := false;
+end;
+
+-- The destination guard restarts with every answer, first or repeated.
+rule "destination guard ends"
+  dst_guard & !stale_in_flight_answer() & !stale_in_flight_adopt()
+==>
+begin
+  dst_guard := false;
+end;
+
+rule "destination hold-off ends"
+  dst_state = D_HOLD & !stale_in_flight_dst()
+==>
+begin
+  dst_state := D_UNSYNC;
+end;
+
+-- Source rules
+
+rule "source sends restart"
+  src_state = S_RESTART & !sd_has_vs() & sd_room()
+==>
+begin
+  if isundefined(src_epoch) then
+    send_vs(0, true);
+  else
+    send_vs(src_epoch, true);
+  end;
+end;
+
+rule "source sends cell"
+  src_state = S_SYNC & src_next < src_grant & (src_mid | src_pid < NUM_PKTS) & sd_room()
+==>
+begin
+  if src_mid then
+    send_data(src_epoch, src_next, src_pid - 1);
+    src_mid := false;
+  else
+    send_data(src_epoch, src_next, src_pid);
+    src_mid := true;
+    src_pid := src_pid + 1;
+  end;
+  src_next := src_next + 1;
+  if dst_state = D_SYNC & src_epoch = dst_epoch & src_next > obs_sent then
+    obs_sent := src_next;
+  end;
+end;
+
+rule "source resync"
+  src_state = S_SYNC & (src_mid | src_pid < NUM_PKTS) & !sd_has_vs() & sd_room()
+==>
+begin
+  send_vs(src_epoch, false);
+end;
+
+ruleset i: ds_idx_t do
+  rule "source receives"
+    !isundefined(ds[i].kind)
+  ==>
+  var m: msg_t;
+  begin
+    m := ds[i];
+    undefine ds[i];
+    assert m.kind = GRANT "source got a message that is not a GRANT";
+
+    switch src_state
+    case S_HOLD:
+      -- every GRANT is ignored until the hold-off ends
+
+    case S_RESTART:
+      if m.ack then
+        if isundefined(src_epoch) | m.epoch != src_epoch then
+          src_adopt(m.epoch, m.seq);
+        end;
+      end;
+
+    case S_SYNC:
+      if m.ack then
+        -- a repeated answer is ignored, and with both hold-offs and the
+        -- epoch rule no answer with a new epoch reaches a running source
+        if m.epoch != src_epoch then
+          error "synchronised source got an answer with a new epoch";
+        end;
+      elsif m.restart then
+        if !src_guard then
+          src_begin_restart();
+        end;
+      elsif m.epoch = src_epoch & m.seq > src_grant then
+        src_grant := m.seq;
+      end;
+    end;
+  end;
+end;
+
+-- Destination rules
+
+rule "destination asks for restart"
+  dst_state = D_UNSYNC & !ds_has_restart() & ds_room()
+==>
+begin
+  send_grant_restart(false);
+end;
+
+rule "destination answers restart"
+  dst_state = D_FLUSH & ds_room()
+==>
+begin
+  dst_epoch := (dst_epoch + 1) % 4;
+  if EPOCH_SKIP = 1 & dst_epoch = dst_asked then
+    dst_epoch := (dst_epoch + 1) % 4;
+  end;
+  dst_expect := 0;
+  dst_grant := STANDING;
+  dst_state := D_SYNC;
+  dst_guard := true;
+  send_grant(dst_epoch, dst_grant, true, dst_asked_stale);
+  undefine dst_asked;
+  undefine dst_asked_stale;
+end;
+
+rule "destination grants"
+  dst_state = D_SYNC & dst_grant < dst_expect + BUF & dst_grant < SEQ_MAX & ds_room()
+==>
+begin
+  dst_grant := dst_grant + 1;
+  send_grant(dst_epoch, dst_grant, false, false);
+end;
+
+-- Loss may be declared at any time for an empty slot below the grant edge
+-- whose cell was sent in this epoch. The sweep also waits for evidence and
+-- the timeout, so every safety result holds for it as well.
+rule "destination marks cell lost"
+  dst_state = D_SYNC & dst_expect < dst_grant & !dst_slot[dst_expect % BUF].full
+  & dst_expect < obs_sent
+==>
+begin
+  undefine obs_open;
+  obs_orphan := true;
+  dst_expect := dst_expect + 1;
+end;
+
+rule "destination releases cell"
+  dst_state = D_SYNC & dst_slot[dst_expect % BUF].full
+==>
+var pid: pid_t;
+begin
+  pid := dst_slot[dst_expect % BUF].pid;
+  dst_slot[dst_expect % BUF].full := false;
+  undefine dst_slot[dst_expect % BUF].pid;
+
+  if dst_expect % 2 = 0 then
+    assert isundefined(obs_open) "first cell while a packet is open";
+    assert isundefined(obs_last) | pid > obs_last "packet duplicated or out of order";
+    obs_open := pid;
+    obs_last := pid;
+    obs_orphan := false;
+  elsif !obs_orphan then
+    assert !isundefined(obs_open) "continuation cell without a packet";
+    assert obs_open = pid "packet spliced from two packets";
+    undefine obs_open;
+  end;
+
+  dst_expect := dst_expect + 1;
+end;
+
+ruleset i: sd_idx_t do
+  rule "destination receives"
+    !isundefined(sd[i].kind) & ds_room()
+  ==>
+  var m: msg_t;
+  begin
+    m := sd[i];
+    undefine sd[i];
+    assert m.kind != GRANT "destination got a GRANT";
+
+    switch dst_state
+    case D_HOLD:
+      -- everything is ignored until the hold-off ends
+
+    case D_UNSYNC:
+      if m.kind = VS then
+        if m.restart then
+          dst_flush(m.epoch, m.stale_src);
+        else
+          send_grant_restart(m.stale_src);
+        end;
+      end;
+
+    case D_FLUSH:
+      -- the answer is on its way, so a VOQ_STATE or cell here is ignored
+
+    case D_SYNC:
+      if m.kind = VS & m.restart then
+        if dst_guard then
+          send_grant(dst_epoch, dst_grant, true, m.stale_src);
+        else
+          dst_flush(m.epoch, m.stale_src);
+        end;
+      elsif m.kind = VS then
+        if m.epoch = dst_epoch then
+          send_grant(dst_epoch, dst_grant, false, m.stale_src);
+        end;
+      elsif m.epoch = dst_epoch & m.seq >= dst_expect then
+        assert m.seq < dst_grant "cell beyond granted credit";
+        if !dst_slot[m.seq % BUF].full then
+          dst_slot[m.seq % BUF].full := true;
+          dst_slot[m.seq % BUF].pid := m.pid;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- Properties
+
+invariant "source credit within destination space"
+  (src_state = S_SYNC & dst_state = D_SYNC & src_epoch = dst_epoch)
+  -> src_grant <= dst_grant;
+
+invariant "destination grants only free space"
+  dst_state = D_SYNC -> dst_grant <= dst_expect + BUF;
+
+-- Progress: every state is quiescent or has a rule enabled (checked by the
+-- verifier as deadlock), and from every state the flow pair can come back
+-- into step and deliver or count everything offered.
+
+rule "quiescent and synchronised"
+  src_state = S_SYNC & dst_state = D_SYNC & src_epoch = dst_epoch
+  & !(exists i: sd_idx_t do !isundefined(sd[i].kind) endexists)
+  & !(exists i: ds_idx_t do !isundefined(ds[i].kind) endexists)
+==>
+begin
+end;
+
+liveness "flow pair synchronised"
+  src_state = S_SYNC & dst_state = D_SYNC & src_epoch = dst_epoch;
+
+liveness "offered traffic delivered or counted"
+  src_state = S_SYNC & dst_state = D_SYNC & src_epoch = dst_epoch
+  & src_pid = NUM_PKTS & !src_mid & dst_expect = src_next;

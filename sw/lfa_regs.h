@@ -1,0 +1,186 @@
+/* Lydd-FA register map. Define LFA_SMALL for the small build. */
+
+#ifndef LFA_REGS_H
+#define LFA_REGS_H
+
+/* Build */
+#ifdef LFA_SMALL
+#define LFA_NUM_LINKS 4u
+#define LFA_BEAT_BYTES 16u
+#define LFA_NUM_NODES 16u
+#define LFA_IBUF_SLOTS 256u
+#define LFA_ROB_CHUNKS 32u
+#define LFA_BUILD_CODE 1u
+#else
+#define LFA_NUM_LINKS 8u
+#define LFA_BEAT_BYTES 32u
+#define LFA_NUM_NODES 64u
+#define LFA_IBUF_SLOTS 1024u
+#define LFA_ROB_CHUNKS 128u
+#define LFA_BUILD_CODE 0u
+#endif
+#define LFA_NUM_CLASSES 4u
+
+/* Register addresses, bytes from the APB base */
+#define LFA_REG_ID 0x000u
+#define LFA_REG_BUILD 0x004u
+#define LFA_REG_CTRL 0x008u
+#define LFA_REG_NODE_ID 0x00Cu
+#define LFA_REG_PEER_MASK_LO 0x010u
+#define LFA_REG_PEER_MASK_HI 0x014u
+#define LFA_REG_ADMIT_THRESH(c) (0x020u + 4u * (c))
+#define LFA_REG_CEILING(c) (0x030u + 4u * (c))
+#define LFA_REG_DWRR_QUANTUM(c) (0x040u + 4u * (c))
+#define LFA_REG_EGRESS_WEIGHT 0x04Cu
+#define LFA_REG_RESYNC_PERIOD 0x050u
+#define LFA_REG_LOSS_TIMEOUT 0x054u
+#define LFA_REG_DRAIN_TIME 0x058u
+#define LFA_REG_GUARD_TIME 0x05Cu
+#define LFA_REG_IDLE_TIME 0x060u
+#define LFA_REG_OWNER_IDLE 0x064u
+#define LFA_REG_PACER_RATE 0x068u
+#define LFA_REG_SOURCE_CAP 0x06Cu
+#define LFA_REG_STANDING 0x070u
+#define LFA_REG_OWNER_RESERVE 0x074u
+#define LFA_REG_CLASS_POOL(c) (0x080u + 4u * (c))
+#define LFA_REG_LINK_ALLOC 0x090u
+#define LFA_REG_LINK_SYNC_PERIOD 0x094u
+#define LFA_REG_LINK_INIT_TIMEOUT 0x098u
+#define LFA_REG_INT_STATUS 0x0A0u
+#define LFA_REG_INT_ENABLE 0x0A4u
+#define LFA_REG_LINK_STATUS 0x100u
+#define LFA_REG_TX_SYNC_LO 0x108u
+#define LFA_REG_TX_SYNC_HI 0x10Cu
+#define LFA_REG_RX_SYNC_LO 0x110u
+#define LFA_REG_RX_SYNC_HI 0x114u
+#define LFA_REG_COUNTER(i) (0x200u + 4u * (i))
+
+/* ID and BUILD */
+#define LFA_ID_VALUE 0x4C464101u
+#define LFA_BUILD_CODE_SHIFT 0u
+#define LFA_BUILD_CODE_MASK 0x0000000Fu
+#define LFA_BUILD_LINKS_SHIFT 4u
+#define LFA_BUILD_LINKS_MASK 0x000000F0u
+#define LFA_BUILD_NODES_SHIFT 8u
+#define LFA_BUILD_NODES_MASK 0x0000FF00u
+#define LFA_BUILD_BEAT_BYTES_SHIFT 16u
+#define LFA_BUILD_BEAT_BYTES_MASK 0x00FF0000u
+#define LFA_BUILD_VALUE                                                              \
+  ((LFA_BUILD_CODE << LFA_BUILD_CODE_SHIFT) | (LFA_NUM_LINKS << LFA_BUILD_LINKS_SHIFT) | \
+   (LFA_NUM_NODES << LFA_BUILD_NODES_SHIFT) | (LFA_BEAT_BYTES << LFA_BUILD_BEAT_BYTES_SHIFT))
+
+/* CTRL */
+#define LFA_CTRL_ENABLE_SHIFT 0u
+#define LFA_CTRL_ENABLE_MASK 0x00000001u
+
+/* Field masks of the configuration registers */
+#ifdef LFA_SMALL
+#define LFA_NODE_ID_MASK 0x0000000Fu
+#define LFA_PEER_MASK_LO_MASK 0x0000FFFFu
+#define LFA_PEER_MASK_HI_MASK 0x00000000u
+#define LFA_SLOTS_MASK 0x000001FFu
+#define LFA_CHUNKS_MASK 0x0000003Fu
+#else
+#define LFA_NODE_ID_MASK 0x0000003Fu
+#define LFA_PEER_MASK_LO_MASK 0xFFFFFFFFu
+#define LFA_PEER_MASK_HI_MASK 0xFFFFFFFFu
+#define LFA_SLOTS_MASK 0x000007FFu
+#define LFA_CHUNKS_MASK 0x000000FFu
+#endif
+#define LFA_QUANTUM_MASK 0x0000FFFFu
+#define LFA_TIMER_MASK 0x000FFFFFu
+#define LFA_PACER_RATE_MASK 0x00000FFFu
+#define LFA_STANDING_MASK 0x00000007u
+
+/* EGRESS_WEIGHT: class c in bits 8c+7:8c, c = 0..2 */
+#define LFA_EGRESS_WEIGHT_SHIFT(c) (8u * (c))
+#define LFA_EGRESS_WEIGHT_MASK(c) (0xFFu << (8u * (c)))
+
+/* LINK_ALLOC: class c in bits 8c+7:8c, in 16-byte granules */
+#define LFA_LINK_ALLOC_SHIFT(c) (8u * (c))
+#define LFA_LINK_ALLOC_MASK(c) (0xFFu << (8u * (c)))
+#define LFA_LINK_ALLOC_MIN 17u
+
+/* INT_STATUS and INT_ENABLE */
+#define LFA_INT_DROP 0x1u
+#define LFA_INT_LOSS 0x2u
+#define LFA_INT_RESTART 0x4u
+#define LFA_INT_LINK 0x8u
+#define LFA_INT_MASK 0xFu
+
+/* LINK_STATUS: one bit per link in each byte */
+#define LFA_LINK_STATUS_UP_SHIFT 0u
+#define LFA_LINK_STATUS_READY_SHIFT 8u
+#define LFA_LINK_STATUS_BYTE_MASK ((1u << LFA_NUM_LINKS) - 1u)
+
+/* Reset values */
+#define LFA_RST_CTRL 0x00000000u
+#define LFA_RST_NODE_ID 0x00000000u
+#define LFA_RST_PEER_MASK 0x00000000u
+#ifdef LFA_SMALL
+#define LFA_RST_ADMIT_THRESH 48u
+#define LFA_RST_CEILING 64u
+#define LFA_RST_PACER_RATE 256u
+#define LFA_RST_OWNER_RESERVE 2u
+#define LFA_RST_CLASS_POOL 4u
+#else
+#define LFA_RST_ADMIT_THRESH 192u
+#define LFA_RST_CEILING 256u
+#define LFA_RST_PACER_RATE 512u
+#define LFA_RST_OWNER_RESERVE 8u
+#define LFA_RST_CLASS_POOL 16u
+#endif
+#define LFA_RST_DWRR_QUANTUM 2048u
+#define LFA_RST_EGRESS_WEIGHT 0x00010101u
+#define LFA_RST_RESYNC_PERIOD 4096u
+#define LFA_RST_LOSS_TIMEOUT 2048u
+#define LFA_RST_DRAIN_TIME 256u
+#define LFA_RST_GUARD_TIME 8192u
+#define LFA_RST_IDLE_TIME 1024u
+#define LFA_RST_OWNER_IDLE 0x000FFFFFu
+#define LFA_RST_SOURCE_CAP 0u
+#define LFA_RST_STANDING 1u
+#define LFA_RST_LINK_ALLOC 0x20202020u
+#define LFA_RST_LINK_SYNC_PERIOD 256u
+#define LFA_RST_LINK_INIT_TIMEOUT 1024u
+#define LFA_RST_INT_STATUS 0x00000000u
+#define LFA_RST_INT_ENABLE 0x00000000u
+
+/* Event counters: 32-bit, saturating, a write clears; 29 to 31 are not mapped */
+#define LFA_NUM_COUNTERS 52u
+#define LFA_CNT_ADMIT_DROP 0u
+#define LFA_CNT_CEILING_ABORT 1u
+#define LFA_CNT_BAD_KEEP 2u
+#define LFA_CNT_SHORT_BEAT 3u
+#define LFA_CNT_FIELD_CHANGE 4u
+#define LFA_CNT_TOO_LONG 5u
+#define LFA_CNT_BAD_DEST 6u
+#define LFA_CNT_TX_RESTART_DROP 7u
+#define LFA_CNT_CREDIT_RETURN 8u
+#define LFA_CNT_RESTART_SENT 9u
+#define LFA_CNT_HDR_FAIL 10u
+#define LFA_CNT_CRC_FAIL 11u
+#define LFA_CNT_HUNT_WORD 12u
+#define LFA_CNT_OVERRUN 13u
+#define LFA_CNT_LINK_INIT 14u
+#define LFA_CNT_OUT_OF_WINDOW 15u
+#define LFA_CNT_NO_CHUNK 16u
+#define LFA_CNT_DUPLICATE 17u
+#define LFA_CNT_EPOCH_DROP 18u
+#define LFA_CNT_RX_RESTART_DROP 19u
+#define LFA_CNT_LATE_DROP 20u
+#define LFA_CNT_LOST_CELL 21u
+#define LFA_CNT_CUT_SHORT 22u
+#define LFA_CNT_FLUSH_DROP 23u
+#define LFA_CNT_OWNER_IDLE 24u
+#define LFA_CNT_ORPHAN_DROP 25u
+#define LFA_CNT_RESTART_DONE 26u
+#define LFA_CNT_RESTART_REPEAT 27u
+#define LFA_CNT_STALE_VS 28u
+#define LFA_CNT_PKT_IN(c) (32u + (c))
+#define LFA_CNT_CELL_IN(c) (36u + (c))
+#define LFA_CNT_CELL_OUT(c) (40u + (c))
+#define LFA_CNT_PKT_DELIVERED(c) (44u + (c))
+#define LFA_CNT_CELL_DELIVERED(c) (48u + (c))
+
+#endif
