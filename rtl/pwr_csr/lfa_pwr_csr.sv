@@ -1,31 +1,399 @@
+// The register block answers APB4 without wait states. The address is decoded
+// in the setup phase and the read data and error are registered for the access
+// phase, where writes take effect. Configuration fields sit in one cfg_t
+// register, and the event counters are flops so that every unit can count in
+// the same cycle.
+
+`include "lfa_assert.svh"
+
+// Assertions sample rst_ni as a disable condition while the flops reset on it
+/* verilator lint_off SYNCASYNCNET */
+
 module lfa_pwr_csr
   import lfa_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // APB4 slave
-    input  logic                                   psel_i,
-    input  logic                                   penable_i,
-    input  logic                                   pwrite_i,
-    input  logic [APB_ADDR_W-1:0]                  paddr_i,
-    input  logic [31:0]                            pwdata_i,
-    input  logic [3:0]                             pstrb_i,
-    input  logic [2:0]                             pprot_i,
-    output logic [31:0]                            prdata_o,
-    output logic                                   pready_o,
-    output logic                                   pslverr_o,
-    output logic                                   irq_o,
-    output cfg_t                                   cfg_o,
+    input  logic                         psel_i,
+    input  logic                         penable_i,
+    input  logic                         pwrite_i,
+    input  logic        [APB_ADDR_W-1:0] paddr_i,
+    input  logic        [          31:0] pwdata_i,
+    input  logic        [           3:0] pstrb_i,
+    input  logic        [           2:0] pprot_i,
+    output logic        [          31:0] prdata_o,
+    output logic                         pready_o,
+    output logic                         pslverr_o,
+    output logic                         irq_o,
+    output cfg_t                         cfg_o,
     // status and events
-    input  logic [NUM_LINKS-1:0]                   link_up_i,
-    input  logic [NUM_LINKS-1:0]                   link_ready_i,
-    input  logic [NUM_NODES-1:0]                   tx_peer_sync_i,
-    input  logic [NUM_NODES-1:0]                   rx_peer_sync_i,
-    input  seg_evt_t                               seg_evt_i,
-    input  icred_evt_t                             icred_evt_i,
-    input  lrx_evt_t                               lrx_evt_i,
-    input  rob_evt_t                               rob_evt_i,
-    input  egrant_evt_t                            egrant_evt_i
+    input  logic        [ NUM_LINKS-1:0] link_up_i,
+    input  logic        [ NUM_LINKS-1:0] link_ready_i,
+    input  logic        [ NUM_NODES-1:0] tx_peer_sync_i,
+    input  logic        [ NUM_NODES-1:0] rx_peer_sync_i,
+    input  seg_evt_t                     seg_evt_i,
+    input  icred_evt_t                   icred_evt_i,
+    input  lrx_evt_t                     lrx_evt_i,
+    input  rob_evt_t                     rob_evt_i,
+    input  egrant_evt_t                  egrant_evt_i
 );
+
+  localparam int unsigned NUM_INTS = 4;
+  localparam int unsigned INC_W = $clog2(NUM_LINKS) + 1;
+  localparam int unsigned CNT_IDX_W = $clog2(NUM_COUNTERS);
+  localparam logic [NUM_COUNTERS-1:0] COUNTER_MAPPED = ~(NUM_COUNTERS'(7) << 29);
+  localparam logic [APB_ADDR_W-1:0] COUNTER_END = REG_COUNTER0 + APB_ADDR_W'(4 * NUM_COUNTERS);
+
+  typedef logic [INC_W-1:0] inc_t;
+  typedef logic [CNT_IDX_W-1:0] cnt_idx_t;
+
+`ifdef LFA_SMALL
+  localparam logic [IBUF_CNT_W-1:0] CEILING_RESET = 64;
+  localparam logic [IBUF_CNT_W-1:0] ADMIT_RESET = 48;
+  localparam logic [RATE_W-1:0] PACER_RESET = 256;
+  localparam logic [PCHUNK_CNT_W-1:0] RESERVE_RESET = 2;
+  localparam logic [PCHUNK_CNT_W-1:0] POOL_RESET = 4;
+`else
+  localparam logic [IBUF_CNT_W-1:0] CEILING_RESET = 256;
+  localparam logic [IBUF_CNT_W-1:0] ADMIT_RESET = 192;
+  localparam logic [RATE_W-1:0] PACER_RESET = 512;
+  localparam logic [PCHUNK_CNT_W-1:0] RESERVE_RESET = 8;
+  localparam logic [PCHUNK_CNT_W-1:0] POOL_RESET = 16;
+`endif
+
+  localparam cfg_t CFG_RESET = '{
+      enable: 1'b0,
+      node_id: '0,
+      peer_mask: '0,
+      admit_thresh: {NUM_CLASSES{ADMIT_RESET}},
+      ceiling: {NUM_CLASSES{CEILING_RESET}},
+      dwrr_quantum: {3{QUANTUM_W'(2048)}},
+      egress_weight: {3{WEIGHT_W'(1)}},
+      resync_period: timer_t'(4096),
+      loss_timeout: timer_t'(2048),
+      drain_time: timer_t'(256),
+      guard_time: timer_t'(8192),
+      idle_time: timer_t'(1024),
+      owner_idle_timeout: '1,
+      pacer_rate: PACER_RESET,
+      source_cap: '0,
+      standing_credit: 3'd1,
+      owner_reserve: RESERVE_RESET,
+      class_pool: {NUM_CLASSES{POOL_RESET}},
+      link_alloc: {NUM_CLASSES{8'd32}},
+      link_sync_period: timer_t'(256),
+      link_init_timeout: timer_t'(1024)
+  };
+
+  // APB
+  logic                              setup;
+  logic                              access;
+  logic                              write;
+  logic     [            31:0]       wmerge;
+  logic     [            31:0]       rdata;
+  logic                              mapped;
+  logic                              read_only;
+  logic     [            31:0]       rdata_q;
+  logic                              err_q;
+
+  // Registers
+  cfg_t                              cfg_q;
+  logic     [            63:0]       peer_mask_wide;
+  logic     [            63:0]       tx_sync_wide;
+  logic     [            63:0]       rx_sync_wide;
+  logic     [    NUM_INTS-1:0]       int_status_q;
+  logic     [    NUM_INTS-1:0]       int_enable_q;
+  logic     [    NUM_INTS-1:0]       int_set;
+  logic     [   NUM_LINKS-1:0]       link_ready_q;
+
+  // Counters
+  logic                              cnt_hit;
+  cnt_idx_t                          cnt_idx;
+  logic     [NUM_COUNTERS-1:0][31:0] cnt_q;
+  inc_t     [NUM_COUNTERS-1:0]       cnt_inc;
+
+  // pprot carries no meaning for this block
+  logic                              unused_pprot;
+  assign unused_pprot = ^pprot_i;
+
+  // APB phases
+  assign setup = psel_i && !penable_i;
+  assign access = psel_i && penable_i;
+  assign write = access && pwrite_i && !err_q;
+
+  // Byte lanes merged into the old value
+  function automatic logic [31:0] merge(logic [31:0] old);
+    logic [31:0] merged;
+    for (int lane = 0; lane < 4; lane++) begin
+      merged[8*lane+:8] = pstrb_i[lane] ? pwdata_i[8*lane+:8] : old[8*lane+:8];
+    end
+    return merged;
+  endfunction
+
+  assign peer_mask_wide = 64'(cfg_q.peer_mask);
+  assign tx_sync_wide = 64'(tx_peer_sync_i);
+  assign rx_sync_wide = 64'(rx_peer_sync_i);
+
+  // Counter address
+  assign cnt_hit = (paddr_i >= REG_COUNTER0) && (paddr_i < COUNTER_END) && (paddr_i[1:0] == '0);
+  assign cnt_idx = cnt_idx_t'((paddr_i - REG_COUNTER0) >> 2);
+
+  // Read decode
+  always_comb begin
+    rdata = '0;
+    mapped = 1'b1;
+    read_only = 1'b0;
+    unique case (paddr_i)
+      REG_ID: begin
+        rdata = LFA_ID_VALUE;
+        read_only = 1'b1;
+      end
+      REG_BUILD: begin
+        rdata = {8'd0, 8'(BEAT_BYTES), 8'(NUM_NODES), 4'(NUM_LINKS), BUILD_CODE};
+        read_only = 1'b1;
+      end
+      REG_CTRL: rdata = 32'(cfg_q.enable);
+      REG_NODE_ID: rdata = 32'(cfg_q.node_id);
+      REG_PEER_MASK_LO: rdata = peer_mask_wide[31:0];
+      REG_PEER_MASK_HI: rdata = peer_mask_wide[63:32];
+      REG_EGRESS_WEIGHT: rdata = 32'(cfg_q.egress_weight);
+      REG_RESYNC_PERIOD: rdata = 32'(cfg_q.resync_period);
+      REG_LOSS_TIMEOUT: rdata = 32'(cfg_q.loss_timeout);
+      REG_DRAIN_TIME: rdata = 32'(cfg_q.drain_time);
+      REG_GUARD_TIME: rdata = 32'(cfg_q.guard_time);
+      REG_IDLE_TIME: rdata = 32'(cfg_q.idle_time);
+      REG_OWNER_IDLE: rdata = 32'(cfg_q.owner_idle_timeout);
+      REG_PACER_RATE: rdata = 32'(cfg_q.pacer_rate);
+      REG_SOURCE_CAP: rdata = 32'(cfg_q.source_cap);
+      REG_STANDING: rdata = 32'(cfg_q.standing_credit);
+      REG_OWNER_RESERVE: rdata = 32'(cfg_q.owner_reserve);
+      REG_LINK_ALLOC: rdata = 32'(cfg_q.link_alloc);
+      REG_LINK_SYNC_PERIOD: rdata = 32'(cfg_q.link_sync_period);
+      REG_LINK_INIT_TIMEOUT: rdata = 32'(cfg_q.link_init_timeout);
+      REG_INT_STATUS: rdata = 32'(int_status_q);
+      REG_INT_ENABLE: rdata = 32'(int_enable_q);
+      REG_LINK_STATUS: begin
+        rdata = {16'd0, 8'(link_ready_i), 8'(link_up_i)};
+        read_only = 1'b1;
+      end
+      REG_TX_SYNC_LO: begin
+        rdata = tx_sync_wide[31:0];
+        read_only = 1'b1;
+      end
+      REG_TX_SYNC_HI: begin
+        rdata = tx_sync_wide[63:32];
+        read_only = 1'b1;
+      end
+      REG_RX_SYNC_LO: begin
+        rdata = rx_sync_wide[31:0];
+        read_only = 1'b1;
+      end
+      REG_RX_SYNC_HI: begin
+        rdata = rx_sync_wide[63:32];
+        read_only = 1'b1;
+      end
+      default: mapped = 1'b0;
+    endcase
+
+    // register arrays
+    for (int idx = 0; idx < NUM_CLASSES; idx++) begin
+      if (paddr_i == REG_ADMIT_THRESH0 + APB_ADDR_W'(4 * idx)) begin
+        rdata  = 32'(cfg_q.admit_thresh[idx]);
+        mapped = 1'b1;
+      end
+      if (paddr_i == REG_CEILING0 + APB_ADDR_W'(4 * idx)) begin
+        rdata  = 32'(cfg_q.ceiling[idx]);
+        mapped = 1'b1;
+      end
+      if (paddr_i == REG_CLASS_POOL0 + APB_ADDR_W'(4 * idx)) begin
+        rdata  = 32'(cfg_q.class_pool[idx]);
+        mapped = 1'b1;
+      end
+    end
+    for (int idx = 0; idx < 3; idx++) begin
+      if (paddr_i == REG_DWRR_QUANTUM0 + APB_ADDR_W'(4 * idx)) begin
+        rdata  = 32'(cfg_q.dwrr_quantum[idx]);
+        mapped = 1'b1;
+      end
+    end
+    if (cnt_hit && COUNTER_MAPPED[cnt_idx]) begin
+      rdata  = cnt_q[cnt_idx];
+      mapped = 1'b1;
+    end
+  end
+
+  // Setup phase: register the answer for the access phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+      err_q   <= 1'b0;
+    end else if (setup) begin
+      rdata_q <= rdata;
+      err_q   <= !mapped || (pwrite_i && read_only);
+    end
+  end
+
+  assign pready_o = rst_ni;
+  assign prdata_o = rdata_q;
+  assign pslverr_o = access && err_q;
+
+  // Configuration writes
+  assign wmerge = merge(rdata);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= CFG_RESET;
+      int_enable_q <= '0;
+    end else if (write) begin
+      unique case (paddr_i)
+        REG_CTRL: cfg_q.enable <= wmerge[0];
+        REG_NODE_ID: cfg_q.node_id <= node_t'(wmerge);
+        REG_PEER_MASK_LO: cfg_q.peer_mask <= NUM_NODES'({peer_mask_wide[63:32], wmerge});
+        REG_PEER_MASK_HI: cfg_q.peer_mask <= NUM_NODES'({wmerge, peer_mask_wide[31:0]});
+        REG_EGRESS_WEIGHT: cfg_q.egress_weight <= (3 * WEIGHT_W)'(wmerge);
+        REG_RESYNC_PERIOD: cfg_q.resync_period <= timer_t'(wmerge);
+        REG_LOSS_TIMEOUT: cfg_q.loss_timeout <= timer_t'(wmerge);
+        REG_DRAIN_TIME: cfg_q.drain_time <= timer_t'(wmerge);
+        REG_GUARD_TIME: cfg_q.guard_time <= timer_t'(wmerge);
+        REG_IDLE_TIME: cfg_q.idle_time <= timer_t'(wmerge);
+        REG_OWNER_IDLE: cfg_q.owner_idle_timeout <= timer_t'(wmerge);
+        REG_PACER_RATE: cfg_q.pacer_rate <= RATE_W'(wmerge);
+        REG_SOURCE_CAP: cfg_q.source_cap <= timer_t'(wmerge);
+        REG_STANDING: cfg_q.standing_credit <= wmerge[2:0];
+        REG_OWNER_RESERVE: cfg_q.owner_reserve <= PCHUNK_CNT_W'(wmerge);
+        REG_LINK_ALLOC: cfg_q.link_alloc <= wmerge;
+        REG_LINK_SYNC_PERIOD: cfg_q.link_sync_period <= timer_t'(wmerge);
+        REG_LINK_INIT_TIMEOUT: cfg_q.link_init_timeout <= timer_t'(wmerge);
+        REG_INT_ENABLE: int_enable_q <= wmerge[NUM_INTS-1:0];
+        default: ;
+      endcase
+      for (int idx = 0; idx < NUM_CLASSES; idx++) begin
+        if (paddr_i == REG_ADMIT_THRESH0 + APB_ADDR_W'(4 * idx)) begin
+          cfg_q.admit_thresh[idx] <= IBUF_CNT_W'(wmerge);
+        end
+        if (paddr_i == REG_CEILING0 + APB_ADDR_W'(4 * idx)) begin
+          cfg_q.ceiling[idx] <= IBUF_CNT_W'(wmerge);
+        end
+        if (paddr_i == REG_CLASS_POOL0 + APB_ADDR_W'(4 * idx)) begin
+          cfg_q.class_pool[idx] <= PCHUNK_CNT_W'(wmerge);
+        end
+      end
+      for (int idx = 0; idx < 3; idx++) begin
+        if (paddr_i == REG_DWRR_QUANTUM0 + APB_ADDR_W'(4 * idx)) begin
+          cfg_q.dwrr_quantum[idx] <= QUANTUM_W'(wmerge);
+        end
+      end
+    end
+  end
+
+  assign cfg_o = cfg_q;
+
+  // Interrupt causes
+  always_comb begin
+    int_set = '0;
+    int_set[INT_DROP] = |{seg_evt_i.admit_drop, seg_evt_i.ceiling_abort, seg_evt_i.bad_keep,
+                          seg_evt_i.short_beat, seg_evt_i.field_change, seg_evt_i.too_long,
+                          seg_evt_i.bad_dest, icred_evt_i.restart_drop, lrx_evt_i.hdr_fail,
+                          lrx_evt_i.crc_fail, lrx_evt_i.hunt_word, lrx_evt_i.overrun,
+                          rob_evt_i.out_of_window, rob_evt_i.no_chunk, rob_evt_i.duplicate,
+                          rob_evt_i.epoch_drop, rob_evt_i.restart_drop, rob_evt_i.late_drop,
+                          rob_evt_i.flush_drop, rob_evt_i.orphan_drop};
+    int_set[INT_LOSS] = rob_evt_i.lost_cell || rob_evt_i.cut_short;
+    int_set[INT_RESTART] = egrant_evt_i.restart_done;
+    int_set[INT_LINK] = link_ready_i != link_ready_q;
+  end
+
+  // A cause that fires in the cycle of its W1C stays set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int_status_q <= '0;
+      link_ready_q <= '0;
+    end else begin
+      link_ready_q <= link_ready_i;
+      if (write && (paddr_i == REG_INT_STATUS) && pstrb_i[0]) begin
+        int_status_q <= (int_status_q & ~pwdata_i[NUM_INTS-1:0]) | int_set;
+      end else begin
+        int_status_q <= int_status_q | int_set;
+      end
+    end
+  end
+
+  assign irq_o = |(int_status_q & int_enable_q);
+
+  // Counter increments
+  always_comb begin
+    cnt_inc = '0;
+    cnt_inc[CNT_ADMIT_DROP] = inc_t'(seg_evt_i.admit_drop);
+    cnt_inc[CNT_CEILING_ABORT] = inc_t'(seg_evt_i.ceiling_abort);
+    cnt_inc[CNT_BAD_KEEP] = inc_t'(seg_evt_i.bad_keep);
+    cnt_inc[CNT_SHORT_BEAT] = inc_t'(seg_evt_i.short_beat);
+    cnt_inc[CNT_FIELD_CHANGE] = inc_t'(seg_evt_i.field_change);
+    cnt_inc[CNT_TOO_LONG] = inc_t'(seg_evt_i.too_long);
+    cnt_inc[CNT_BAD_DEST] = inc_t'(seg_evt_i.bad_dest);
+    cnt_inc[CNT_TX_RESTART_DROP] = inc_t'(icred_evt_i.restart_drop);
+    cnt_inc[CNT_CREDIT_RETURN] = inc_t'(icred_evt_i.credit_return);
+    cnt_inc[CNT_RESTART_SENT] = inc_t'(icred_evt_i.restart_sent);
+    cnt_inc[CNT_HDR_FAIL] = inc_t'($countones(lrx_evt_i.hdr_fail));
+    cnt_inc[CNT_CRC_FAIL] = inc_t'($countones(lrx_evt_i.crc_fail));
+    cnt_inc[CNT_HUNT_WORD] = inc_t'($countones(lrx_evt_i.hunt_word));
+    cnt_inc[CNT_OVERRUN] = inc_t'($countones(lrx_evt_i.overrun));
+    cnt_inc[CNT_LINK_INIT] = inc_t'($countones(lrx_evt_i.link_init));
+    cnt_inc[CNT_OUT_OF_WINDOW] = inc_t'(rob_evt_i.out_of_window);
+    cnt_inc[CNT_NO_CHUNK] = inc_t'(rob_evt_i.no_chunk);
+    cnt_inc[CNT_DUPLICATE] = inc_t'(rob_evt_i.duplicate);
+    cnt_inc[CNT_EPOCH_DROP] = inc_t'(rob_evt_i.epoch_drop);
+    cnt_inc[CNT_RX_RESTART_DROP] = inc_t'(rob_evt_i.restart_drop);
+    cnt_inc[CNT_LATE_DROP] = inc_t'(rob_evt_i.late_drop);
+    cnt_inc[CNT_LOST_CELL] = inc_t'(rob_evt_i.lost_cell);
+    cnt_inc[CNT_CUT_SHORT] = inc_t'(rob_evt_i.cut_short);
+    cnt_inc[CNT_FLUSH_DROP] = inc_t'(rob_evt_i.flush_drop);
+    cnt_inc[CNT_OWNER_IDLE] = inc_t'(rob_evt_i.owner_idle);
+    cnt_inc[CNT_ORPHAN_DROP] = inc_t'(rob_evt_i.orphan_drop);
+    cnt_inc[CNT_RESTART_DONE] = inc_t'(egrant_evt_i.restart_done);
+    cnt_inc[CNT_RESTART_REPEAT] = inc_t'(egrant_evt_i.restart_repeat);
+    cnt_inc[CNT_STALE_VS] = inc_t'(egrant_evt_i.stale_vs);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      cnt_inc[int'(CNT_PKT_IN0)+cls] = inc_t'(seg_evt_i.pkt_in[cls]);
+      cnt_inc[int'(CNT_CELL_IN0)+cls] = inc_t'(seg_evt_i.cell_in[cls]);
+      cnt_inc[int'(CNT_CELL_OUT0)+cls] = inc_t'(icred_evt_i.cell_out[cls]);
+      cnt_inc[int'(CNT_PKT_DELIVERED0)+cls] = inc_t'(rob_evt_i.pkt_out[cls]);
+      cnt_inc[int'(CNT_CELL_DELIVERED0)+cls] = inc_t'(rob_evt_i.cell_out[cls]);
+    end
+  end
+
+  // Saturating counters, where a write clears and events of that cycle still count
+  for (genvar idx = 0; idx < NUM_COUNTERS; idx++) begin : g_cnt
+    if (COUNTER_MAPPED[idx]) begin : g_mapped
+      logic        clear;
+      logic [32:0] sum;
+
+      assign clear = access && pwrite_i && cnt_hit && (cnt_idx == cnt_idx_t'(idx));
+      assign sum   = {1'b0, clear ? 32'd0 : cnt_q[idx]} + 33'(cnt_inc[idx]);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          cnt_q[idx] <= '0;
+        end else if (clear || (cnt_inc[idx] != '0)) begin
+          cnt_q[idx] <= sum[32] ? '1 : sum[31:0];
+        end
+      end
+    end else begin : g_hole
+      assign cnt_q[idx] = '0;
+      `LFA_ASSERT(no_event, cnt_inc[idx] == '0, clk_i, rst_ni)
+    end
+  end
+
+  // Assertions
+  `LFA_ASSERT(enable_follows_setup, access |-> $past(psel_i), clk_i, rst_ni)
+  `LFA_ASSERT(addr_stable, access |-> $stable(paddr_i) && $stable(pwrite_i), clk_i, rst_ni)
+  `LFA_ASSERT(ready_out_of_reset, pready_o, clk_i, rst_ni)
+  `LFA_ASSERT(irq_level, irq_o == |(int_status_q & int_enable_q), clk_i, rst_ni)
+  `LFA_ASSERT(no_error_on_id, access && !pwrite_i && paddr_i == REG_ID |-> !pslverr_o, clk_i,
+              rst_ni)
+  `LFA_ASSERT_KNOWN(apb_out_known, {prdata_o, pslverr_o, irq_o}, clk_i, rst_ni)
+  `LFA_ASSERT_KNOWN(cfg_known, cfg_o, clk_i, rst_ni)
+  `LFA_COVER(write_error, access && pwrite_i && err_q, clk_i, rst_ni)
+  `LFA_COVER(irq_raised, irq_o, clk_i, rst_ni)
 
 endmodule

@@ -818,7 +818,11 @@ module lfa_rob
     evt_d.lost_cell = sw_mark;
     if (b_push && b_entry.op == OUT_DATA) begin
       evt_d.cell_out[b_cls] = 1'b1;
-      evt_d.pkt_out[b_cls]  = b_entry.last;
+    end
+
+    // Every packet end counts, a null beat that cuts a packet short included
+    if (q_push && q_entry.op != OUT_NONE && q_entry.last) begin
+      evt_d.pkt_out[q_entry.cls] = 1'b1;
     end
     evt_d.cut_short   = (b_push && b_entry.cut) || fl_push;
     evt_d.owner_idle  = b_valid_q && b_idle_q;
