@@ -10,7 +10,7 @@ RTL_F := -f rtl/lfa.f
 MACRO_F := -f rtl/macros.f
 UNITS_WITH_TB := icred rob egrant
 
-.PHONY: all lint elab test test-unit test-top model mutants clean
+.PHONY: all lint elab test test-unit test-top test-long model mutants clean
 
 all: lint test elab
 
@@ -41,6 +41,10 @@ test-unit:
 
 test-top:
 	@scripts/run_top_tests.sh $(BUILD) dv/tests.list dv/known_issues.list
+
+# Longer runs of the same tests, outside CI
+test-long:
+	@scripts/run_top_tests.sh $(BUILD) dv/tests_long.list dv/known_issues.list
 
 ifneq ($(wildcard model/model.mk),)
 include model/model.mk

@@ -2,6 +2,7 @@
 # Yosys elaboration check of one build: no latch, no loop, no undriven or multiply
 # driven net. The clock-gate wrapper is the only intended latch and is not yet
 # instantiated, so any latch fails.
+export LFA_ROOT=${LFA_ROOT:-$PWD}
 set -euo pipefail
 build=$1
 out=$2

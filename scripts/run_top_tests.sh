@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Build the two-adapter testbench per build and run the test list in parallel.
 # A test named in the known-issues list is run and reported but does not fail the run.
+export LFA_ROOT=${LFA_ROOT:-$PWD}
 set -uo pipefail
 build_root=$1
 list=$2
@@ -33,7 +34,7 @@ run_one() {
   local rc=$?
   local listed
   listed=$(awk -v n="$name" '$1 == n' "$known")
-  if [ $rc -eq 0 ] && tail -5 "$log" | grep -q "TEST PASSED"; then
+  if [ $rc -eq 0 ] && tail -20 "$log" | grep -q "TEST PASSED"; then
     if [ -n "$listed" ]; then
       echo "PASS $name $build seed $seed (listed as a known issue, now passes)"
     else

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Build and run the unit testbenches (dv/unit/<unit>/tb_lfa_<unit>.sv) on both builds
+export LFA_ROOT=${LFA_ROOT:-$PWD}
 set -uo pipefail
 build_root=$1
 shift
@@ -27,7 +28,7 @@ run_one() {
   timeout 600 "$dir/obj/Vtb" +seed="$seed" +verilator+rand+reset+2 \
     +verilator+seed+"$seed" > "$log" 2>&1
   local rc=$?
-  if [ $rc -eq 0 ] && tail -5 "$log" | grep -q "TEST PASSED"; then
+  if [ $rc -eq 0 ] && tail -20 "$log" | grep -q "TEST PASSED"; then
     echo "PASS unit $unit $build seed $seed"
   else
     tail -5 "$log"

@@ -311,6 +311,7 @@ module tb_lfa_rob;
   function automatic void walk_cut(int ctx, bit then_drop);
     if (in_packet[ctx]) begin
       want.cut_short++;
+      want.pkt_out[ctx%NUM_CLASSES]++;
       emit(ctx, 1'b1, 1'b1);
     end
     dropping[ctx] = then_drop;
