@@ -398,7 +398,8 @@ module lfa_pwr_csr
   // Assertions
   `LFA_ASSERT(enable_follows_setup, access |-> $past(psel_i), clk_i, rst_ni)
   `LFA_ASSERT(addr_stable, access |-> $stable(paddr_i) && $stable(pwrite_i), clk_i, rst_ni)
-  `LFA_ASSERT(one_wait_at_most, !$past(access && !captured_q) || captured_q || !psel_i, clk_i, rst_ni)
+  `LFA_ASSERT(one_wait_at_most, !$past(access && !captured_q && rst_ni) || captured_q || !psel_i,
+              clk_i, rst_ni)
   `LFA_ASSERT(irq_level, irq_o == |(int_status_q & int_enable_q), clk_i, rst_ni)
   `LFA_ASSERT(no_error_on_id, access && !pwrite_i && paddr_i == REG_ID |-> !pslverr_o, clk_i,
               rst_ni)
