@@ -1,8 +1,9 @@
-// Destination side of the restart protocol. Each enabled peer starts unsynchronised and is
-// asked to restart until its VOQ_STATE with RESTART arrives. One restart runs at a time. We
-// flush the four contexts in rob, wait out the drain time, clear the flow, take the next
-// epoch, place the standing class-3 chunks and answer with RESTART_ACK. A disabled peer
-// goes through the same flush and clear, without the epoch, the chunks or the answer.
+// Destination side of the restart protocol. After a hold-off of twice the guard time from
+// reset, each enabled peer that is not synchronised is asked to restart until its VOQ_STATE
+// with RESTART arrives. Restarts run one at a time, and for each we flush the four contexts
+// in rob, wait out the drain time, clear the flow, take the next epoch, place the standing
+// class-3 chunks and answer with RESTART_ACK. A disabled peer goes through the same flush and
+// clear, without the epoch, the chunks or the answer.
 
 `include "lfa_assert.svh"
 
@@ -74,6 +75,11 @@ module lfa_egrant_restart
   logic [NUM_NODES-1:0] want_q;
   logic [NUM_NODES-1:0] guard_q;
   epoch_t [NUM_NODES-1:0] epoch_q;
+  epoch_t [NUM_NODES-1:0] req_epoch_q;
+  epoch_t next_epoch;
+  logic [TIMER_W:0] holdoff_q;
+  logic holdoff_done_q;
+  logic holdoff_end;
   timer_t [NUM_NODES-1:0] ack_time_q;
   timer_t now_q;
   node_t sweep_q;
@@ -94,7 +100,7 @@ module lfa_egrant_restart
   assign en = {NUM_NODES{enable_i}} & peer_mask_i;
 
   // VOQ_STATE classification
-  assign vs_live = vs_valid_i && en_q[vs_node_i];
+  assign vs_live = vs_valid_i && en_q[vs_node_i] && holdoff_done_q;
   assign vs_in_guard = guard_q[vs_node_i] &&
       (timer_t'(now_q - ack_time_q[vs_node_i]) < guard_time_i);
   assign vs_repeat = vs_live && vs_restart_i && !busy_q[vs_node_i] && sync_q[vs_node_i] &&
@@ -123,6 +129,9 @@ module lfa_egrant_restart
   assign flush_src_o = cur_q;
   assign clear_valid_o = (state_q == RS_DRAIN) && (count_q == '0);
   assign clear_epoch = clear_valid_o && !cur_drop_q;
+  // The new epoch never equals the one the source reported, so its old cells stay stale
+  assign next_epoch = (epoch_q[cur_q] + 2'd1 == req_epoch_q[cur_q]) ? epoch_q[cur_q] + 2'd2 :
+      epoch_q[cur_q] + 2'd1;
   assign clear_node_o = cur_q;
   assign inject_valid_o = (state_q == RS_ALLOC) && en_q[cur_q] && (placed_q < standing_i);
   assign inject_node_o = cur_q;
@@ -184,6 +193,21 @@ module lfa_egrant_restart
     end
   end
 
+  // Hold-off after our own reset
+  assign holdoff_end = !holdoff_done_q && (holdoff_q >= {guard_time_i, 1'b0});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holdoff_q      <= '0;
+      holdoff_done_q <= 1'b0;
+    end else if (!holdoff_done_q) begin
+      holdoff_q <= holdoff_q + 1'b1;
+      if (holdoff_end) begin
+        holdoff_done_q <= 1'b1;
+      end
+    end
+  end
+
   // Resync timer for RESTART requests to unsynchronised peers
   assign resync_tick = (resync_q >= resync_period_i);
 
@@ -220,6 +244,7 @@ module lfa_egrant_restart
       want_q        <= '0;
       guard_q       <= '0;
       epoch_q       <= '0;
+      req_epoch_q   <= '0;
       ack_time_q    <= '0;
       ack_set_o     <= '0;
       restart_set_o <= '0;
@@ -228,7 +253,7 @@ module lfa_egrant_restart
       ack_set_o     <= '0;
       restart_set_o <= '0;
 
-      if (resync_tick) begin
+      if ((resync_tick && holdoff_done_q) || holdoff_end) begin
         restart_set_o <= want_q & en_q & ~busy_q;
       end
 
@@ -241,11 +266,13 @@ module lfa_egrant_restart
       end
 
       if (vs_repeat) begin
-        ack_set_o[vs_node_i] <= 1'b1;
+        ack_set_o[vs_node_i]  <= 1'b1;
+        ack_time_q[vs_node_i] <= now_q;
       end
 
       if (vs_start) begin
-        req_q[vs_node_i]  <= 1'b1;
+        req_epoch_q[vs_node_i] <= vs_epoch_i;
+        req_q[vs_node_i] <= 1'b1;
         busy_q[vs_node_i] <= 1'b1;
         sync_q[vs_node_i] <= 1'b0;
         want_q[vs_node_i] <= 1'b0;
@@ -257,7 +284,7 @@ module lfa_egrant_restart
       end
 
       if (clear_epoch) begin
-        epoch_q[cur_q] <= epoch_q[cur_q] + 1'b1;
+        epoch_q[cur_q] <= next_epoch;
       end
 
       if (fsm_done && !cur_drop_q) begin
@@ -275,7 +302,7 @@ module lfa_egrant_restart
         if (en[n] && !en_q[n]) begin
           sync_q[n]        <= 1'b0;
           want_q[n]        <= 1'b1;
-          restart_set_o[n] <= 1'b1;
+          restart_set_o[n] <= holdoff_done_q;
         end
         if (!en[n] && en_q[n]) begin
           drop_q[n] <= 1'b1;
@@ -301,6 +328,9 @@ module lfa_egrant_restart
   assign peer_epoch_o = epoch_q;
   assign peer_sync_o = sync_q;
 
+  `LFA_ASSERT(a_rs_holdoff_quiet,
+              !holdoff_done_q |-> (ack_set_o == '0) && (restart_set_o == '0) && !vs_start, clk_i,
+              rst_ni)
   `LFA_ASSERT(a_rs_sync_not_busy, (sync_q & busy_q) == '0, clk_i, rst_ni)
   `LFA_ASSERT(a_rs_req_busy, (req_q & ~busy_q) == '0, clk_i, rst_ni)
   `LFA_ASSERT(a_rs_cur_busy, (state_q != RS_IDLE && !cur_drop_q) |-> busy_q[cur_q], clk_i, rst_ni)
@@ -308,6 +338,8 @@ module lfa_egrant_restart
   `LFA_ASSERT(a_rs_done_flush, flush_done_i |-> state_q == RS_WAIT, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_rs_flush_known, flush_valid_o, clk_i, rst_ni)
   `LFA_COVER(c_rs_repeat, vs_repeat, clk_i, rst_ni)
+  `LFA_COVER(c_rs_epoch_skip, clear_epoch && (epoch_q[cur_q] + 2'd1 == req_epoch_q[cur_q]), clk_i,
+             rst_ni)
   `LFA_COVER(c_rs_queue, vs_start && state_q != RS_IDLE, clk_i, rst_ni)
 
 endmodule

@@ -331,8 +331,10 @@ module lfa_icred
   assign g_is_ack = grant_q.restart_ack;
   assign g_is_restart = grant_q.restart && !grant_q.restart_ack;
   assign g_in_guard = guard_on_q[g_node] && ((now_q - gstamp_q[g_node]) < now_t'(cfg_i.guard_time));
-  assign g_ack_new = g_is_ack && holdoff_done_q &&
-      !(sync_q[g_node] && (grant_q.epoch == epoch_q[g_node]));
+  // A synchronised source takes no answer at all, and a restarting one only a new epoch,
+  // because a repeated answer from an earlier restart may still be in flight.
+  assign g_ack_new = g_is_ack && holdoff_done_q && !sync_q[g_node] &&
+      (grant_q.epoch != epoch_q[g_node]);
   assign g_restart_new = g_is_restart && !g_in_guard;
   assign g_needs_apply = grant_valid_q && g_peer_ok && (g_ack_new || g_restart_new);
   assign g_normal = g_peer_ok && !g_is_ack && !grant_q.restart && sync_q[g_node] &&

@@ -40,6 +40,9 @@ package lfa_egrant_ref_pkg;
     longint restart_due_cycle[NUM_NODES];
     longint last_restart_grant[NUM_NODES];
     longint last_node_alloc[NUM_NODES];
+    epoch_t request_epoch[NUM_NODES];
+    chunk_no_t repeat_min[NUM_NODES];
+    longint holdoff_end;
 
     // Contexts
     chunk_no_t gedge[NUM_CTX];
@@ -94,6 +97,11 @@ package lfa_egrant_ref_pkg;
     int n_restart_grants;
     int n_stale;
     int n_drops;
+    int n_epoch_skips;
+    int n_repeat_moved;
+    int n_holdoff_ignored;
+    int n_guard_renewed;
+    longint first_ack_cycle[NUM_NODES];
 
     function new();
       reset(0);
@@ -108,6 +116,7 @@ package lfa_egrant_ref_pkg;
 
     function void reset(longint now);
       cycle = now;
+      holdoff_end = now;
       for (int n = 0; n < NUM_NODES; n++) begin
         pstate[n] = PS_OFF;
         epoch[n] = '0;
@@ -118,6 +127,9 @@ package lfa_egrant_ref_pkg;
         off_cycle[n] = -1000000;
         last_restart_grant[n] = now;
         last_node_alloc[n] = -1000000;
+        request_epoch[n] = '0;
+        repeat_min[n] = '0;
+        first_ack_cycle[n] = -1000000;
       end
       for (int i = 0; i < NUM_CTX; i++) begin
         gedge[i] = '0;
@@ -202,17 +214,31 @@ package lfa_egrant_ref_pkg;
       node_t n = vs.peer;
       ctx_t  ctx = voq_of(vs.peer, vs.cls);
       if (!enabled(n)) return;
+
+      // Every VOQ_STATE is ignored until twice the guard time after reset
+      if (cycle < holdoff_end) begin
+        n_holdoff_ignored++;
+        return;
+      end
+
       if (vs.restart) begin
         if (pstate[n] == PS_REQ || pstate[n] == PS_FLUSHED) return;
+        if (pstate[n] == PS_SYNC && cycle - ack_cycle[n] < longint'(cfg.guard_time) + 100 &&
+            cycle - ack_cycle[n] >= longint'(cfg.guard_time) - 100) begin
+          error($sformatf("stimulus: RESTART from %0d at the guard boundary", n));
+        end
+        // A repeat is answered with the current class 3 edge and restarts the guard
         if (pstate[n] == PS_SYNC && cycle - ack_cycle[n] < longint'(cfg.guard_time)) begin
           repeat_due[n]++;
           exp_repeat++;
           n_repeats++;
+          if (cycle - first_ack_cycle[n] >= longint'(cfg.guard_time) + 100) n_guard_renewed++;
+          ack_cycle[n]  = cycle;
+          repeat_min[n] = gedge[voq_of(n, class_t'(3))];
+          if (repeat_min[n] != chunk_no_t'(cfg.standing_credit)) n_repeat_moved++;
           return;
         end
-        if (pstate[n] == PS_SYNC && cycle - ack_cycle[n] < longint'(cfg.guard_time) + 100) begin
-          error($sformatf("stimulus: RESTART from %0d at the guard boundary", n));
-        end
+        request_epoch[n] = vs.epoch;
         pstate[n] = PS_REQ;
         restart_due[n] = 0;
         for (int c = 0; c < NUM_CLASSES; c++) answer_due[voq_of(n, class_t'(c))] = 0;
@@ -428,11 +454,19 @@ package lfa_egrant_ref_pkg;
       // A GRANT already in the output register leaves after its peer was disabled
       if (pstate[n] == PS_OFF && cycle - off_cycle[n] < 200) return;
       if (!enabled(n)) error($sformatf("GRANT to disabled peer %0d", n));
+      if (cycle < holdoff_end && (g.restart || g.restart_ack)) begin
+        error($sformatf("restart GRANT to %0d inside the hold-off", n));
+      end
       if (g.restart_ack) begin
         n_acks++;
         if (g.cls != 2'd3) error("RESTART_ACK not in class 3");
         if (pstate[n] == PS_FLUSHED) begin
+          // The new epoch steps over the one the source reported
           epoch_t next = epoch[n] + 1'b1;
+          if (next == request_epoch[n]) begin
+            next = next + 1'b1;
+            n_epoch_skips++;
+          end
           if (g.epoch != next)
             error($sformatf("peer %0d epoch %0d, expected %0d", n, g.epoch, next));
           if (g.grant_edge != chunk_no_t'(cfg.standing_credit)) begin
@@ -445,10 +479,19 @@ package lfa_egrant_ref_pkg;
           epoch[n] = next;
           pstate[n] = PS_SYNC;
           ack_cycle[n] = cycle;
+          first_ack_cycle[n] = cycle;
           exp_done++;
         end else if (pstate[n] == PS_SYNC && repeat_due[n] > 0) begin
           if (g.epoch != epoch[n]) error($sformatf("repeated ACK to %0d has a new epoch", n));
           if (chunk_lt(gedge[ctx], g.grant_edge)) error("repeated ACK edge beyond G");
+          if (chunk_lt(g.grant_edge, repeat_min[n])) begin
+            error($sformatf(
+                  "repeated ACK to %0d edge %0d below G %0d at the repeat",
+                  n,
+                  g.grant_edge,
+                  repeat_min[n]
+                  ));
+          end
           repeat_due[n] = 0;
         end else begin
           error($sformatf("unexpected RESTART_ACK to %0d in state %s", n, pstate[n].name()));
@@ -501,6 +544,7 @@ package lfa_egrant_ref_pkg;
       end
       foreach (live_nodes[k]) begin
         int n = live_nodes[k];
+        if (cycle < holdoff_end) last_restart_grant[n] = cycle;
         if (restart_due[n] && cycle - restart_due_cycle[n] > ANSWER_TIMEOUT) begin
           error($sformatf("VOQ_STATE from unsynchronised %0d not answered with RESTART", n));
           restart_due[n] = 0;

@@ -108,6 +108,7 @@ module tb_lfa_egrant;
   bit trace;
   bit vs_hold;
   bit in_reset;
+  longint reset_cycle;
 
   // Sources
   src_state_e src_state[NUM_NODES];
@@ -117,6 +118,7 @@ module tb_lfa_egrant;
   longint src_ack_cycle[NUM_NODES];
   src_plan_e src_plan[NUM_NODES];
   longint src_plan_cycle[NUM_NODES];
+  int src_repeats_left[NUM_NODES];
   chunk_no_t src_gedge[NUM_CTX];
   seq_t src_demand[NUM_CTX];
   seq_t src_sent[NUM_CTX];
@@ -198,6 +200,7 @@ module tb_lfa_egrant;
       src_epoch[n] = '0;
       src_deaf[n] = 0;
       src_plan[n] = PLAN_NONE;
+      src_repeats_left[n] = 0;
       src_restart_cycle[n] = 0;
     end
     for (int i = 0; i < NUM_CTX; i++) begin
@@ -266,10 +269,14 @@ module tb_lfa_egrant;
         src_ack_cycle[n] = cycle;
         src_epoch[n] = g.epoch;
         src_gedge[ctx] = g.grant_edge;
+        src_repeats_left[n] = 0;
         if (traffic_on && chance(ph.plan_pct)) begin
           if (chance(50)) begin
+            // Two repeats, the second past the guard of the first answer but inside the
+            // guard of the repeated one
             src_plan[n] = PLAN_REPEAT;
-            src_plan_cycle[n] = cycle + longint'(cfg.guard_time) / 4;
+            src_plan_cycle[n] = cycle + longint'(cfg.guard_time) / 2;
+            src_repeats_left[n] = chance(50) ? 2 : 1;
           end else begin
             src_plan[n] = PLAN_RESTART;
             src_plan_cycle[n] = cycle + longint'(cfg.guard_time) + 300;
@@ -294,9 +301,17 @@ module tb_lfa_egrant;
     foreach (active_nodes[k]) begin
       int p = active_nodes[k];
       if (src_plan[p] != PLAN_NONE && cycle >= src_plan_cycle[p] && src_state[p] == SRC_SYNC) begin
-        if (src_plan[p] == PLAN_REPEAT) send_vs(voq_of(node_t'(p), class_t'(3)), 1'b1);
-        else source_restart(p);
+        if (src_plan[p] == PLAN_REPEAT) begin
+          send_vs(voq_of(node_t'(p), class_t'(3)), 1'b1);
+          src_repeats_left[p]--;
+        end else begin
+          source_restart(p);
+        end
         src_plan[p] = PLAN_NONE;
+        if (src_repeats_left[p] > 0) begin
+          src_plan[p] = PLAN_REPEAT;
+          src_plan_cycle[p] = cycle + 3 * longint'(cfg.guard_time) / 4;
+        end
       end
       if (src_state[p] == SRC_RESTARTING && cycle - src_restart_cycle[p] > 8000) begin
         source_restart(p);
@@ -645,7 +660,8 @@ module tb_lfa_egrant;
     end
   endtask
 
-  task automatic apply_reset();
+  // A destination reset alone leaves the sources in their epochs with reports in flight
+  task automatic apply_reset(bit keep_sources = 0);
     in_reset = 1;
     rst_n = 1'b0;
     vs_valid = 1'b0;
@@ -655,7 +671,14 @@ module tb_lfa_egrant;
     grant_ready = 1'b0;
     owner_valid = '0;
     ctrl_step(3);
-    source_reset_all();
+    if (keep_sources) begin
+      for (int n = 0; n < NUM_NODES; n++) begin
+        src_plan[n] = PLAN_NONE;
+        src_repeats_left[n] = 0;
+      end
+    end else begin
+      source_reset_all();
+    end
     cnt_done   = 0;
     cnt_repeat = 0;
     cnt_stale  = 0;
@@ -664,6 +687,7 @@ module tb_lfa_egrant;
     for (int i = 0; i < NUM_CTX; i++) edge_known[i] = 0;
     model.reset(cycle);
     model.cfg = '0;
+    reset_cycle = cycle;
     rst_n = 1'b1;
     in_reset = 0;
   endtask
@@ -678,6 +702,9 @@ module tb_lfa_egrant;
              model.n_top_checks, model.n_owner_checks, model.n_other_checks);
     $display("    class 3 waiting at %0d grants, owners at %0d, %0d peers flushed on disable",
              model.n_top_waiting, model.n_owner_waiting, model.n_drops);
+    $display("    %0d epoch skips, %0d repeats after G moved, %0d past the first guard,",
+             model.n_epoch_skips, model.n_repeat_moved, model.n_guard_renewed);
+    $display("    %0d reports ignored in hold-off", model.n_holdoff_ignored);
     $display("    packets %0d/%0d/%0d, %0d errors", packets_done[0], packets_done[1],
              packets_done[2], model.errors);
     if (model.n_alloc == 0 || model.n_acks == 0) begin
@@ -708,6 +735,7 @@ module tb_lfa_egrant;
     for (int k = 0; k < 3; k++) packets_done[k] = 0;
     apply_reset();
     cfg = c;
+    model.holdoff_end = reset_cycle + 2 * longint'(cfg.guard_time);
     model.top_traffic = p.class_mask[3];
     pick_peers(p.peers);
     for (int k = 0; k < p.peers; k++) begin
@@ -729,10 +757,10 @@ module tb_lfa_egrant;
       traffic_on = 1;
     end
 
-    // Access in the first cycle after reset and enable
+    // Access in the first cycle after reset and enable; the phase is timed from the hold-off end
     cfg.enable = 1'b1;
     model.set_cfg(cfg);
-    start = cycle;
+    start = model.holdoff_end;
     while (cycle - start < longint'(p.cycles)) begin
       ctrl_step(1);
       if (p.toggle_peer && cycle - start == longint'(p.cycles) / 8) toggle_node = peer_off();
@@ -746,11 +774,22 @@ module tb_lfa_egrant;
         $display("%0d reset under traffic", cycle);
         total_errors += model.errors;
         model.errors = 0;
-        apply_reset();
+        apply_reset(1'b1);
+        model.holdoff_end = reset_cycle + 2 * longint'(cfg.guard_time);
         model.top_traffic = p.class_mask[3];
         model.set_cfg(cfg);
         for (int k = 0; k < p.peers; k++) begin
           if (chance(p.deaf_pct)) src_deaf[active_nodes[k]] = rand_range(1, 2);
+        end
+      end
+
+      // Repeats sent before the reset arrive inside the hold-off and must start nothing
+      if (cycle == reset_cycle + longint'(cfg.guard_time) / 2 ||
+          cycle == reset_cycle + longint'(cfg.guard_time) * 3 / 2) begin
+        foreach (active_nodes[k]) begin
+          if (src_state[active_nodes[k]] == SRC_SYNC && chance(50)) begin
+            send_vs(voq_of(node_t'(active_nodes[k]), class_t'(3)), 1'b1);
+          end
         end
       end
     end
@@ -798,7 +837,7 @@ module tb_lfa_egrant;
     // Mixed traffic with restarts, repeats, late reports and a reset under traffic
     p = '{
         name: "mixed",
-        cycles: 14000,
+        cycles: 18000,
         peers: 12,
         class_mask: 15,
         demand_pct: 70,
@@ -823,6 +862,11 @@ module tb_lfa_egrant;
     if (chance(50)) c.source_cap = timer_t'(rand_range(2, 12));
     c.standing_credit = 3'(rand_range(1, 3));
     run_phase(p, c);
+    if (model.n_epoch_skips == 0 || model.n_repeat_moved == 0 || model.n_guard_renewed == 0 ||
+        model.n_holdoff_ignored == 0) begin
+      $display("ERROR phase mixed missed a restart case");
+      total_errors++;
+    end
 
     // Pools larger than the buffer: free chunks are the limit
     p = '{
@@ -951,11 +995,12 @@ module tb_lfa_egrant;
     apply_reset();
     model.top_traffic = 1'b0;
     cfg = c;
+    model.holdoff_end = reset_cycle + 2 * longint'(cfg.guard_time);
     pick_peers(p.peers);
     traffic_on = 1;
     cfg.enable = 1'b1;
     model.set_cfg(cfg);
-    ctrl_step(p.cycles);
+    ctrl_step(2 * int'(cfg.guard_time) + p.cycles);
     t0 = cycle;
     a0 = longint'(model.n_alloc);
     ctrl_step(10000);

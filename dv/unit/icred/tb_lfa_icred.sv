@@ -79,6 +79,7 @@ module tb_lfa_icred;
     epoch_t epoch[NUM_NODES];
     longint cut_t[NUM_NODES];
     epoch_t old_epoch[NUM_NODES];
+    epoch_t pre_adopt_epoch[NUM_NODES];
     longint adopt_t[NUM_NODES];
     bit adopted[NUM_NODES];
     longint restart_vs_t[NUM_NODES];
@@ -101,6 +102,8 @@ module tb_lfa_icred;
     longint empty_t[NUM_VOQ];
     longint empty_span[NUM_VOQ];
     longint last_out_t[NUM_VOQ];
+    longint drop_deq_t[NUM_VOQ];
+    bit deq_open[NUM_VOQ];
     seq_t reported[NUM_VOQ];
     longint lag_chunk_t[NUM_VOQ];
     longint lag_empty_t[NUM_VOQ];
@@ -118,6 +121,8 @@ module tb_lfa_icred;
     int restarts_cut;
     int adopts;
     int vs_count;
+    int acks_ignored_sync;
+    int acks_ignored_own;
     bit stall_check;
     bit dest_down[NUM_NODES];
 
@@ -128,6 +133,8 @@ module tb_lfa_icred;
       restarts_cut = 0;
       adopts = 0;
       vs_count = 0;
+      acks_ignored_sync = 0;
+      acks_ignored_own = 0;
       restart_vs_count = 0;
       stall_check = 1'b0;
       off_t = -100;
@@ -151,6 +158,7 @@ module tb_lfa_icred;
         epoch[d] = '0;
         cut_t[d] = -1000;
         old_epoch[d] = '0;
+        pre_adopt_epoch[d] = '0;
         adopt_t[d] = -1000000;
         adopted[d] = 1'b0;
         restart_vs_t[d] = t;
@@ -172,6 +180,8 @@ module tb_lfa_icred;
         empty_t[v] = t;
         empty_span[v] = 0;
         last_out_t[v] = t;
+        drop_deq_t[v] = -1000;
+        deq_open[v] = 1'b0;
         reported[v] = '0;
         lag_chunk_t[v] = -1;
         lag_empty_t[v] = -1;
@@ -211,6 +221,7 @@ module tb_lfa_icred;
         old_open[v] = open[v];
         seq[v] = '0;
         open[v] = 1'b0;
+        deq_open[v] = 1'b0;
         gedge[v] = '0;
         gedge_t[v] = t;
         last_chunk_t[v] = -1;
@@ -253,6 +264,10 @@ module tb_lfa_icred;
       if (waiting[v].size() == 0) fail($sformatf("dequeue of empty VOQ %0d", v));
       item = waiting[v].pop_front();
       item.deq_t = t;
+      // A cell of a packet cut by a restart is dropped, and the design waits for its
+      // descriptor before it picks the VOQ again
+      if (!item.desc.first && !deq_open[v]) drop_deq_t[v] = t;
+      deq_open[v] = !item.desc.last && (item.desc.first || deq_open[v]);
       flight[v].push_back(item);
     endfunction
 
@@ -273,7 +288,16 @@ module tb_lfa_icred;
       if (!cfg.enable || !enabled[d]) return;
       if (g.restart_ack) begin
         if (t < holdoff_end) return;
-        if (sync[d] && (g.epoch == epoch[d])) return;
+        // A synchronised source takes no answer, a restarting one only a new epoch
+        if (sync[d]) begin
+          if (g.epoch != epoch[d]) acks_ignored_sync++;
+          return;
+        end
+        if (g.epoch == epoch[d]) begin
+          acks_ignored_own++;
+          return;
+        end
+        pre_adopt_epoch[d] = epoch[d];
         cut(d, t);
         sync[d] = 1'b1;
         sync_t[d] = t;
@@ -406,6 +430,9 @@ module tb_lfa_icred;
         if (t < holdoff_end) fail($sformatf("RESTART to %0d inside the hold-off", d));
         if (sync[d] && (t > sync_t[d] + SETTLE)) fail($sformatf("RESTART to synchronised %0d", d));
         if ((m.sent != '0) || (m.skip != '0)) fail("RESTART with counters");
+        // The request carries the current epoch, 0 after reset
+        if ((m.epoch != epoch[d]) && !((t <= adopt_t[d] + SETTLE) && (m.epoch == pre_adopt_epoch[d])))
+          fail($sformatf("RESTART to %0d with epoch %0d, expected %0d", d, m.epoch, epoch[d]));
         // the first repeat may fall on any sweep, later ones are a period apart
         if ((restart_vs_n[d] >= 2) &&
             (t - restart_vs_t[d] < longint'(cfg.resync_period) - 2 * VOQS)) begin
@@ -637,14 +664,29 @@ module tb_lfa_icred;
       int v = int'(voq_of(m.peer, m.cls));
       if (m.restart) begin
         reset_pending[d] = 1'b0;
+        // A repeat gets the current class 3 edge and restarts the guard
         if (running[d] && (t - ack_t[d] < longint'(cfg.guard_time))) begin
           grant_msg_t msg = grant_of(int'(voq_of(m.peer, 2'd3)));
           msg.restart_ack = 1'b1;
-          msg.grant_edge  = chunk_no_t'(cfg.standing_credit);
+          ack_t[d] = t;
           post(t + 10 + $urandom % 50, msg);
           return;
         end
+
+        // An old answer in the reported epoch overtakes the new one
+        if (chance(30)) begin
+          grant_msg_t old_ack = '0;
+          old_ack.peer = node_t'(d);
+          old_ack.cls = 2'd3;
+          old_ack.epoch = m.epoch;
+          old_ack.grant_edge = chunk_no_t'(cfg.standing_credit);
+          old_ack.restart_ack = 1'b1;
+          post(t + 2 + $urandom % 10, old_ack);
+        end
+
+        // The new epoch steps over the reported one
         epoch[d] = epoch[d] + 1'b1;
+        if (epoch[d] == m.epoch) epoch[d] = epoch[d] + 1'b1;
         restart_flow(d, t);
         return;
       end
@@ -1015,6 +1057,7 @@ module tb_lfa_icred;
       v = int'(voq_of(node_t'(d), 2'd3));
       if (ref_model.enabled[d] && ref_model.sync[d] && (cyc > ref_model.sync_t[d] + SETTLE) &&
           (cyc > ref_model.cut_t[d] + SETTLE) && (ref_model.waiting[v].size() != 0) &&
+          (cyc > ref_model.drop_deq_t[v] + IBUF_DEQ_LAT + SETTLE) &&
           (ref_model.waiting[v][0].desc.first || ref_model.open[v]) && class_ok[3] &&
           cfg.enable && (c3_in_flight < 2) &&
           chunk_lt(
@@ -1167,6 +1210,19 @@ module tb_lfa_icred;
         dest.post(cyc, restart_grant(restart_node));
         run(int'(cfg.guard_time));
         if (!peer_sync[restart_node]) $fatal(1, "restart inside the guard time was taken");
+
+        // A synchronised source ignores answers in other epochs
+        for (int k = 1; k < 4; k++) begin
+          grant_msg_t stray = '0;
+          stray.peer = node_t'(restart_node);
+          stray.cls = 2'd3;
+          stray.epoch = dest.epoch[restart_node] + epoch_t'(k);
+          stray.grant_edge = chunk_no_t'(cfg.standing_credit);
+          stray.restart_ack = 1'b1;
+          dest.post(cyc + 100 * k, stray);
+        end
+        run(1000);
+        if (ref_model.acks_ignored_sync < 3) $fatal(1, "stray answers not seen by the source");
       end
       // idle gap for credit returns
       if (round == 3) begin
@@ -1310,6 +1366,8 @@ module tb_lfa_icred;
     end
     if (ref_model.returns_seen == 0) $fatal(1, "no credit return seen");
     if (ref_model.restarts_cut == 0) $fatal(1, "no restart from a destination seen");
+    if (ref_model.acks_ignored_own == 0)
+      $fatal(1, "no answer in the own epoch seen while restarting");
     if (ref_model.cells_dropped == 0) $fatal(1, "no cell dropped by a restart");
     // a reset may discard returns not yet sent
     if ((evt_returns < ref_model.returns_seen) || (evt_returns > ref_model.returns_seen + 2)) begin
