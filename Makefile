@@ -53,6 +53,13 @@ model:
 	@echo "model: model/model.mk is missing"; exit 1
 endif
 
+ifneq ($(wildcard formal/formal.mk),)
+include formal/formal.mk
+else
+formal:
+	@echo "formal: formal/formal.mk is missing"; exit 1
+endif
+
 ifneq ($(wildcard mutants/mutants.mk),)
 include mutants/mutants.mk
 else

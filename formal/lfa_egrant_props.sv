@@ -1,0 +1,317 @@
+// Properties of lfa_egrant, bound into the unit
+
+`include "lfa_formal.svh"
+
+module lfa_egrant_props
+  import lfa_pkg::*;
+#(
+    parameter int unsigned PICK_BOUND = 2 * NUM_CTX + 2
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input cfg_t                           cfg_i,
+    input logic                           vs_valid_i,
+    input logic                           vs_ready_o,
+    input vs_msg_t                        vs_i,
+    input logic                           grant_valid_o,
+    input logic                           grant_ready_i,
+    input grant_msg_t                     grant_o,
+    input logic                           alloc_valid_o,
+    input chunk_alloc_t                   alloc_o,
+    input logic                           free_valid_i,
+    input chunk_free_t                    free_i,
+    input logic                           flush_valid_o,
+    input node_t                          flush_src_o,
+    input logic                           flush_done_i,
+    input epoch_t       [  NUM_NODES-1:0] peer_epoch_o,
+    input logic         [  NUM_NODES-1:0] peer_sync_o,
+    input logic         [NUM_CLASSES-1:0] owner_valid_i,
+    input node_t        [NUM_CLASSES-1:0] owner_node_i,
+    // named internal state
+    input logic                           vs_update,
+    input vs_msg_t                        vs1_q,
+    input ctx_t                           vs1_ctx,
+    input logic                           clear_valid,
+    input node_t                          clear_node,
+    input logic                           commit_valid_q,
+    input ctx_t                           commit_ctx_q,
+    input logic         [    NUM_CTX-1:0] other_req,
+    input logic         [  NUM_NODES-1:0] top_req,
+    input logic                           top_valid,
+    input logic                           owner_valid,
+    input logic                           take_inject
+);
+
+  localparam int unsigned COUNT_W = PCHUNK_CNT_W + 1;
+  localparam class_t TOP = class_t'(NUM_CLASSES - 1);
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  logic live_q;
+  cfg_t cfg_q;
+
+  always_ff @(posedge clk_i) begin
+    cfg_q <= cfg_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+`ifdef FORMAL
+  // One reset at the start of every trace
+  logic boot_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    boot_q <= 1'b1;
+  end
+
+  m_boot_reset :
+  assume property (@(posedge clk_i) boot_q || !rst_ni);
+  m_boot_run :
+  assume property (@(posedge clk_i) !boot_q || rst_ni);
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Shadow state
+  // ---------------------------------------------------------------------------
+
+  logic [ROB_CHUNKS-1:0] owned_q;
+  ctx_t [ROB_CHUNKS-1:0] owner_q;
+  count_t outstanding_q;
+  count_t [NUM_CTX-1:0] held_q;
+  chunk_no_t [NUM_CTX-1:0] next_q;
+  seq_t [NUM_CTX-1:0] demand_q;
+  logic [NUM_CTX-1:0] sent_q;
+  chunk_no_t [NUM_CTX-1:0] edge_q;
+  epoch_t [NUM_CTX-1:0] edge_epoch_q;
+  logic vs_valid_q;
+  logic vs_ready_q;
+  vs_msg_t vs_q;
+  logic flush_pend_q;
+  node_t flush_node_q;
+  logic [2:0][NUM_CLASSES-1:0] own_valid_hist_q;
+  node_t [2:0][NUM_CLASSES-1:0] own_node_hist_q;
+  logic [NUM_CTX-1:0][7:0] wait_q;
+  logic [NUM_NODES-1:0][7:0] top_wait_q;
+
+  ctx_t grant_ctx;
+  ctx_t alloc_ctx;
+  class_t alloc_class;
+  chunk_no_t next_now;
+  count_t [NUM_CLASSES-1:0] class_held;
+  count_t [NUM_CLASSES-1:0] other_held;
+  count_t top_extra;
+  logic [NUM_CLASSES-1:0] owner_steady;
+  logic flush_chunks_left;
+  count_t standing_total;
+
+  assign grant_ctx = voq_of(grant_o.peer, grant_o.cls);
+  assign alloc_ctx = alloc_o.ctx;
+  assign alloc_class = voq_class(alloc_o.ctx);
+  assign next_now = (alloc_valid_o && alloc_ctx == grant_ctx) ? alloc_o.chunk_no + chunk_no_t'(1)
+      : next_q[grant_ctx];
+
+  always_comb begin
+    class_held = '0;
+    other_held = '0;
+    top_extra  = '0;
+    for (int i = 0; i < NUM_CTX; i++) begin
+      class_t cls;
+      cls = voq_class(ctx_t'(i));
+      class_held[cls] = class_held[cls] + held_q[i];
+      if (!(own_valid_hist_q[0][cls] && voq_of(own_node_hist_q[0][cls], cls) == ctx_t'(i))) begin
+        other_held[cls] = other_held[cls] + held_q[i];
+      end
+      if (cls == TOP && held_q[i] > count_t'(cfg_i.standing_credit)) begin
+        top_extra = top_extra + held_q[i] - count_t'(cfg_i.standing_credit);
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      owner_steady[c] = 1'b1;
+      for (int k = 0; k < 3; k++) begin
+        if (own_valid_hist_q[k][c] != owner_valid_i[c]
+            || (owner_valid_i[c] && own_node_hist_q[k][c] != owner_node_i[c])) begin
+          owner_steady[c] = 1'b0;
+        end
+      end
+    end
+    flush_chunks_left = 1'b0;
+    for (int p = 0; p < ROB_CHUNKS; p++) begin
+      if (owned_q[p] && voq_node(owner_q[p]) == flush_node_q) begin
+        flush_chunks_left = 1'b1;
+      end
+    end
+    standing_total = '0;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      if (cfg_i.peer_mask[n]) begin
+        standing_total = standing_total + count_t'(cfg_i.standing_credit);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q <= '0;
+      owner_q <= '0;
+      outstanding_q <= '0;
+      held_q <= '0;
+      next_q <= '0;
+      demand_q <= '0;
+      sent_q <= '0;
+      edge_q <= '0;
+      edge_epoch_q <= '0;
+      vs_valid_q <= 1'b0;
+      vs_ready_q <= 1'b0;
+      vs_q <= '0;
+      flush_pend_q <= 1'b0;
+      flush_node_q <= '0;
+      own_valid_hist_q <= '0;
+      own_node_hist_q <= '0;
+      wait_q <= '0;
+      top_wait_q <= '0;
+    end else begin
+      // chunks
+      outstanding_q <= outstanding_q + count_t'(alloc_valid_o) - count_t'(free_valid_i);
+      if (free_valid_i) begin
+        owned_q[free_i.pchunk] <= 1'b0;
+      end
+      if (alloc_valid_o) begin
+        owned_q[alloc_o.pchunk] <= 1'b1;
+        owner_q[alloc_o.pchunk] <= alloc_ctx;
+      end
+      for (int i = 0; i < NUM_CTX; i++) begin
+        held_q[i] <= held_q[i] + count_t'(alloc_valid_o && alloc_ctx == ctx_t'(i))
+            - count_t'(free_valid_i && free_i.ctx == ctx_t'(i));
+      end
+
+      // demand and edges per context
+      if (vs_update && seq_lt(demand_q[vs1_ctx], vs1_q.demand)) begin
+        demand_q[vs1_ctx] <= vs1_q.demand;
+      end
+      if (alloc_valid_o) begin
+        next_q[alloc_ctx] <= alloc_o.chunk_no + chunk_no_t'(1);
+      end
+      if (grant_valid_o && grant_ready_i) begin
+        sent_q[grant_ctx] <= 1'b1;
+        edge_q[grant_ctx] <= grant_o.grant_edge;
+        edge_epoch_q[grant_ctx] <= grant_o.epoch;
+      end
+      if (clear_valid) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          next_q[voq_of(clear_node, class_t'(c))]   <= '0;
+          demand_q[voq_of(clear_node, class_t'(c))] <= '0;
+        end
+      end
+
+      vs_valid_q <= vs_valid_i;
+      vs_ready_q <= vs_ready_o;
+      vs_q <= vs_i;
+
+      // rob flush
+      if (flush_valid_o) begin
+        flush_pend_q <= 1'b1;
+        flush_node_q <= flush_src_o;
+      end else if (flush_done_i) begin
+        flush_pend_q <= 1'b0;
+      end
+
+      own_valid_hist_q <= {own_valid_hist_q[1:0], owner_valid_i};
+      own_node_hist_q  <= {own_node_hist_q[1:0], owner_node_i};
+
+      // pick waits
+      for (int i = 0; i < NUM_CTX; i++) begin
+        if (!other_req[i] || top_valid || owner_valid || take_inject
+            || (commit_valid_q && commit_ctx_q == ctx_t'(i))) begin
+          wait_q[i] <= '0;
+        end else if (wait_q[i] != '1) begin
+          wait_q[i] <= wait_q[i] + 8'd1;
+        end
+      end
+      for (int n = 0; n < NUM_NODES; n++) begin
+        if (!top_req[n] || take_inject || (commit_valid_q && commit_ctx_q == voq_of(
+                node_t'(n), TOP
+            ))) begin
+          top_wait_q[n] <= '0;
+        end else if (top_wait_q[n] != '1) begin
+          top_wait_q[n] <= top_wait_q[n] + 8'd1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Neighbour contracts
+  // ---------------------------------------------------------------------------
+
+  // Registers are static and within the software rules for pools
+  `LFA_ASSUME(m_cfg_static, !live_q || cfg_i == cfg_q)
+  `LFA_ASSUME(
+      m_cfg_pools,
+      32'(cfg_i.class_pool[0]) + 32'(cfg_i.class_pool[1]) + 32'(cfg_i.class_pool[2]) + 32'(cfg_i.class_pool[3]) + 32'(standing_total) <= ROB_CHUNKS)
+  `LFA_ASSUME(
+      m_cfg_reserve,
+      cfg_i.owner_reserve <= cfg_i.class_pool[0] && cfg_i.owner_reserve <= cfg_i.class_pool[1] && cfg_i.owner_reserve <= cfg_i.class_pool[2])
+
+  // lrx: VOQ_STATE held until taken
+  `LFA_ASSUME(m_vs_hold, !(vs_valid_q && !vs_ready_q) || (vs_valid_i && vs_i == vs_q))
+  `LFA_ASSUME(m_vs_demand, !vs_valid_i || (!seq_lt(vs_i.demand, vs_i.sent
+              ) && vs_i.demand - vs_i.sent <= seq_t'(IBUF_SLOTS)))
+  `LFA_ASSUME(m_vs_sent, !vs_valid_i || {next_q[voq_of(vs_i.peer, vs_i.cls
+              )], 2'b00} - vs_i.sent < seq_t'(WINDOW_CELLS))
+
+  // rob: frees only placed chunks, and ends a flush only after freeing the source's chunks
+  `LFA_ASSUME(m_free_owned,
+              !free_valid_i || (owned_q[free_i.pchunk] && owner_q[free_i.pchunk] == free_i.ctx))
+  `LFA_ASSUME(m_flush_done, !flush_done_i || (flush_pend_q && !flush_valid_o && !flush_chunks_left))
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+
+  // reorder space
+  `LFA_PROVE(p_eg_alloc_free_chunk, !alloc_valid_o || !owned_q[alloc_o.pchunk])
+  `LFA_PROVE(p_eg_outstanding, outstanding_q <= count_t'(ROB_CHUNKS))
+
+  // chunk numbers and GRANT edges
+  `LFA_PROVE(p_eg_alloc_in_order, !alloc_valid_o || alloc_o.chunk_no == next_q[alloc_ctx])
+  `LFA_PROVE(
+      p_eg_grant_placed,
+      !(grant_valid_o && !grant_o.restart && !grant_o.restart_ack && peer_sync_o[grant_o.peer] && grant_o.epoch == peer_epoch_o[grant_o.peer]) || !chunk_lt(
+      next_now, grant_o.grant_edge))
+  `LFA_PROVE(
+      p_eg_grant_monotonic,
+      !(grant_valid_o && !grant_o.restart && !grant_o.restart_ack && sent_q[grant_ctx] && grant_o.epoch == edge_epoch_q[grant_ctx]) || !chunk_lt(
+      grant_o.grant_edge, edge_q[grant_ctx]))
+
+  // a grant needs demand beyond the edge or standing credit
+  `LFA_PROVE(p_eg_grant_reason, !alloc_valid_o || seq_lt({alloc_o.chunk_no, 2'b00},
+                                                         demand_q[alloc_ctx]
+             ) || (alloc_class == TOP && held_q[alloc_ctx] < count_t'(cfg_i.standing_credit)))
+
+  // class pools and owner reserve
+  for (genvar c = 0; c < NUM_CLASSES - 1; c++) begin : g_class
+    `LFA_PROVE(p_eg_class_pool, class_held[c] <= count_t'(cfg_i.class_pool[c]))
+    `LFA_PROVE(p_eg_owner_reserve,
+               !(alloc_valid_o && alloc_class == class_t'(c)
+               && owner_steady[c]
+               && !(owner_valid_i[c] && voq_of(
+               owner_node_i[c], class_t'(c)
+               ) == alloc_ctx)) || other_held[c] + count_t'(1) + count_t'(cfg_i.owner_reserve) <=
+                   count_t'(cfg_i.class_pool[c]))
+  end
+  `LFA_PROVE(p_eg_top_pool, top_extra <= count_t'(cfg_i.class_pool[TOP]))
+
+  // progress of a hungry context that has a chunk, tokens and pool room
+  for (genvar i = 0; i < NUM_CTX; i++) begin : g_wait
+    `LFA_PROVE(p_eg_pick_bound, wait_q[i] < 8'(PICK_BOUND))
+  end
+  for (genvar n = 0; n < NUM_NODES; n++) begin : g_top_wait
+    `LFA_PROVE(p_eg_top_pick_bound, top_wait_q[n] < 8'(2 * NUM_NODES + 2))
+  end
+
+endmodule

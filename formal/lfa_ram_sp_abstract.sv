@@ -1,0 +1,18 @@
+// Proof stand-in for the single-port RAM wrapper
+
+module lfa_ram_sp #(
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 64
+) (
+    input  logic                     clk_i,
+    input  logic                     en_i,
+    input  logic                     we_i,
+    input  logic [$clog2(DEPTH)-1:0] addr_i,
+    input  logic [        WIDTH-1:0] wdata_i,
+    output logic [        WIDTH-1:0] rdata_o
+);
+
+  // The proofs check control only, so payload is tied off to keep the model small
+  assign rdata_o = '0;
+
+endmodule
