@@ -28,9 +28,10 @@ lint:
 
 # Elaboration check in Yosys: latches, loops, undriven and multiply driven nets
 elab:
-	@set -e; for build in large small; do \
-	  scripts/elab.sh $$build $(BUILD)/elab-$$build; \
-	done
+	@scripts/elab.sh large $(BUILD)/elab-large & large=$$!; \
+	scripts/elab.sh small $(BUILD)/elab-small & small=$$!; \
+	status=0; wait $$large || status=1; wait $$small || status=1; \
+	if [ $$status -ne 0 ]; then echo "elab: FAILED"; exit 1; fi
 	@echo "elab: PASSED"
 
 # Unit testbenches and top-level tests

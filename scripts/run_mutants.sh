@@ -41,7 +41,7 @@ open(path, "w").write("\n".join(lines))
   else
     extra="-f $dir/dv/dv.f"
   fi
-  if ! (cd "$dir" && LFA_ROOT=$PWD verilator --binary --timing --assert -Wno-fatal -j 2 \
+  if ! (cd "$dir" && LFA_ROOT=$PWD verilator --binary --timing --assert -Wno-fatal -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" -j 2 \
         $defs --x-assign unique --x-initial unique -Mdir obj -o Vtb \
         -f rtl/lfa.f -f rtl/macros.f $extra $srcs $top) > "$dir/build.log" 2>&1; then
     echo "FAIL $id ($unit): build error, which is no kill"

@@ -16,7 +16,7 @@ build_one() {
   local build=$1 dir=$build_root/top-$1 defs=""
   [ "$build" = small ] && defs="+define+LFA_SMALL"
   mkdir -p "$dir"
-  verilator --binary --timing --assert -Wno-fatal -j 4 $defs \
+  verilator --binary --timing --assert -Wno-fatal -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" -j 4 $defs \
     --x-assign unique --x-initial unique -Mdir "$dir/obj" -o Vtb \
     -f rtl/lfa.f -f rtl/macros.f -f dv/dv.f > "$dir/build.log" 2>&1 ||
     { tail -20 "$dir/build.log"; echo "FAIL top $build: build error"; }

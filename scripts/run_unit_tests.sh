@@ -12,7 +12,7 @@ build_one() {
   local unit=$1 build=$2 dir=$build_root/unit-$1-$2 defs=""
   [ "$build" = small ] && defs="+define+LFA_SMALL"
   mkdir -p "$dir"
-  verilator --binary --timing --assert -Wno-fatal -O2 -j 2 $defs \
+  verilator --binary --timing --assert -Wno-fatal -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" -O2 -j 2 $defs \
     --x-assign unique --x-initial unique -Mdir "$dir/obj" -o Vtb \
     -f rtl/lfa.f -f rtl/macros.f dv/unit/"$unit"/*.sv \
     --top-module tb_lfa_"$unit" > "$dir/build.log" 2>&1
