@@ -11,6 +11,7 @@ module tb_lfa_icred;
   localparam int HIST = 8;
   localparam int LIVE_LIMIT = 800;
   localparam int STALL_LIMIT = 1000;
+  localparam int FLUSH_LIMIT = 200;
   localparam int VOQS = NUM_VOQ;
 
   typedef struct {
@@ -827,6 +828,7 @@ module tb_lfa_icred;
   int evt_returns;
   int evt_restarts;
   int evt_drops;
+  longint flush_seen_t[NUM_VOQ];
 
   function automatic void free_slot(islot_t slot);
     free_slots.push_back(slot);
@@ -1011,6 +1013,7 @@ module tb_lfa_icred;
       free_slot(ref_model.waiting[int'(flush_voq)][k].desc.slot);
       open_cells[int'(flush_voq)] = 0;
       ref_model.on_flush(int'(flush_voq), cyc);
+      flush_seen_t[int'(flush_voq)] = cyc;
     end
 
     class3_watch();
@@ -1157,6 +1160,7 @@ module tb_lfa_icred;
     evt_drops = 0;
     cells_taken = 0;
     deq_count = '{default: 0};
+    for (int v = 0; v < NUM_VOQ; v++) flush_seen_t[v] = -1;
     enable_off_t = -100;
     class_weight = '{30, 20, 20, 10};
     enq_percent = 40;
@@ -1277,6 +1281,76 @@ module tb_lfa_icred;
       set_peers(peers);
       traffic_nodes.push_back(d);
       run(3000);
+    end
+
+    // Several peers disabled in consecutive cycles, each with cells queued
+    begin
+      int group[$];
+      longint start;
+      for (int k = traffic_nodes.size() - 1; (k > 0) && (group.size() < 3); k--) begin
+        group.push_back(traffic_nodes[k]);
+      end
+
+      // Hold the link so cells back up in the group's VOQs
+      ready_percent = 0;
+      enq_percent   = 100;
+      run(60);
+      foreach (group[k]) begin
+        foreach (traffic_nodes[j]) begin
+          if (traffic_nodes[j] == group[k]) begin
+            traffic_nodes.delete(j);
+            break;
+          end
+        end
+      end
+      enq_percent = 40;
+      run(4);
+      foreach (group[k]) begin
+        int queued_cells;
+        queued_cells = 0;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          queued_cells += ref_model.waiting[voq_of(node_t'(group[k]), class_t'(c))].size();
+        end
+        $display("peer %0d disabled with %0d cells waiting", group[k], queued_cells);
+      end
+      start = cyc;
+      foreach (group[k]) begin
+        peers[group[k]] = 1'b0;
+        set_peers(peers);
+        run(1);
+      end
+
+      // every VOQ of every peer in the group is flushed
+      ready_percent = 60;
+      run(FLUSH_LIMIT);
+      foreach (group[k]) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          int v;
+          v = int'(voq_of(node_t'(group[k]), class_t'(c)));
+          if (flush_seen_t[v] < start) begin
+            $fatal(1, "[%0d] VOQ %0d of disabled peer %0d not flushed within %0d cycles", cyc, v,
+                   group[k], FLUSH_LIMIT);
+          end
+          if (ref_model.waiting[v].size() != 0) begin
+            $fatal(1, "[%0d] disabled peer %0d still has cells waiting in VOQ %0d", cyc, group[k],
+                   v);
+          end
+        end
+      end
+
+      run(int'(cfg.guard_time) + 200);
+      foreach (group[k]) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (ref_model.queued(int'(voq_of(node_t'(group[k]), class_t'(c)))) != 0) begin
+            $fatal(1, "disabled peer %0d still has cells", group[k]);
+          end
+          open_cells[voq_of(node_t'(group[k]), class_t'(c))] = 0;
+        end
+        peers[group[k]] = 1'b1;
+        traffic_nodes.push_back(group[k]);
+      end
+      set_peers(peers);
+      run(1000);
     end
 
     // Grants only in answer to VOQ_STATE, so a backlog moves on the last-chunk report

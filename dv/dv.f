@@ -1,0 +1,8 @@
++incdir+${LFA_ROOT}/dv/tb
+${LFA_ROOT}/dv/tb/lfa_tb_if.sv
+${LFA_ROOT}/dv/tb/lfa_tb_pkg.sv
+${LFA_ROOT}/dv/tb/lfa_tb_top.sv
+${LFA_ROOT}/dv/model/lfa_model.c
+--top-module lfa_tb_top
+--timescale 1ns/1ps
+-LDFLAGS -lz

@@ -1,0 +1,700 @@
+// Directed and random tests, picked with +test=<name>
+
+class lfa_test;
+  lfa_env env;
+  string  name;
+
+  function new(lfa_env env, string name);
+    this.env  = env;
+    this.name = name;
+  endfunction
+
+  function int pick_length(int low, int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  // Random traffic in both directions
+  function void random_traffic(int packets, int low, int high, int classes = 'hF);
+    for (int count = 0; count < packets; count++) begin
+      int cls;
+      do cls = $urandom_range(NUM_CLASSES - 1); while (!classes[cls]);
+      env.send($urandom_range(PORTS - 1), cls, pick_length(low, high));
+    end
+  endfunction
+
+  function void profile_traffic(int port, int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      env.send(port, 3, pick_length(1, 19));
+      env.send(port, 2, pick_length(180, 220));
+      env.send(port, 0, 4114);
+      if (round % 4 == 0) env.send(port, 1, pick_length(8192, 32768));
+    end
+  endfunction
+
+  function void faulty(int port, int length, fault_e fault, int beat);
+    lfa_packet packet = env.packet_to(port, $urandom_range(2), length);
+    packet.fault = fault;
+    packet.fault_beat = beat;
+    packet.alternate_dst = env.node[port];
+    env.ingress[port].push(packet);
+    env.send(port, packet.cls, pick_length(1, 600));
+  endfunction
+
+  task wait_cycles(int cycles);
+    repeat (cycles) @(negedge env.apb_vif[0].clk);
+  endtask
+
+  task automatic read_counter(int port, int index, output int value);
+    env.apb[port].read(REG_COUNTER0 + 4 * index, value);
+  endtask
+
+  task automatic expect_counter(int port, int index, longint expected, string what);
+    int value;
+    read_counter(port, index, value);
+    if (longint'(value) != expected)
+      $fatal(
+          1,
+          "%s: node %0d %s counter is %0d, expected %0d",
+          name,
+          env.node[port],
+          what,
+          value,
+          expected
+      );
+  endtask
+
+  // Poll until a class has had a number of beats accepted in its open packet
+  task automatic wait_beat(int port, int cls, int beat, int limit = 50_000);
+    longint start = env.cycle;
+    while (env.ingress[port].beat_index[cls] < beat) begin
+      @(negedge env.apb_vif[0].clk);
+      if (env.cycle - start > limit)
+        $fatal(1, "%s: class %0d never reached beat %0d", name, cls, beat);
+    end
+  endtask
+
+  task automatic wait_idle(int port, int limit = 200_000);
+    longint start = env.cycle;
+    while (!env.ingress[port].idle()) begin
+      @(negedge env.apb_vif[0].clk);
+      if (env.cycle - start > limit)
+        $fatal(1, "%s: host %0d still has packets to send", name, port);
+    end
+  endtask
+
+  task automatic wait_packets(int port, int cls, longint count, int limit);
+    longint start = env.cycle;
+    while (env.egress[port].class_packets[cls] < count || env.egress[port].open_beats[cls] != 0) begin
+      @(negedge env.apb_vif[0].clk);
+      if (env.cycle - start > limit)
+        $fatal(
+            1,
+            "%s: node %0d delivered %0d class %0d packets in %0d cycles, expected %0d",
+            name,
+            env.node[port],
+            env.egress[port].class_packets[cls],
+            cls,
+            limit,
+            count
+        );
+    end
+  endtask
+
+  function void all_links();
+    for (int port = 0; port < PORTS; port++)
+    for (int link = 0; link < NUM_LINKS; link++) env.fabric.link_enable[port][link] = 1'b1;
+  endfunction
+
+  function void stall_everywhere(int percent);
+    env.knobs.in_valid_pct   = percent;
+    env.knobs.out_ready_pct  = percent;
+    env.knobs.link_ready_pct = percent;
+    env.knobs.link_valid_pct = percent;
+  endfunction
+
+  task run();
+    case (name)
+      "smoke": begin
+        env.start();
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          env.send(0, cls, 64);
+          env.send(1, cls, 300);
+        end
+      end
+
+      "link_init_echo": begin
+        env.knobs.switch_init_start = 'h0100;
+        env.start();
+        env.send(0, 1, 300);
+        env.send(1, 2, 300);
+      end
+
+      "single_cell": begin
+        env.start();
+        random_traffic(300, 1, 256);
+      end
+
+      "max_packet": begin
+        env.start();
+        env.send(0, 0, MAX_PKT_BYTES);
+        env.send(1, 1, MAX_PKT_BYTES);
+        env.send(0, 3, 40);
+        env.send(0, 1, MAX_PKT_BYTES);
+        env.send(1, 2, MAX_PKT_BYTES - 1);
+      end
+
+      "profiles": begin
+        env.start();
+        profile_traffic(0, 8);
+        profile_traffic(1, 8);
+      end
+
+      "mixed_classes": begin
+        env.start();
+        random_traffic(250, 1, 2000);
+      end
+
+      "mixed_long": begin
+        env.start();
+        random_traffic(2000, 1, 4000);
+        profile_traffic(0, 20);
+      end
+
+      "class_interleave": begin
+        env.knobs.class_switch_pct = 50;
+        env.start();
+        random_traffic(140, 1, 3000);
+        profile_traffic(0, 4);
+        env.wait_drained();
+        if (m_insertions() == 0) $fatal(1, "class_interleave: no packet was inserted at egress");
+        $display("egress insertions %0d", m_insertions());
+      end
+
+      "backpressure": begin
+        stall_everywhere(60);
+        env.knobs.class_switch_pct = 30;
+        env.start();
+        random_traffic(150, 1, 2500);
+      end
+
+      "long_backpressure": begin
+        stall_everywhere(35);
+        env.knobs.class_switch_pct = 30;
+        env.start();
+        random_traffic(1500, 1, 5000);
+        profile_traffic(1, 20);
+      end
+
+      "malformed_keep": begin
+        env.start();
+        faulty(0, 100, FAULT_KEEP_HOLE, 0);
+        faulty(0, 1000, FAULT_KEEP_HOLE, 3);
+        faulty(1, 600, FAULT_KEEP_HOLE, 8);
+      end
+
+      "malformed_short": begin
+        env.start();
+        faulty(0, 500, FAULT_SHORT_BEAT, 0);
+        faulty(0, 1000, FAULT_SHORT_BEAT, 5);
+        faulty(1, 2000, FAULT_SHORT_BEAT, BEATS_PER_CELL);
+      end
+
+      "malformed_field": begin
+        env.start();
+        faulty(0, 500, FAULT_USER_MISMATCH, 0);
+        faulty(0, 1000, FAULT_DEST_CHANGE, 2);
+        faulty(1, 2000, FAULT_DEST_CHANGE, BEATS_PER_CELL);
+      end
+
+      "malformed_long": begin
+        env.start();
+        env.send(0, 1, MAX_PKT_BYTES + 3 * BEAT_BYTES);
+        env.send(0, 1, 700);
+      end
+
+      "malformed_dest": begin
+        lfa_packet packet;
+        env.start();
+        packet = new(7, 0, 300);
+        env.ingress[0].push(packet);
+        packet = new(env.node[0], 2, 40);
+        env.ingress[0].push(packet);
+        env.send(0, 0, 800);
+      end
+
+      "admit_drop": begin
+        env.extra_addr = '{REG_ADMIT_THRESH0, REG_CEILING0};
+        env.extra_data = '{4, 12};
+        env.egress[1].stall = 1'b1;
+        env.start();
+        for (int count = 0; count < 120; count++) env.send(0, 0, pick_length(1024, 4096));
+        env.send(0, 3, 100);
+        repeat (25_000) @(negedge env.apb_vif[0].clk);
+        env.checkpoint();
+        env.egress[1].stall = 1'b0;
+        env.wait_drained();
+        if (m_inferred(0, 0) == 0 || m_inferred(0, 1) == 0)
+          $fatal(
+              1,
+              "admit_drop: no admission drop (%0d) or ceiling abort (%0d) took place",
+              m_inferred(
+                  0, 0
+              ),
+              m_inferred(
+                  0, 1
+              )
+          );
+      end
+
+      "egress_stall": begin
+        env.egress[1].stall = 1'b1;
+        env.start();
+        random_traffic(120, 1, 1024, 'h7);
+        profile_traffic(1, 4);
+        repeat (20_000) @(negedge env.apb_vif[0].clk);
+        env.checkpoint();
+        env.egress[1].stall = 1'b0;
+      end
+
+      "reset_mid": begin
+        lfa_packet packet;
+        env.strict = 1'b0;
+        env.knobs.class_switch_pct = 20;
+        env.start();
+        random_traffic(150, 1, 3000);
+        repeat (6_000) @(negedge env.apb_vif[0].clk);
+        env.reset_adapter(0);
+
+        // APB and AXI access in the first cycle after reset
+        packet = env.packet_to(0, 2, 500);
+        env.ingress[0].push(packet);
+        env.apb[0].expect_read(REG_ID, LFA_ID_VALUE);
+        env.apb[0].expect_read(REG_CTRL, 0, 1);
+        env.configure(0);
+        random_traffic(100, 1, 3000);
+      end
+
+      "registers": begin
+        int value;
+        env.start();
+        env.apb[0].expect_read(REG_ID, LFA_ID_VALUE);
+        env.apb[1].expect_read(REG_LOSS_TIMEOUT, 2048);
+        env.apb[1].expect_read(REG_IDLE_TIME, 1024);
+        env.apb[1].expect_read(REG_OWNER_IDLE, (1 << 20) - 1);
+        env.apb[1].expect_read(REG_PACER_RATE, NUM_LINKS == 4 ? 256 : 512);
+        env.apb[1].expect_read(REG_SOURCE_CAP, 0);
+        env.apb[1].expect_read(REG_STANDING, 1);
+        env.apb[1].expect_read(REG_OWNER_RESERVE, NUM_LINKS == 4 ? 2 : 8);
+        env.apb[1].expect_read(REG_LINK_INIT_TIMEOUT, 1024);
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          env.apb[1].expect_read(REG_CEILING0 + 4 * cls, NUM_LINKS == 4 ? 64 : 256);
+          env.apb[1].expect_read(REG_ADMIT_THRESH0 + 4 * cls, NUM_LINKS == 4 ? 48 : 192);
+          env.apb[1].expect_read(REG_CLASS_POOL0 + 4 * cls, NUM_LINKS == 4 ? 4 : 16);
+        end
+        for (int cls = 0; cls < 3; cls++) env.apb[1].expect_read(REG_DWRR_QUANTUM0 + 4 * cls, 2048);
+        env.apb[1].expect_read(REG_RESYNC_PERIOD, env.resync_period);
+        env.apb[1].expect_read(REG_NODE_ID, env.node[1]);
+        env.apb[1].expect_read(REG_BUILD, {
+                               8'd0, 8'(BEAT_BYTES), 8'(NUM_NODES), 4'(NUM_LINKS), BUILD_CODE});
+        env.apb[1].expect_read(REG_EGRESS_WEIGHT, 'h0001_0101);
+        env.apb[1].expect_read(REG_LINK_ALLOC, {4{8'(env.link_alloc)}});
+        env.apb[1].expect_read(REG_INT_ENABLE, 0);
+        env.apb[1].read(REG_COUNTER0 + 4 * 30, value, 1'b1);
+        if (value != 0) $fatal(1, "registers: reserved counter 30 read %08x", value);
+
+        // Status after both flows synchronised on link 0
+        for (int port = 0; port < PORTS; port++) begin
+          int peer_bit = 1 << env.node[env.other(port)];
+          env.apb[port].expect_read(REG_TX_SYNC_LO, peer_bit);
+          env.apb[port].expect_read(REG_RX_SYNC_LO, peer_bit);
+          env.apb[port].expect_read(REG_LINK_STATUS, 'h0101, 'h00FF_FFFF);
+        end
+
+        // Read-only and unmapped addresses
+        env.apb[0].write(REG_ID, 0, 1'b1);
+        env.apb[0].write(REG_BUILD, 0, 1'b1);
+        env.apb[0].read(12'hFFC, value, 1'b1);
+        if (value != 0) $fatal(1, "registers: unmapped read returned %08x", value);
+        env.apb[0].read(12'h300, value, 1'b1);
+        env.apb[0].expect_read(REG_ID, LFA_ID_VALUE);
+
+        // Read-write round trip on a field that does not disturb traffic
+        env.apb[0].write(REG_INT_ENABLE, 'hFFFF_FFFF);
+        env.apb[0].expect_read(REG_INT_ENABLE, 'hF);
+        env.apb[0].write(REG_INT_ENABLE, 0);
+
+        // Counters clear on write
+        env.send(0, 3, 20);
+        env.wait_drained();
+        env.apb[0].expect_read(REG_COUNTER0 + 4 * CNT_PKT_IN0 + 12, 1);
+        env.apb[1].expect_read(REG_COUNTER0 + 4 * CNT_PKT_DELIVERED0 + 12, 1);
+        env.apb[0].write(REG_COUNTER0 + 4 * CNT_PKT_IN0 + 12, 'h1234);
+        env.apb[0].expect_read(REG_COUNTER0 + 4 * CNT_PKT_IN0 + 12, 0);
+        m_clear_counter(0, CNT_PKT_IN0 + 3);
+      end
+
+      "latency": begin
+        longint start_cycle;
+        longint elapsed;
+        env.start();
+        env.send(0, 3, 200);
+        env.wait_drained();
+        repeat (2_000) @(negedge env.apb_vif[0].clk);
+        start_cycle = env.ingress[0].beats_accepted;
+        env.send(0, 3, 200);
+        wait (env.ingress[0].beats_accepted > start_cycle);
+        start_cycle = env.ingress[0].last_beat_cycle;
+        env.wait_drained();
+        elapsed = env.egress[1].last_beat_cycle - start_cycle + 1;
+        $display("latency: 200-byte class-3 packet took %0d cycles (switch latency %0d)", elapsed,
+                 env.knobs.switch_latency);
+        if (elapsed > 90 + env.knobs.switch_latency)
+          $fatal(1, "latency: %0d cycles, target %0d", elapsed, 90 + env.knobs.switch_latency);
+      end
+
+      "review_r2_ceiling": begin
+        // Classes 0 to 2 flood a ghost peer that never answers. Each class sends a packet of 5/8 of
+        // its ceiling, a second that reaches the ceiling part way, and a third that admission refuses.
+        int ceiling_slots = NUM_LINKS == 4 ? 64 : 256;
+        int flood_bytes = ceiling_slots * 5 / 8 * CELL_BYTES;
+        longint pushed;
+        lfa_packet command;
+        env.ghost_node = 9;
+        env.extra_peers[0] = longint'(1) << env.ghost_node;
+        env.knobs.class3_first = 1'b1;
+        env.start();
+        for (int round = 0; round < 3; round++)
+        for (int cls = 0; cls < 3; cls++) begin
+          lfa_packet packet = new(env.ghost_node, cls, flood_bytes);
+          env.ingress[0].push(packet);
+        end
+
+        // Command to the healthy peer once every flooded class sits at its ceiling
+        while (env.ingress[0].pending[0].size() > 1 || env.ingress[0].pending[1].size() > 1 ||
+               env.ingress[0].pending[2].size() > 1 || env.ingress[0].accepted[0].size() +
+               env.ingress[0].accepted[1].size() + env.ingress[0].accepted[2].size() < 7)
+        @(negedge env.apb_vif[0].clk);
+        command = env.packet_to(0, 3, 200);
+        env.ingress[0].push(command);
+        pushed = env.cycle;
+        while (env.ingress[0].accepted[3].size() == 0) @(negedge env.apb_vif[0].clk);
+        if (command.first_cycle - pushed > 1)
+          $fatal(
+              1,
+              "%s: class-3 command waited %0d cycles for its first beat",
+              name,
+              command.first_cycle - pushed
+          );
+        wait_packets(1, 3, 1, 5000);
+        $display(
+            "%s: class-3 command accepted after %0d cycles, delivered %0d cycles after its last beat",
+            name, command.first_cycle - pushed, env.latencies[1][3][0]);
+
+        // One ceiling abort and one refusal per flooded class
+        wait_idle(0);
+        wait_cycles(100);
+        expect_counter(0, CNT_CEILING_ABORT, m_inferred(0, 1), "CEILING_ABORT");
+        expect_counter(0, CNT_ADMIT_DROP, m_inferred(0, 0), "ADMIT_DROP");
+        if (m_inferred(0, 1) != 3 || m_inferred(0, 0) != 3)
+          $fatal(
+              1,
+              "%s: model expects %0d ceiling aborts and %0d refusals, the flood was meant to give 3 each",
+              name,
+              m_inferred(
+                  0, 1
+              ),
+              m_inferred(
+                  0, 0
+              )
+          );
+      end
+
+      "review_r3_host_pause": begin
+        longint pause_start;
+        env.start();
+        env.ingress[0].pause_at[0] = 5 * BEATS_PER_CELL + 3;
+        env.send(0, 0, 16 * CELL_BYTES);
+        wait_beat(0, 0, 5 * BEATS_PER_CELL + 3);
+        env.send(0, 1, MAX_PKT_BYTES);
+
+        // Hold class 0 well past the loss timeout and until class 1 is through
+        pause_start = env.cycle;
+        wait_packets(1, 1, 1, 30_000);
+        while (env.cycle - pause_start < 2 * 2048 + 1000) @(negedge env.apb_vif[0].clk);
+        $display("%s: class 0 held for %0d cycles", name, env.cycle - pause_start);
+        env.ingress[0].class_paused[0] = 1'b0;
+        env.wait_drained();
+        if (env.latencies[1][0].size() != 1 || env.latencies[1][1].size() != 1)
+          $fatal(
+              1,
+              "%s: %0d whole class-0 and %0d whole class-1 packets, expected 1 each",
+              name,
+              env.latencies[1][0].size(),
+              env.latencies[1][1].size()
+          );
+        expect_counter(1, CNT_LOST_CELL, 0, "LOST_CELL");
+        expect_counter(1, CNT_CUT_SHORT, 0, "CUT_SHORT");
+      end
+
+      "review_r5_credit_return": begin
+        // Six whole cells and one beat of the seventh: the VOQ empties at N = 6 inside granted chunk 1
+        env.start();
+        env.ingress[0].pause_at[0] = 6 * BEATS_PER_CELL + 1;
+        env.send(0, 0, 13 * CELL_BYTES - 100);
+        wait_beat(0, 0, 6 * BEATS_PER_CELL + 1);
+        for (int count = 0; count < 2; count++) env.send(0, 2, 24 * 1024);
+        wait_cycles(1024 + 1000);
+        expect_counter(0, CNT_CREDIT_RETURN, 1, "CREDIT_RETURN while class 0 waits");
+        env.ingress[0].class_paused[0] = 1'b0;
+        env.wait_drained();
+        if (env.latencies[1][0].size() != 1)
+          $fatal(1, "%s: the paused class-0 packet did not arrive whole", name);
+        expect_counter(1, CNT_LOST_CELL, 0, "LOST_CELL");
+        expect_counter(1, CNT_CUT_SHORT, 0, "CUT_SHORT");
+      end
+
+      "review_r8_class3_vs_class0": begin
+        // With two adapters the second class-0 flow runs the other way. It shares the links that
+        // carry the grants for the class-3 flow. The latency rise is taken against class 3 alone at
+        // the same rate, because class 3 is allowed to wait for its own traffic.
+        int period = 13;
+        int commands = 1000;
+        longint alone_p99;
+        longint loaded_p99;
+        longint start_cycle;
+        longint offered;
+        real rate;
+        all_links();
+        env.knobs.class3_first = 1'b1;
+        env.start();
+        for (int count = 0; count < 300; count++) begin
+          env.send(0, 3, 200);
+          wait_cycles(period);
+        end
+        wait_packets(1, 3, 300, 5000);
+        alone_p99 = env.percentile(1, 3, 99);
+        env.latencies[1][3].delete();
+
+        for (int count = 0; count < 60; count++) env.send(0, 0, 4114);
+        for (int count = 0; count < 110; count++) env.send(1, 0, 4114);
+        wait_cycles(2000);
+        start_cycle = env.cycle;
+        offered = env.egress[1].class_bytes[3];
+        for (int count = 0; count < commands; count++) begin
+          env.send(0, 3, 200);
+          wait_cycles(period);
+        end
+        wait_packets(1, 3, 300 + commands, 20_000);
+        rate = real'(env.egress[1].class_bytes[3] - offered) / real'(env.egress[1].class_last_cycle[3] - start_cycle);
+        loaded_p99 = env.percentile(1, 3, 99);
+        $display(
+            "%s: class 3 offered %.1f%% of line rate, delivered %.1f%%, p99 latency %0d cycles alone, %0d under class-0 load",
+            name, 100.0 * 200 / period / BEAT_BYTES, 100.0 * rate / BEAT_BYTES, alone_p99,
+            loaded_p99);
+        $display("%s: class-0 packets delivered %0d and %0d", name, env.egress[1].class_packets[0],
+                 env.egress[0].class_packets[0]);
+        if (env.latencies[1][3].size() != commands)
+          $fatal(
+              1,
+              "%s: %0d of %0d class-3 packets arrived whole",
+              name,
+              env.latencies[1][3].size(),
+              commands
+          );
+        if (rate < 0.95 * 200 / period)
+          $fatal(
+              1, "%s: class 3 delivered %.2f B/cycle of %.2f offered", name, rate, 200.0 / period
+          );
+        if (loaded_p99 > alone_p99 + 80)
+          $fatal(
+              1,
+              "%s: class-3 p99 latency rose by %0d cycles under class-0 load, the target is at most 80",
+              name,
+              loaded_p99 - alone_p99
+          );
+      end
+
+      "review_r10_tid": begin
+        env.knobs.class_switch_pct = 50;
+        env.knobs.out_ready_pct = 70;
+        env.start();
+        random_traffic(200, 1, 3000);
+        profile_traffic(0, 4);
+        profile_traffic(1, 4);
+        env.wait_drained();
+        $display("%s: %0d and %0d class insertions at egress, %0d and %0d packets matched", name,
+                 env.egress[0].insertions, env.egress[1].insertions, env.matched[0],
+                 env.matched[1]);
+        if (env.egress[0].insertions + env.egress[1].insertions == 0)
+          $fatal(1, "%s: no class was inserted at egress, so the boundary check saw nothing", name);
+      end
+
+      "case_link_reset_alone": begin
+        int status;
+        longint start;
+        env.strict = 1'b0;
+        env.knobs.switch_init_start = 'h0200;
+        env.knobs.class_switch_pct = 20;
+        env.start();
+        m_arm_holdoff(0);
+        random_traffic(120, 1, 3000);
+        wait_cycles(5000);
+        env.reset_adapter(0);
+
+        // LINK_INIT comes first, and the link is UP again before the restart
+        start = env.cycle;
+        while (env.fabric.first_type_after_reset[0][0] < 0) begin
+          @(negedge env.apb_vif[0].clk);
+          if (env.cycle - start > 2000) $fatal(1, "%s: no cell on link 0 after the reset", name);
+        end
+        if (env.fabric.first_type_after_reset[0][0] != CT_LINK_INIT)
+          $fatal(
+              1,
+              "%s: first cell after the reset has type %0d, not LINK_INIT",
+              name,
+              env.fabric.first_type_after_reset[0][0]
+          );
+        env.configure(0);
+        do begin
+          env.apb[0].read(REG_LINK_STATUS, status);
+          if (env.cycle - start > 5000)
+            $fatal(1, "%s: link 0 not UP %0d cycles after the reset", name, env.cycle - start);
+        end while (status[8] !== 1'b1);
+        $display("%s: link 0 UP %0d cycles after the reset, after %0d LINK_INIT", name,
+                 env.cycle - start, env.fabric.inits_after_reset[0][0]);
+        env.wait_synced();
+        random_traffic(120, 1, 3000);
+        env.wait_drained();
+        for (int port = 0; port < PORTS; port++) expect_counter(port, CNT_OVERRUN, 0, "OVERRUN");
+      end
+
+      "case_double_reset_guard": begin
+        lfa_packet old_packet;
+        longint synced_cycle;
+        env.strict = 1'b0;
+        env.start();
+        m_arm_holdoff(0);
+        old_packet = env.packet_to(0, 0, 64 * CELL_BYTES);
+        env.ingress[0].push(old_packet);
+        wait_beat(0, 0, 20 * BEATS_PER_CELL);
+        env.reset_adapter(0);
+        env.configure(0);
+        env.wait_synced();
+        synced_cycle = env.cycle;
+
+        // Second reset in mid-packet, inside the guard time that the first restart started
+        old_packet   = env.packet_to(0, 0, 64 * CELL_BYTES);
+        env.ingress[0].push(old_packet);
+        wait_beat(0, 0, 8 * BEATS_PER_CELL);
+        if (env.cycle - synced_cycle >= env.guard_time)
+          $fatal(
+              1,
+              "%s: second reset %0d cycles after the restart, not inside the guard time",
+              name,
+              env.cycle - synced_cycle
+          );
+        env.reset_adapter(0);
+        env.configure(0);
+        env.wait_synced();
+        for (int count = 0; count < 8; count++) begin
+          env.send(0, 0, pick_length(300, 3000));
+          env.send(0, 1, pick_length(300, 3000));
+        end
+        env.wait_drained();
+        $display("%s: %0d packets matched at node %0d, %0d cut short", name, env.matched[1],
+                 env.node[1], m_inferred(1, 2));
+        expect_counter(1, CNT_RESTART_DONE, 3, "RESTART_DONE");
+      end
+
+      "case_class3_rate": begin
+        // Beyond its standing credit class 3 is granted on demand at the pacer rate, which is line
+        // rate, so a working design delivers close to it. Standing credit alone gives one chunk per
+        // grant round trip, under 30%. We fail below 50%, which separates the two with room for the
+        // start-up round trips and the control cells on the links.
+        real rate;
+        all_links();
+        env.start();
+        for (int count = 0; count < 48; count++) env.send(0, 3, 8192);
+        env.wait_drained();
+        rate = real'(env.egress[1].class_bytes[3]) /
+            real'(env.egress[1].class_last_cycle[3] - env.egress[1].class_first_cycle[3] + 1);
+        $display("%s: class 3 delivered %.2f B/cycle, %.1f%% of line rate", name, rate,
+                 100.0 * rate / BEAT_BYTES);
+        $display("%s: %0d of 48 packets arrived whole", name, env.latencies[1][3].size());
+        if (rate < 0.5 * BEAT_BYTES)
+          $fatal(
+              1, "%s: class 3 rate %.1f%% of line rate, below 50%%", name, 100.0 * rate / BEAT_BYTES
+          );
+      end
+
+      "case_reset_first_cycle": begin
+        lfa_packet packet;
+        int value;
+        longint release_cycle;
+        env.strict = 1'b0;
+        env.knobs.class_switch_pct = 20;
+        env.start();
+        random_traffic(100, 1, 3000);
+        wait_cycles(4000);
+
+        // Reset by hand so the APB setup and the AXI beat go out in the cycle rst_ni rises
+        @(negedge env.apb_vif[0].clk);
+        env.apb_vif[0].rst_n = 1'b0;
+        env.in_reset[0] = 1'b1;
+        env.enabled[0] = 1'b0;
+        env.fabric.in_reset[0] = 1'b1;
+        m_adapter_reset(0);
+        env.fabric.adapter_reset(0);
+        env.ingress[0].clear();
+        env.apb[0].idle();
+        env.ingress[0].paused = 1'b1;
+        packet = env.packet_to(0, 2, 500);
+        env.ingress[0].push(packet);
+        repeat (16) @(negedge env.apb_vif[0].clk);
+        env.apb_vif[0].rst_n = 1'b1;
+        env.in_reset[0] = 1'b0;
+        env.reset_end[0] = env.cycle;
+        env.fabric.in_reset[0] = 1'b0;
+        release_cycle = env.cycle;
+        env.ingress[0].paused = 1'b0;
+        env.ingress[0].drive();
+        fork
+          begin
+            env.apb[0].wait_allowed = 1;
+            env.apb[0].read(REG_RESYNC_PERIOD, value, 1'b0, 1'b1);
+          end
+          // tready stays low through the reset and until CTRL.enable is set
+          for (int count = 0; count < 20; count++) begin
+            #4;
+            if (env.host_vif[0].in_tready !== 1'b0)
+              $fatal(1, "%s: tready high %0d cycles after rst_ni rose", name, count);
+            @(negedge env.apb_vif[0].clk);
+          end
+        join
+        // The run goes on after a wrong read so the AXI side is checked too, and fails at the end
+        if (env.apb[0].last_waited != 1 || value != 4096) begin
+          $display(
+              "ERROR: %s: first APB read after reset took %0d wait states and read %0d, expected 1 and 4096",
+              name, env.apb[0].last_waited, value);
+          env.apb[0].mismatches++;
+        end
+        env.configure(0);
+        env.wait_synced();
+        if (packet.first_cycle <= release_cycle + 20)
+          $fatal(
+              1,
+              "%s: beat accepted at cycle %0d, before the port was enabled",
+              name,
+              packet.first_cycle
+          );
+        random_traffic(40, 1, 3000);
+        env.wait_drained();
+        if (!packet.delivered)
+          $fatal(1, "%s: the packet offered at reset release was not delivered", name);
+      end
+
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+    env.finish();
+  endtask
+endclass
