@@ -65,10 +65,8 @@ No port accepts a transfer while the logic behind it is in reset:
 
 * ``s_axis_tready_o`` is low. After reset it stays low until ``CTRL.enable``
   is set.
-* ``pready_o`` is low, so an APB access that has started waits. Its address
-  is decoded in the first cycle after the reset ends, and it completes in the
-  cycle after that and sees reset values. Every other access completes
-  without wait states.
+* ``pready_o`` is low, so an APB access that has started waits. It completes
+  in the first cycle after the reset ends and sees reset values.
 * ``link_rx_ready_o`` is low. It may stay low for up to 512 further cycles
   while state held in RAM is initialised, and is then high in every cycle.
 * ``m_axis_tvalid_o`` and ``link_tx_valid_o`` are low.
@@ -971,9 +969,9 @@ Registers
 ---------
 
 The APB4 port is 32 bits wide with a 12-bit byte address and zero wait
-states. Outside reset ``pready_o`` is high in every cycle, except in an
-access cycle whose setup cycle fell in reset (see `Clock and reset`_). A read
-returns the value the register holds in the setup cycle, so an event in the setup or
+states. Outside reset ``pready_o`` is high in every cycle. A read returns
+the value the register holds in the setup cycle, or in the first cycle after
+reset for an access whose setup cycle fell in reset, so an event in the setup or
 access cycle is not seen by it. A write takes effect at the end of its
 access cycle and writes the byte lanes selected by ``pstrb_i``. ``pprot_i``
 is ignored. ``pslverr_o`` is raised in the access cycle for an address that

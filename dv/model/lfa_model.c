@@ -219,6 +219,8 @@ static port_t ports[NUM_PORTS];
 static flow_t flows[NUM_PORTS][MAX_NODES][NUM_CLASSES];
 static long packet_number;
 static long model_cycle;
+// Epoch carried by the last VOQ_STATE restart, by source and destination
+static int restart_request_epoch[MAX_NODES][MAX_NODES];
 static long guard_time[NUM_PORTS];
 // After a reset that a test armed, no restart message may leave before 2 x GUARD_TIME
 static int holdoff_armed[NUM_PORTS];
@@ -984,7 +986,10 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
         if (header.src != self->node) return fail("VOQ_STATE from node %d carries src %d", self->node, header.src);
         if (header.dst >= MAX_NODES) return fail("VOQ_STATE to node %d", header.dst);
         flow_t *flow = &flows[port][header.dst][header.cls];
-        if (header.restart) return holdoff_check(port, "VOQ_STATE restart", header.dst);
+        if (header.restart) {
+          restart_request_epoch[self->node][header.dst] = header.epoch;
+          return holdoff_check(port, "VOQ_STATE restart", header.dst);
+        }
         if (!flow->synced || header.epoch != flow->epoch) return 0;
         flow->last_vs_sent = header.sent;
         flow->last_vs_demand = header.demand;
@@ -1021,8 +1026,11 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
         if (header.restart_ack) {
           if (holdoff_check(port, "GRANT restart_ack", header.dst)) return 1;
           if (header.cls != 3) return fail("RESTART_ACK grant with class %d", header.cls);
+          // A new epoch steps past the one the source reported in its restart request
           int previous = self->answered_epoch[header.dst];
-          if (header.epoch != previous && header.epoch != ((previous + 1) & 3))
+          int next = (previous + 1) & 3;
+          if (next == restart_request_epoch[header.dst][self->node]) next = (next + 1) & 3;
+          if (header.epoch != previous && header.epoch != next)
             return fail("node %d answered a restart of node %d with epoch %d after epoch %d", self->node, header.dst,
                         header.epoch, previous);
           self->answered_epoch[header.dst] = header.epoch;

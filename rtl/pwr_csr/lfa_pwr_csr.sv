@@ -1,7 +1,6 @@
-// The register block answers APB4 without wait states, except for one wait state
-// when the setup phase fell in reset. The address is decoded in the setup phase
-// and the read data and error are registered for the access phase, where writes
-// take effect. Configuration fields sit in one cfg_t
+// The register block answers APB4 without wait states. The address is decoded
+// in the setup phase and the read data and error are registered for the access
+// phase, where writes take effect. Configuration fields sit in one cfg_t
 // register, and the event counters are flops so that every unit can count in
 // the same cycle.
 
@@ -90,8 +89,9 @@ module lfa_pwr_csr
   // APB
   logic                              setup;
   logic                              access;
-  logic                              access_done;
   logic                              captured_q;
+  logic                              decode_err;
+  logic                              access_err;
   logic                              write;
   logic     [            31:0]       wmerge;
   logic     [            31:0]       rdata;
@@ -123,8 +123,7 @@ module lfa_pwr_csr
   // APB phases
   assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i;
-  assign access_done = access && captured_q;
-  assign write = access_done && pwrite_i && !err_q;
+  assign write = access && pwrite_i && !access_err;
 
   // Byte lanes merged into the old value
   function automatic logic [31:0] merge(logic [31:0] old);
@@ -227,25 +226,28 @@ module lfa_pwr_csr
     end
   end
 
-  // Setup phase: register the answer for the access phase. A setup phase that
-  // fell in reset was not captured, so its access phase waits one cycle.
+  // Setup phase: register the answer for the access phase. An access whose
+  // setup phase fell in reset was not captured, so it is answered from the
+  // decode directly in its first cycle out of reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rdata_q    <= '0;
       err_q      <= 1'b0;
       captured_q <= 1'b0;
-    end else if (setup || (access && !captured_q)) begin
+    end else if (setup) begin
       rdata_q    <= rdata;
-      err_q      <= !mapped || (pwrite_i && read_only);
+      err_q      <= decode_err;
       captured_q <= 1'b1;
-    end else if (access_done) begin
+    end else if (access) begin
       captured_q <= 1'b0;
     end
   end
 
-  assign pready_o = rst_ni && (!access || captured_q);
-  assign prdata_o = rdata_q;
-  assign pslverr_o = access_done && err_q;
+  assign decode_err = !mapped || (pwrite_i && read_only);
+  assign access_err = captured_q ? err_q : decode_err;
+  assign pready_o = rst_ni;
+  assign prdata_o = captured_q ? rdata_q : rdata;
+  assign pslverr_o = access && access_err;
 
   // Configuration writes
   assign wmerge = merge(rdata);
@@ -377,7 +379,7 @@ module lfa_pwr_csr
       logic        clear;
       logic [32:0] sum;
 
-      assign clear = access_done && pwrite_i && cnt_hit && (cnt_idx == cnt_idx_t'(idx));
+      assign clear = access && pwrite_i && cnt_hit && (cnt_idx == cnt_idx_t'(idx));
       assign sum   = {1'b0, cnt_q[idx]} + 33'(cnt_inc[idx]);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -398,8 +400,6 @@ module lfa_pwr_csr
   // Assertions
   `LFA_ASSERT(enable_follows_setup, access |-> $past(psel_i), clk_i, rst_ni)
   `LFA_ASSERT(addr_stable, access |-> $stable(paddr_i) && $stable(pwrite_i), clk_i, rst_ni)
-  `LFA_ASSERT(one_wait_at_most, !$past(access && !captured_q && rst_ni) || captured_q || !psel_i,
-              clk_i, rst_ni)
   `LFA_ASSERT(irq_level, irq_o == |(int_status_q & int_enable_q), clk_i, rst_ni)
   `LFA_ASSERT(no_error_on_id, access && !pwrite_i && paddr_i == REG_ID |-> !pslverr_o, clk_i,
               rst_ni)
