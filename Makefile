@@ -54,6 +54,13 @@ model:
 	@echo "model: model/model.mk is missing"; exit 1
 endif
 
+ifneq ($(wildcard syn/syn.mk),)
+include syn/syn.mk
+else
+synth:
+	@echo "synth: syn/syn.mk is missing"; exit 1
+endif
+
 ifneq ($(wildcard formal/formal.mk),)
 include formal/formal.mk
 else

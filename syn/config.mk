@@ -5,11 +5,17 @@ export DESIGN_NICKNAME = lfa
 export PLATFORM = asap7
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+# FSM extraction is turned off because fsm_extract ran for more than ten minutes on
+# the large build without finishing. The state registers stay as written.
+export SYNTH_ARGS = -noabc -nofsm
 export SYNTH_HIERARCHICAL = 0
 
-export LFA_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-export VERILOG_FILES = $(shell sed -e 's|$${LFA_ROOT}|$(LFA_ROOT)|g' -e '/^+incdir/d' $(LFA_ROOT)/rtl/lfa.f)
+# Expand the root at once, while this file is still the last one read
+LFA_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+LFA_ROOT := $(LFA_ROOT)
+export LFA_ROOT
+LFA_FILELIST ?= $(LFA_ROOT)/rtl/lfa.f
+export VERILOG_FILES = $(shell sed -e 's|$${LFA_ROOT}|$(LFA_ROOT)|g' -e '/^+incdir/d' $(LFA_FILELIST))
 export VERILOG_INCLUDE_DIRS = $(LFA_ROOT)/rtl/include
 export SDC_FILE = $(LFA_ROOT)/syn/constraints.sdc
 

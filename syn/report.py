@@ -1,0 +1,126 @@
+#!/usr/bin/env python3
+"""Print the synthesis, timing and power figures of the large build from the OpenSTA reports."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+LOADS = ("idle", "full")
+PATHS_SHOWN = 5
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(directory, name):
+    path = directory / name
+    if not path.is_file() or path.stat().st_size == 0:
+        raise ReportError(f"{name} is missing or empty")
+    return path.read_text()
+
+
+def field(text, pattern, name):
+    match = re.search(pattern, text, re.MULTILINE)
+    if not match:
+        raise ReportError(f"no {name} in the report")
+    return match.group(1)
+
+
+def worst_paths(text, name):
+    rows = []
+    after_rule = False
+    for line in text.splitlines():
+        if line.startswith("---"):
+            after_rule = True
+            continue
+        tokens = line.split()
+        if not after_rule or len(tokens) < 3:
+            continue
+        names = [token for token in tokens[:-1] if not token.startswith("(")]
+        try:
+            rows.append((names[0], names[1], float(tokens[-1])))
+        except (IndexError, ValueError):
+            continue
+    if not rows:
+        raise ReportError(f"{name} lists no path")
+    return rows
+
+
+def power_total(text, name):
+    match = re.search(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)", text, re.MULTILINE)
+    if not match:
+        raise ReportError(f"{name} has no total")
+    return [float(value) for value in match.groups()]
+
+
+def annotated(text, name):
+    counts = dict(re.findall(r"^(\w+)\s+(\d+)\s*$", text, re.MULTILINE))
+    if "unannotated" not in counts or "vcd" not in counts:
+        raise ReportError(f"{name} has no annotation counts")
+    return int(counts["vcd"]), int(counts["unannotated"])
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("reports", type=Path)
+    args = parser.parse_args()
+    directory = args.reports
+
+    try:
+        # Size
+        size = read(directory, "WC-size.rpt")
+        print("Lydd-FA large build, ASAP7, 3.0 ns clock")
+        cells = field(size, r"^cells (\d+)", "cell count")
+        flops = field(size, r"^flops (\d+)", "flop count")
+        macros = field(size, r"^macros (\d+)", "macro count")
+        area = float(field(size, r"^area (\S+)", "area"))
+        print(f"cells {cells}, flops {flops}, macros {macros}, area {area:.1f} um2")
+
+        # Slack per corner
+        print()
+        print(f"{'corner':8}{'setup WNS ps':>14}{'setup TNS ps':>14}{'failing':>9}"
+              f"{'hold WNS ps':>13}{'hold TNS ps':>13}{'failing':>9}")
+        for corner in CORNERS:
+            slack = read(directory, f"{corner}-slack.rpt")
+            setup_wns = float(field(slack, r"^worst slack max (\S+)", "setup slack"))
+            setup_tns = float(field(slack, r"^tns max (\S+)", "setup TNS"))
+            setup_failing = int(field(slack, r"^setup_violators (\d+)", "setup violators"))
+            hold_wns = float(field(slack, r"^worst slack min (\S+)", "hold slack"))
+            hold_tns = float(field(slack, r"^tns min (\S+)", "hold TNS"))
+            hold_failing = int(field(slack, r"^hold_violators (\d+)", "hold violators"))
+            print(f"{corner:8}{setup_wns:>14.1f}{setup_tns:>14.1f}{setup_failing:>9}"
+                  f"{hold_wns:>13.1f}{hold_tns:>13.1f}{hold_failing:>9}")
+
+        # Worst paths
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                name = f"{corner}-{check}-summary.rpt"
+                print()
+                print(f"worst {check} paths at {corner} (slack ps)")
+                for start, end, slack in worst_paths(read(directory, name), name)[:PATHS_SHOWN]:
+                    print(f"  {slack:9.1f}  {start} -> {end}")
+
+        # Power
+        print()
+        print(f"{'power mW':14}{'internal':>10}{'switching':>11}{'leakage':>10}{'total':>10}{'annotated':>11}")
+        for corner in CORNERS:
+            for load in LOADS:
+                name = f"{corner}-power-{load}.rpt"
+                values = power_total(read(directory, name), name)
+                activity_name = f"{corner}-activity-{load}.rpt"
+                done, missing = annotated(read(directory, activity_name), activity_name)
+                share = 100.0 * done / max(1, done + missing)
+                label = f"{corner} {load}"
+                print(f"{label:14}{values[0] * 1e3:>10.3f}{values[1] * 1e3:>11.3f}"
+                      f"{values[2] * 1e3:>10.3f}{values[3] * 1e3:>10.3f}{share:>10.1f}%")
+    except ReportError as error:
+        print(f"synth report: {error}", file=sys.stderr)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,88 @@
+# Synthesis, static timing and power of the large build on ASAP7
+
+SYN_BUILD ?= $(BUILD)/syn
+SYN_FLOW := $(SYN_BUILD)/flow
+SYN_RESULTS := $(SYN_FLOW)/results/asap7/lfa/base
+SYN_NETLIST := $(SYN_RESULTS)/1_synth.v
+SYN_REPORTS := $(SYN_BUILD)/reports
+SYN_ACTIVITY := $(SYN_BUILD)/activity
+SYN_THREADS ?= 2
+SYN_NICE := nice -n 10
+SYN_FLOW_MAKE = $(SYN_NICE) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(LFA_ROOT)/syn/config.mk \
+	WORK_HOME=$(SYN_FLOW) NUM_CORES=$(SYN_THREADS) TMPDIR=/tmp
+
+# Activity windows
+# Idle is the register test once both adapters are synchronised (cycle 2300) and before
+# it ends, with no packets offered. Full load opens at the first ingress beat of the long
+# random test and holds every valid and ready high.
+SYN_IDLE_TEST ?= registers
+SYN_IDLE_START ?= 2300
+SYN_IDLE_CYCLES ?= 1900
+SYN_FULL_TEST ?= mixed_long
+SYN_FULL_CYCLES ?= 10000
+SYN_SIM_PERIOD := 10000
+SYN_PERIOD := 3000
+SYN_VCD_SCOPE := lfa_power_tb.u_tb.g_adapter[0].u_dut
+
+.PHONY: synth synth-netlist synth-activity synth-sta synth-report synth-check-tools
+
+synth: synth-netlist synth-activity
+	@$(MAKE) --no-print-directory synth-sta
+	@$(MAKE) --no-print-directory synth-report
+
+synth-check-tools:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "synth: FLOW_HOME does not point at the OpenROAD flow scripts"; exit 1; }
+	@for tool in yosys sta $(VERILATOR) python3; do \
+	  command -v $$tool > /dev/null || { echo "synth: $$tool is missing"; exit 1; }; \
+	done
+
+# Flow synthesis
+# The stack limit is lifted because Yosys crashed with a segmentation fault in opt_clean
+# on the flattened large build under the default 8 MB stack.
+synth-netlist: synth-check-tools
+	@mkdir -p $(SYN_FLOW)
+	@ulimit -s unlimited; start=$$(date +%s); \
+	$(SYN_FLOW_MAKE) synth > $(SYN_BUILD)/flow.log 2>&1 || \
+	  { tail -20 $(SYN_BUILD)/flow.log; echo "synth: flow synthesis failed, see $(SYN_BUILD)/flow.log"; exit 1; }; \
+	echo "synth: flow synthesis took $$(( $$(date +%s) - start )) s"
+	@test -s $(SYN_NETLIST) || { echo "synth: $(SYN_NETLIST) is missing"; exit 1; }
+
+# Simulation activity
+synth-activity: synth-check-tools
+	@mkdir -p $(SYN_ACTIVITY)
+	@grep -v -- --top-module dv/dv.f > $(SYN_ACTIVITY)/dv.f
+	$(SYN_NICE) $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 -j $(SYN_THREADS) --trace \
+	  --x-assign unique --x-initial unique -Mdir $(SYN_ACTIVITY)/obj -o Vpower \
+	  $(RTL_F) $(MACRO_F) -f $(SYN_ACTIVITY)/dv.f syn/lfa_power_tb.sv --top-module lfa_power_tb \
+	  > $(SYN_ACTIVITY)/build.log 2>&1 || { tail -20 $(SYN_ACTIVITY)/build.log; exit 1; }
+	cd $(SYN_ACTIVITY) && $(SYN_NICE) ./obj/Vpower +test=$(SYN_IDLE_TEST) +seed=1 +verilator+rand+reset+2 \
+	  +power_window=idle +power_start=$(SYN_IDLE_START) +power_cycles=$(SYN_IDLE_CYCLES) \
+	  +power_vcd=idle-rtl.vcd > idle.log 2>&1 || { tail -5 idle.log; exit 1; }; grep "^power:" idle.log; ! grep -q "cut short" idle.log
+	cd $(SYN_ACTIVITY) && $(SYN_NICE) ./obj/Vpower +test=$(SYN_FULL_TEST) +seed=1 +verilator+rand+reset+2 \
+	  +power_window=traffic +power_cycles=$(SYN_FULL_CYCLES) \
+	  +power_vcd=full-rtl.vcd > full.log 2>&1 || { tail -5 full.log; exit 1; }; grep "^power:" full.log; ! grep -q "cut short" full.log
+	@for load in idle full; do \
+	  python3 syn/vcd_flat.py $(SYN_ACTIVITY)/$$load-rtl.vcd $(SYN_ACTIVITY)/$$load.vcd \
+	    --scope '$(SYN_VCD_SCOPE)' --sim-period $(SYN_SIM_PERIOD) --period $(SYN_PERIOD) || exit 1; \
+	  rm -f $(SYN_ACTIVITY)/$$load-rtl.vcd; \
+	done
+
+# Static timing and power, one corner at a time
+synth-sta: synth-check-tools
+	@test -s $(SYN_NETLIST) || { echo "synth: $(SYN_NETLIST) is missing, run make synth-netlist"; exit 1; }
+	@rm -rf $(SYN_REPORTS); mkdir -p $(SYN_REPORTS)
+	@for corner in WC BC; do \
+	  libs=$$($(MAKE) -s -C $(FLOW_HOME) DESIGN_CONFIG=$(LFA_ROOT)/syn/config.mk WORK_HOME=$(SYN_FLOW) \
+	    print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p"); \
+	  test -n "$$libs" || { echo "synth: no liberty files for $$corner"; exit 1; }; \
+	  echo "synth: OpenSTA at $$corner"; \
+	  LFA_CORNER=$$corner LFA_LIB_FILES="$$libs" LFA_NETLIST=$(SYN_NETLIST) LFA_SDC=syn/constraints.sdc \
+	  LFA_REPORTS=$(SYN_REPORTS) LFA_VCD_SCOPE=lfa_top \
+	  LFA_ACTIVITY="idle $(SYN_ACTIVITY)/idle.vcd full $(SYN_ACTIVITY)/full.vcd" \
+	  $(SYN_NICE) sta -no_init -no_splash -exit syn/timing.tcl > $(SYN_REPORTS)/$$corner-sta.log 2>&1 || \
+	    { tail -20 $(SYN_REPORTS)/$$corner-sta.log; echo "synth: OpenSTA failed at $$corner"; exit 1; }; \
+	done
+
+synth-report:
+	@python3 syn/report.py $(SYN_REPORTS)
