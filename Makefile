@@ -47,33 +47,10 @@ test-top:
 test-long:
 	@scripts/run_top_tests.sh $(BUILD) dv/tests_long.list dv/known_issues.list
 
-ifneq ($(wildcard model/model.mk),)
 include model/model.mk
-else
-model:
-	@echo "model: model/model.mk is missing"; exit 1
-endif
-
-ifneq ($(wildcard syn/syn.mk),)
 include syn/syn.mk
-else
-synth:
-	@echo "synth: syn/syn.mk is missing"; exit 1
-endif
-
-ifneq ($(wildcard formal/formal.mk),)
 include formal/formal.mk
-else
-formal:
-	@echo "formal: formal/formal.mk is missing"; exit 1
-endif
-
-ifneq ($(wildcard mutants/mutants.mk),)
 include mutants/mutants.mk
-else
-mutants:
-	@echo "mutants: mutants/mutants.mk is missing"; exit 1
-endif
 
 clean:
 	rm -rf $(BUILD)
