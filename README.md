@@ -98,9 +98,9 @@ is claimed for them.
 
 Each line names the issue and its reason.
 
-- Tests that fail and stay in the suite are listed with their reasons in
-  `dv/known_issues.list`; `make test-top` reports them as KNOWN without
-  failing.
+- A test that fails and stays in the suite is listed with its reason in
+  `dv/known_issues.list`, and `make test-top` reports it as KNOWN without
+  failing. The list is empty at present.
 - `make synth` does not finish. The large build holds about 129,000 flop bits
   (per-context tables of lfa_icred, lfa_rob, lfa_egrant and the ibuf VOQ table
   sit in flops, and each ltx link's transmit buffer maps to flops), and the
