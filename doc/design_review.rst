@@ -7,8 +7,9 @@ concrete case, and the plan was fixed before any RTL was written. Rows R14
 to R18 come from a second review of the fixed plan. Rows R19 and later come
 from writing the interface specification and the protocol models.
 
-A test named ``review_rN_*`` is a top-level test in ``dv``. "Planned" means
-the test does not exist yet.
+The last column names the test or run that shows each case. Top-level tests
+run in ``make test-top``, unit testbenches in ``make test-unit``. "Planned"
+means no test shows the case yet.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +29,7 @@ the test does not exist yet.
      - high
      - Owners of open egress packets are granted first. Non-owners of a
        class hold at most the chunks left after ``OWNER_RESERVE``.
-     - ``review_r1_owner_first`` (planned)
+     - ``tb_lfa_egrant`` owner phase (``make test-unit``)
    * - R2
      - Lower-class packets admitted below their threshold grow past it,
        because admission is per packet. The ingress slots run out and
@@ -38,7 +39,7 @@ the test does not exist yet.
      - Hard per-class ceilings that add up to no more than the slots. A
        packet that reaches its ceiling is ended with ``aborted`` and the rest
        is dropped and counted. ``tready`` never falls for lower-class space.
-     - ``review_r2_ceiling_abort`` (planned)
+     - ``review_r2_ceiling`` (``make test-top``)
    * - R3
      - The host pauses a class 0 packet for 2,048 cycles to send a 64 KB
        class 1 packet. The loss timeout fires and cuts a packet that lost
@@ -47,7 +48,7 @@ the test does not exist yet.
      - high
      - A context waits only on evidence that the cell was sent. The sweep
        never acts at or beyond the grant edge.
-     - ``review_r3_host_pause`` (planned), ``make model``
+     - ``review_r3_host_pause`` (``make test-top``), ``make model``
        (``lfa_rob_pipe``)
    * - R4
      - A late cell passes lookup and needs 8 or more cycles to write its
@@ -57,8 +58,8 @@ the test does not exist yet.
      - high
      - Slot state filling from header acceptance to the last beat. A filling
        slot is never marked lost, and its chunk is not freed.
-     - ``review_r4_slow_late_cell`` (planned), ``make model``
-       (``lfa_rob_pipe``)
+     - ``make formal`` (``p_rob_lost_not_filling``, ``p_rob_free_not_filling``,
+       depth 12), ``make model`` (``lfa_rob_pipe``)
    * - R5
      - A class 0 VOQ empties in mid-packet because the host interleaved
        another class. Its credit return marks slots skipped, the destination
@@ -66,7 +67,8 @@ the test does not exist yet.
      - high
      - Returned sequence numbers have their own slot state and are stepped
        over silently inside or between packets.
-     - ``review_r5_return_mid_packet`` (planned)
+     - ``review_r5_credit_return`` (``make test-top``), ``tb_lfa_icred`` credit
+       return
    * - R6
      - One per-class ``restart_ack`` is lost. The repeated restart makes the
        destination flush a flow that is already running, and sequence
@@ -77,7 +79,8 @@ the test does not exist yet.
        data and end-to-end control cells, a guard time in which a repeat is
        answered again without a flush, and a source that ignores an ack with
        its current epoch.
-     - ``make model`` (``lfa_restart``), ``review_r6_lost_ack`` (planned)
+     - ``make model`` (``lfa_restart``), ``tb_lfa_icred`` with lost and
+       duplicated answers
    * - R7
      - VOQ_STATE is sent only at occupancy levels that grow by four. A
        steady 95% class 0 flow reports once, runs out of credit and does not
@@ -87,7 +90,8 @@ the test does not exist yet.
      - Report when demand moves a chunk past the last report and when the
        sent edge enters the last granted chunk with cells queued. The
        destination keeps the larger of the stored and received edges.
-     - ``review_r7_steady_flow`` (planned)
+     - ``tb_lfa_icred`` VOQ_STATE trigger timing; a steady-flow throughput test
+       is planned
    * - R8
      - Class 3 shares one round robin and the pacer with class 0. At 50%
        load against two saturating class 0 sources it gets a third of the
@@ -95,7 +99,8 @@ the test does not exist yet.
      - high
      - Class 3 is served first at the destination, with first claim on
        pacer tokens and a bounded debt, inside the per-source cap.
-     - ``review_r8_class3_vs_bulk`` (planned)
+     - ``review_r8_class3_vs_class0`` (``make test-top``), ``tb_lfa_egrant``
+       order phase
    * - R9
      - Class 3 renewal "as chunks drain" re-grants every chunk that a
        command burst received beyond the standing credit, so class 3 chunks
@@ -103,7 +108,8 @@ the test does not exist yet.
      - medium
      - Renew only while the class 3 grant edge is less than ``STANDING``
        chunks ahead of ``E``.
-     - ``review_r9_class3_burst`` (planned)
+     - ``tb_lfa_egrant`` grant checks (every grant against demand or
+       standing credit), ``make formal`` (``p_eg_grant_reason``, depth 20)
    * - R10
      - The host ports interleave classes with the same ``tid`` and ``tdest``,
        which AXI4-Stream forbids, so a standard FIFO or router on the host
@@ -111,7 +117,7 @@ the test does not exist yet.
      - medium
      - Ingress ``tid`` carries the class and must match ``tuser``. Egress
        ``tid`` is ``{class, source}``.
-     - ``review_r10_tid_interleave`` (planned)
+     - ``review_r10_tid`` (``make test-top``)
    * - R11
      - With a store-and-forward switch model a 200-byte class 3 cell is
        serialised twice, and the zero-load path comes to about 93 cycles
@@ -119,7 +125,7 @@ the test does not exist yet.
      - medium
      - The switch model cuts through, and its fixed latency runs from first
        word in to first word out.
-     - ``review_r11_class3_latency`` (planned)
+     - ``latency`` (``make test-top``)
    * - R12
      - At 10% load traffic comes in bursts of about 1,000 cycles every
        10,000. A short load window parks links in the gaps and unparks them
@@ -128,7 +134,7 @@ the test does not exist yet.
      - medium
      - Target link count from a long average, all surplus links parked
        together with parallel drains, unpark on backlog in credit.
-     - ``review_r12_park_bursts`` (planned)
+     - planned (parking is not built yet)
    * - R13
      - After a header check failure the hunt locks onto payload. The false
        cell fails CRC, its credit goes back to a garbage class, the
@@ -137,7 +143,7 @@ the test does not exist yet.
      - medium
      - Credit is returned only for cells that pass CRC. Everything else is
        settled by the ``LINK_SYNC`` shortfall.
-     - ``review_r13_false_lock`` (planned)
+     - planned (the switch model does not inject bit errors yet)
    * - R14
      - An adapter resets alone while the switch element keeps running. The
        switch's link counts still hold the old totals, so the two ends of
@@ -145,7 +151,7 @@ the test does not exist yet.
      - high
      - Link initialisation with ``LINK_INIT`` and ``LINK_INIT_ACK``, which
        clear both ends of the link.
-     - ``review_r14_lone_reset`` (planned)
+     - ``case_link_reset_alone`` and ``link_init_echo`` (``make test-top``)
    * - R15
      - A source resets twice within the guard time. Its second restart is
        taken for a repeat of the first, the destination answers without a
@@ -154,29 +160,29 @@ the test does not exist yet.
      - A source holds off its first restart for twice the guard time after
        its own reset, and ignores acks until then. A peer stays
        disabled for a guard time before it is enabled again.
-     - ``make model`` (``lfa_restart``), ``review_r15_double_reset``
-       (planned)
+     - ``case_double_reset_guard`` (``make test-top``), ``tb_lfa_icred``
+       hold-off, ``make model`` (``lfa_restart``)
    * - R16
      - Non-owner contexts of two classes take every free chunk. Neither
        owner gets a chunk, so both classes deadlock.
      - high
      - Per-class pools, with the non-owners of a class held to the pool
        less the owner reserve.
-     - ``review_r16_two_class_pools`` (planned)
+     - ``tb_lfa_egrant`` owner phase with two classes (``make test-unit``)
    * - R17
      - A source dies in mid-packet. Its context owns the egress class and
        no later cell ever arrives, so the class is blocked for good.
      - high
      - Owner idle timeout ends the packet cut short, frees the class and
        drops the context's cells up to the next first cell.
-     - ``review_r17_dead_source`` (planned)
+     - ``tb_lfa_rob`` owner idle timeout (``make test-unit``)
    * - R18
      - Class 3 from one source is limited by the standing-credit loop to
        about ``STANDING`` chunks per round trip, under 30% of line rate.
      - medium
      - Beyond the standing credit, class 3 is granted on demand from its
        pool, ahead of the other classes.
-     - ``review_r18_class3_rate`` (planned)
+     - ``case_class3_rate`` (``make test-top``)
 
    * - R19
      - An adapter's ``LINK_INIT`` repeat crosses the answer to the previous
@@ -187,7 +193,7 @@ the test does not exist yet.
      - ``LINK_INIT`` carries an initialisation number that
        ``LINK_INIT_ACK`` echoes, and only the answer to the latest one is
        taken.
-     - ``review_r19_link_init_cross`` (planned)
+     - ``link_init_echo`` (``make test-top``)
    * - R20
      - A destination resets while a source's restart repeat is in flight.
        The repeat restarts the flow with the epoch the source already runs
@@ -196,7 +202,7 @@ the test does not exist yet.
      - high
      - Hold-off of twice the guard time after a destination reset too.
      - ``make model`` and ``make model-findings`` (``no_dst_hold_off``),
-       ``review_r20_dst_reset_repeat`` (planned)
+       ``tb_lfa_egrant`` hold-off check
    * - R21
      - After a destination reset the first restart picks epoch 1 again,
        the epoch the source used before, and an old cell overtaken by the
@@ -204,7 +210,7 @@ the test does not exist yet.
      - high
      - The new epoch skips the epoch reported in VOQ_STATE ``restart``.
      - ``make model`` and ``make model-findings`` (``no_epoch_skip``),
-       ``review_r21_epoch_after_dst_reset`` (planned)
+       ``tb_lfa_egrant`` epoch skip
    * - R22
      - The first restart answer is lost and the guard, timed from it, runs
        out while a repeat is in flight. A second restart follows, an old
@@ -213,8 +219,8 @@ the test does not exist yet.
      - high
      - Every answer restarts the guard, and a synchronised source ignores
        every ``restart_ack``.
-     - ``make model`` (built into ``lfa_restart``),
-       ``review_r22_lost_answer_repeat`` (planned)
+     - ``make model`` (built into ``lfa_restart``), ``tb_lfa_egrant`` guard
+       renewed by repeats
    * - R23
      - The sweep marks a slot lost in the cycle in which the header looked
        up the cycle before marks it filling, so the cell is written into a
@@ -223,7 +229,7 @@ the test does not exist yet.
      - The accept stage sees the sweep's mark of the same cycle and drops
        the cell as late.
      - ``make model`` and ``make model-findings`` (``no_lost_bypass``),
-       ``review_r23_timeout_meets_arrival`` (planned)
+       ``tb_lfa_rob`` loss timeout at nine arrival offsets
 
 Design decision
 ---------------
