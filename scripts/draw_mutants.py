@@ -65,7 +65,8 @@ def main():
     tests = dict(line.split() for line in Path(sys.argv[4]).read_text().splitlines()
                  if line.strip() and not line.startswith("#"))
     existing = table.read_text().splitlines() if table.exists() else []
-    taken = {tuple(r.split("\t")[2:4]) for r in existing[1:]}
+    rows_so_far = [r for r in existing if r.startswith("M")]
+    taken = {tuple(r.split("\t")[2:4]) for r in rows_so_far}
     rows = candidates()
     keyed = {f"{r[1]}:{r[2]}": r for r in rows}
     control = shuffled([k for k, r in keyed.items() if r[3] == "control"], seed)
@@ -78,8 +79,11 @@ def main():
             unit, path, number, kind, code, op = keyed[key]
             if (path, str(number)) not in taken:
                 picks.append(keyed[key])
-    lines = existing or ["id\tunit\tfile\tline\tkind\told\tnew\ttest"]
-    next_id = len(lines)
+    lines = existing or [
+        "# Deliberate test bugs: each row is one planted RTL fault, applied only to a copy "
+        "of the tree by make mutants",
+        "id\tunit\tfile\tline\tkind\told\tnew\ttest"]
+    next_id = len(rows_so_far) + 1
     for unit, path, number, kind, code, (old, new) in picks:
         mutated = code.replace(old, new, 1)
         lines.append("\t".join([f"M{next_id:02d}", unit, path, str(number), kind,
