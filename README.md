@@ -87,8 +87,8 @@ model of fixed latency 16 cycles.
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | zero-load latency of a 200-byte class-3 packet, first ingress beat to last egress beat | 90 cycles plus the switch latency | 88 cycles including the 16 of the switch | `make test-top` (`latency`) |
-| class-3 rate from one source to an idle destination | well above 30% of line rate | 99.3% of line rate | `make test-top` (`case_class3_rate`) |
-| class 3 at 48% of line rate against two class-0 flows: delivered, p99 latency rise | all of it delivered | 47.6% delivered, p99 rises by 42 cycles | `make test-top` (`review_r8_class3_vs_class0`) |
+| class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.3% of line rate | `make test-top` (`case_class3_rate`) |
+| class 3 at 48% of line rate against two class-0 flows: delivered, rise of its p99 latency | all of it delivered; the requirements' bound of 80 cycles applies to class 0 with 4,114-byte packets at 95% of line rate, which this test does not run | 47.6% delivered, p99 rises by 42 cycles | `make test-top` (`review_r8_class3_vs_class0`) |
 
 The throughput, loss, parking and idle-power targets of the requirements need
 the four-adapter and multi-link tests, which are not written yet, so no figure
