@@ -181,6 +181,33 @@ Egress grant and reorder buffer
    * - ``owner_valid[c]``, ``owner_node[c]``
      - the source whose packet holds egress class ``c``.
 
+Power control and links
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signals
+     - meaning
+   * - ``park_req[l]`` (pwr_csr to ltx)
+     - the park controller wants link ``l`` parked. ltx runs the park
+       handshake when it rises and the unpark handshake when it falls, and
+       follows a change of mind at the next safe step of the handshake.
+   * - ``link_parked[l]`` (ltx to pwr_csr and lrx)
+     - link ``l`` is parked: ``PARK_ACK`` has arrived and nothing is sent on
+       it in either direction. The link's own logic may stop its clock.
+   * - ``link_usable[l]`` (ltx to pwr_csr)
+     - link ``l`` is up, initialised, not parked and not draining, so the
+       dispatcher may choose it.
+   * - ``link_tx_word[l]``, ``link_rx_word[l]``
+     - a word crossed the fabric port of link ``l`` this cycle, taken from the
+       port handshakes in ``lfa_top``. They feed the load average.
+   * - ``cell_wait``
+     - a data cell in credit waits for link capacity (icred offers a cell
+       and ltx does not take it).
+   * - ``evt`` (``ltx_evt_t``)
+     - per-link pulses: park finished, unpark finished, park cell sent again.
+
 Registers and events
 --------------------
 

@@ -9,7 +9,7 @@ waivers=$2
 build_root=$3
 shift 3
 units=" $* "
-cores=$(nproc)
+cores=${LFA_JOBS:-$(nproc)}
 
 run_mutant() {
   local id=$1 unit=$2 file=$3 line=$4 kind=$5 old=$6 new=$7 test=$8

@@ -6,7 +6,7 @@ set -uo pipefail
 build_root=$1
 list=$2
 known=$3
-cores=$(nproc)
+cores=${LFA_JOBS:-$(nproc)}
 [ -f "$list" ] || { echo "FAIL: $list is missing"; exit 1; }
 [ -f dv/dv.f ] || { echo "FAIL: dv/dv.f is missing"; exit 1; }
 builds=$(awk '!/^#/ && NF {print $3}' "$list" | sort -u)

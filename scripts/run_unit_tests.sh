@@ -5,7 +5,7 @@ set -uo pipefail
 build_root=$1
 shift
 seeds=${UNIT_SEEDS:-"1 2"}
-cores=$(nproc)
+cores=${LFA_JOBS:-$(nproc)}
 fail=0
 
 build_one() {

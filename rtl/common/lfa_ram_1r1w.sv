@@ -15,9 +15,10 @@ module lfa_ram_1r1w #(
 );
 
 
-  // Macro choice: 0 128x64, 1 64x64, 2 32x46, 3 flops
+  // Macro choice: 0 128x64, 1 64x64, 2 32x46, 3 flops. Every table of 32 entries
+  // or more goes to macros whatever its size; only short queues stay in flops.
   localparam int unsigned KIND =
-      (DEPTH * WIDTH <= 4096) ? 3 :
+      (DEPTH < 32) ? 3 :
       (WIDTH <= 46 && DEPTH <= 32) ? 2 :
       (DEPTH > 64) ? 0 : 1;
   localparam int unsigned MACRO_DEPTH = (KIND == 0) ? 128 : (KIND == 1) ? 64 : 32;

@@ -23,6 +23,9 @@ module lfa_lrx
     // link state from ltx, link-local cells and receive credit to ltx
     input  logic       [ NUM_LINKS-1:0]                              link_clear_i,
     input  logic       [ NUM_LINKS-1:0]                              link_ready_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic       [ NUM_LINKS-1:0]                              link_parked_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic       [ NUM_LINKS-1:0]                              link_msg_valid_o,
     output link_msg_t  [ NUM_LINKS-1:0]                              link_msg_o,
     output logic       [ NUM_LINKS-1:0][NUM_CLASSES-1:0][LCNT_W-1:0] rx_limit_o,

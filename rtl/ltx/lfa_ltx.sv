@@ -52,7 +52,14 @@ module lfa_ltx
     input  link_msg_t  [  NUM_LINKS-1:0]                              link_msg_i,
     input  logic       [  NUM_LINKS-1:0][NUM_CLASSES-1:0][LCNT_W-1:0] rx_limit_i,
     output logic       [  NUM_LINKS-1:0]                              link_clear_o,
-    output logic       [  NUM_LINKS-1:0]                              link_ready_o
+    output logic       [  NUM_LINKS-1:0]                              link_ready_o,
+    // park control from lfa_pwr_csr
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic       [  NUM_LINKS-1:0]                              park_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic       [  NUM_LINKS-1:0]                              link_parked_o,
+    output logic       [  NUM_LINKS-1:0]                              link_usable_o,
+    output ltx_evt_t                                                  evt_o
 );
 
   logic [NUM_LINKS-1:0] link_parked;
@@ -86,6 +93,9 @@ module lfa_ltx
 
   // Parking is not driven into ltx yet, so every link counts as unparked
   assign link_parked = '0;
+  assign link_parked_o = link_parked;
+  assign link_usable_o = usable;
+  assign evt_o = '0;
 
   // Shared link timers
   assign sync_tick   = sync_count_q >= cfg_i.link_sync_period - timer_t'(1);

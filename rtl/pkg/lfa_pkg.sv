@@ -507,4 +507,10 @@ package lfa_pkg;
     logic stale_vs;
   } egrant_evt_t;
 
+  typedef struct packed {
+    logic [NUM_LINKS-1:0] park_done;
+    logic [NUM_LINKS-1:0] unpark_done;
+    logic [NUM_LINKS-1:0] park_retry;
+  } ltx_evt_t;
+
 endpackage

@@ -36,7 +36,17 @@ module lfa_pwr_csr
     input  icred_evt_t                   icred_evt_i,
     input  lrx_evt_t                     lrx_evt_i,
     input  rob_evt_t                     rob_evt_i,
-    input  egrant_evt_t                  egrant_evt_i
+    input  egrant_evt_t                  egrant_evt_i,
+    // link load and park control
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic        [ NUM_LINKS-1:0] link_tx_word_i,
+    input  logic        [ NUM_LINKS-1:0] link_rx_word_i,
+    input  logic                         cell_wait_i,
+    input  logic        [ NUM_LINKS-1:0] link_parked_i,
+    input  logic        [ NUM_LINKS-1:0] link_usable_i,
+    input  ltx_evt_t                     ltx_evt_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic        [ NUM_LINKS-1:0] park_req_o
 );
 
   localparam int unsigned NUM_INTS = 4;
@@ -407,5 +417,8 @@ module lfa_pwr_csr
   `LFA_ASSERT_KNOWN(cfg_known, cfg_o, clk_i, rst_ni)
   `LFA_COVER(write_error, access && pwrite_i && err_q, clk_i, rst_ni)
   `LFA_COVER(irq_raised, irq_o, clk_i, rst_ni)
+
+  // No link is parked until the park controller is built
+  assign park_req_o = '0;
 
 endmodule

@@ -141,6 +141,13 @@ module lfa_top
   lrx_evt_t lrx_evt;
   rob_evt_t rob_evt;
   egrant_evt_t egrant_evt;
+  ltx_evt_t ltx_evt;
+
+  // Link parking
+  logic [NUM_LINKS-1:0] park_req;
+  logic [NUM_LINKS-1:0] link_parked;
+  logic [NUM_LINKS-1:0] link_usable;
+  logic cell_wait;
 
   lfa_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -274,7 +281,11 @@ module lfa_top
       .link_msg_i      (link_msg),
       .rx_limit_i      (rx_limit),
       .link_clear_o    (link_clear),
-      .link_ready_o    (link_ready)
+      .link_ready_o    (link_ready),
+      .park_req_i      (park_req),
+      .link_parked_o   (link_parked),
+      .link_usable_o   (link_usable),
+      .evt_o           (ltx_evt)
   );
 
   lfa_lrx u_lrx (
@@ -287,6 +298,7 @@ module lfa_top
       .rx_data_i       (link_rx_data_i),
       .link_clear_i    (link_clear),
       .link_ready_i    (link_ready),
+      .link_parked_i   (link_parked),
       .link_msg_valid_o(link_msg_valid),
       .link_msg_o      (link_msg),
       .rx_limit_o      (rx_limit),
@@ -388,7 +400,17 @@ module lfa_top
       .icred_evt_i   (icred_evt),
       .lrx_evt_i     (lrx_evt),
       .rob_evt_i     (rob_evt),
-      .egrant_evt_i  (egrant_evt)
+      .egrant_evt_i  (egrant_evt),
+      .link_tx_word_i(link_tx_valid_o & link_tx_ready_i),
+      .link_rx_word_i(link_rx_valid_i & link_rx_ready_o),
+      .cell_wait_i   (cell_wait),
+      .link_parked_i (link_parked),
+      .link_usable_i (link_usable),
+      .ltx_evt_i     (ltx_evt),
+      .park_req_o    (park_req)
   );
+
+  // A data cell in credit waits for link capacity
+  assign cell_wait = tx_cell_valid && !tx_cell_ready;
 
 endmodule
