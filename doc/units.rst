@@ -216,3 +216,272 @@ static for the units unless the interface specification says a change takes
 effect at once. Each unit reports one-cycle event pulses in its ``*_evt_t``
 struct; a vector field (one bit per link) may have several bits set in one
 cycle.
+
+Ingress buffer table pipeline
+-----------------------------
+
+lfa_ibuf keeps its VOQ lists in ``lfa_ram_1r1w`` register files. Every table
+has exactly one writing stage, and where a second stage reads it, it gets a
+duplicate copy written by the same stage with the same data. Enqueue and
+dequeue never write the same table: the enqueue side owns the tail and the
+enqueue total of each VOQ, the dequeue side owns the head and the dequeue
+total, and the cell count is the difference of the two totals. Flops hold the
+non-empty bitmap, a second bitmap that tells one cell from more, the flushed
+chains, and the pipeline registers.
+
+Tables
+~~~~~~
+
+Sizes are for the large build (256 VOQs, 1,024 slots). The small build has 64
+VOQs and 256 slots and maps the VOQ tables onto one fakeregfile_64x64 each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - entries x bits
+     - macros (large)
+     - written by
+     - read by
+   * - enqueue record ``ER`` (tail, enqueue total ``et``, first slot), copy A
+     - 256 x 31
+     - 2 x fakeregfile_128x64
+     - E1
+     - E0 (read-modify-write)
+   * - enqueue record ``ER``, copy B
+     - 256 x 31
+     - 2 x fakeregfile_128x64
+     - E1
+     - D0
+   * - dequeue total ``dt``, copy A
+     - 256 x 11
+     - 2 x fakeregfile_128x64
+     - D1
+     - D0 (read-modify-write)
+   * - dequeue total ``dt``, copy B
+     - 256 x 11
+     - 2 x fakeregfile_128x64
+     - D1
+     - E0
+   * - head record ``HR`` (head slot, ``use_first`` flag)
+     - 256 x 11
+     - 2 x fakeregfile_128x64
+     - D2
+     - D0
+   * - slot link (successor of each queued slot)
+     - 1,024 x 10
+     - 8 x fakeregfile_128x64
+     - E1
+     - D1, flush walker
+   * - descriptor (``len_m1``, ``first``, ``last``, ``aborted``)
+     - 1,024 x 11
+     - 8 x fakeregfile_128x64
+     - E0
+     - D1
+   * - free ring (four returned slots a word)
+     - 256 x 40
+     - 2 x fakeregfile_128x64
+     - free staging
+     - free prefetch
+
+The totals are ``IBUF_CNT_W`` bits wide and wrap, so
+the count ``et - dt`` is exact because a VOQ never holds more than
+``IBUF_SLOTS`` cells.
+
+Every read has its data the cycle after the read, and a read of an entry
+written in the same cycle returns the old contents. Each stage therefore
+forwards from the writes its read missed, listed with each stage below.
+
+Enqueue pipeline
+~~~~~~~~~~~~~~~~
+
+E0 is the cycle of ``enq_valid``. It reads ``ER`` copy A and ``dt`` copy B at
+``enq_voq`` and writes the descriptor of the slot.
+
+E1 is the next cycle. It takes ``ER`` from the RAM, or from the enqueue
+record E1 wrote in the previous cycle when that was the same VOQ. It takes
+``dt`` from the dequeue in D1 this cycle, else from the one in D1 the previous
+cycle, else from the RAM, always for the same VOQ. The count seen by E1 is
+``c = et - dt``. Then:
+
+* if ``c`` is at least 1, the old tail is still queued and the link RAM entry
+  of the old tail gets the new slot;
+* if ``c`` is 0, the VOQ is empty and the new slot is recorded as ``first``;
+* the tail becomes the new slot and ``et`` grows by one, in both copies of
+  ``ER``.
+
+An enqueue to an empty VOQ never writes the link of the old tail, because
+that slot may already belong to another VOQ.
+
+Dequeue pipeline
+~~~~~~~~~~~~~~~~
+
+D0 is the cycle of ``deq_valid`` (or of an accepted flush). It reads ``ER``
+copy B, ``dt`` copy A and ``HR`` at ``deq_voq``.
+
+D1 is the next cycle. It takes ``dt`` from the dequeue D1 wrote in the
+previous cycle when that was the same VOQ, else from the RAM. It takes ``ER``
+from the enqueue E1 wrote in the previous cycle, else from the RAM. It takes
+``HR`` from the operation in D2 this cycle, else from the ``HR`` written in
+the previous cycle, else from the RAM. The head is ``first`` when
+``use_first`` is set and the ``HR`` slot otherwise, and the count is
+``c = et - dt``. D1 of a dequeue then:
+
+* reads the descriptor of the head;
+* reads the link of the head when ``c`` is at least 2, so the successor lands
+  in D2;
+* writes ``dt + 1`` into both copies of ``dt``.
+
+D2 is the cycle after. It drives ``deq_valid``, ``deq_voq`` and ``deq_desc``
+(the slot from a D1 register, the rest straight from the descriptor RAM), so
+``IBUF_DEQ_LAT`` stays 2. It writes ``HR`` with the successor from the link
+RAM when D1 saw ``c`` of at least 2, and with ``use_first`` set otherwise.
+
+A dequeue of the same VOQ in the next cycle finds the successor in D2 and uses
+the link RAM output directly, so back-to-back dequeues of one VOQ run at one a
+cycle without a stall. The longest path runs from the link RAM output through
+the forwarding multiplexer to the descriptor and link read addresses. Note
+that ``deq_desc`` comes straight from the descriptor RAM output, so icred sees
+it after the RAM's clock-to-output delay rather than from a flop.
+
+Ordering in one cycle
+~~~~~~~~~~~~~~~~~~~~~
+
+When an enqueue in E1 and a dequeue or flush in D1 meet on one VOQ in the
+same cycle, the dequeue counts first. E1 sees the ``dt`` that D1 writes in the
+same cycle, and D1 does not see the enqueue in E1. A dequeue never needs the
+cell that is in E1 in the same cycle, because ``nonempty`` shows that cell
+only in the cycle E1 runs, so its dequeue reaches D1 one cycle later at the
+earliest.
+
+Example: VOQ 5 holds one cell in slot 12 and has ``use_first`` clear. A
+dequeue of VOQ 5 is in D1 and an enqueue of slot 40 to VOQ 5 is in E1. D1 sees
+``c = 1``, answers slot 12 and leaves ``use_first`` set for D2 to write. E1
+sees the ``dt`` just written, ``c = 0``, records slot 40 as ``first`` and
+writes no link. The next dequeue of VOQ 5 reaches D1 no earlier than the
+following cycle, takes ``use_first`` forwarded from D2 and ``first`` forwarded
+from the enqueue record written the cycle before, and answers slot 40.
+
+Non-empty bitmap
+~~~~~~~~~~~~~~~~
+
+``nonempty`` must show an enqueue or dequeue of cycle ``t`` in cycle ``t+1``,
+earlier than the count comes out of the RAM. Two flop bitmaps of ``NUM_VOQ``
+bits are kept: ``nonempty`` and ``multi`` (more than one cell). A dequeue in
+cycle ``t`` clears ``nonempty`` when ``multi`` is clear and no enqueue of the
+same VOQ comes in that cycle. When ``multi`` is set, ``nonempty`` stays set
+and ``multi`` is left set for the moment, and D1 in cycle ``t+1`` corrects
+both bits from the exact count, ``c - 1`` plus an enqueue in E1, before the
+operations of ``t+1`` are applied on top. A dequeue of the same VOQ in
+``t+1`` uses that exact count instead of the register. A flush clears both
+bits, and an enqueue in the same cycle sets ``nonempty`` again.
+
+Flush
+~~~~~
+
+A flush is accepted in a cycle without ``deq_valid`` and runs through the
+dequeue pipeline. D1 finds the head and the count as for a dequeue, writes
+``dt = et`` into both copies, lowers the class occupancy by the count and
+pushes ``(head, count)`` onto the chain FIFO when the count is not zero. D2
+writes ``HR`` with ``use_first`` set. The cells are counted in the class
+occupancy until the chain is pushed and on the flush path afterwards, so the
+slot conservation check holds in every cycle.
+
+An enqueue of the flushed VOQ in an earlier cycle is flushed, and one in a
+later cycle is kept. The walker feeds the chain to the free
+list one slot a cycle and reads the link RAM only in cycles where D1 holds no
+dequeue, which it knows from a D1 register.
+
+``flush_ready`` is low while ``deq_valid`` is high, while the chain FIFO
+(four entries) would be full with the flush in D1 counted, and while an
+enqueue of the same VOQ is offered. Note that ``flush_ready`` depends on
+``deq_valid`` and ``enq_valid`` of the same cycle, so icred must not make
+either depend on ``flush_ready``.
+
+Reset
+~~~~~
+
+RAM contents are not reset and nothing sweeps them. Two flop bitmaps of
+``NUM_VOQ`` bits, ``enq_known`` and ``deq_known``, are cleared by reset. E1
+sets the enqueue bit of its VOQ when it writes ``ER``, and D1 sets the dequeue
+bit when it writes ``dt``. Stage 1 reads an entry whose bit is clear as an
+empty VOQ: zero totals and ``use_first`` set. The dequeue bit also covers
+``HR``, which D2 writes one cycle after D1 sets the bit, because a D1 in the
+next two cycles takes ``HR`` from the forwarding path and a later one finds it
+in the RAM. ``free_valid`` is therefore offered in the first cycle after
+reset, and the host port sees no delay.
+
+Cell memory
+~~~~~~~~~~~
+
+Beat ``b`` of slot ``s`` is placed in column ``(b + s) mod BEATS_PER_CELL`` of
+bank ``s / 256``. Rotating the column by the slot number spreads one-beat cells
+over every column, so a seg write and two read streams meet in one macro only
+when their slots agree in the low bits. Without the rotation every one-beat
+cell would sit in column 0, and in the small build, which has one bank, a
+column-0 read would always lose to the seg write. Two banks per column in the
+small build would need 128-entry macros of 128 bits, which the PDK does not
+have, and would double the macro area, so the small build keeps 16 macros of
+256 x 128 bits (64 KB). The write data is the same for every column, so the
+rotation costs only the column decode and a small add on the read data
+select.
+
+For example, in the small build slot 37 has its beat 0 in column 5 and its
+beat 11 in column 0. With one-beat cells written, dequeued and read at one a
+cycle, the unit testbench measures 100 reads per 100 cycles on both builds
+(``make test-unit``).
+
+Hazards and their checks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - hazard
+     - resolution
+     - assertion
+   * - back-to-back dequeue of one VOQ, head read missed the D2 write
+     - forward from D2 (link RAM output) and from the last ``HR`` write
+     - ``deq_has_cell`` (count at D1 is at least 1)
+   * - enqueue and dequeue of one VOQ in one cycle, one cell queued
+     - dequeue counts first, E1 takes ``dt`` from D1
+     - ``enq_sees_deq``: same VOQ in E1 and D1 with ``c`` 1 at D1 gives
+       ``c`` 0 at E1
+   * - link of the tail written while D1 reads a link
+     - D1 reads a link only with ``c`` of at least 2, never the tail
+     - ``link_read_not_written``
+   * - dequeue and walker on the link read port
+     - walker waits for a cycle without a dequeue in D1
+     - ``one_link_reader``
+   * - ``nonempty`` ahead of the RAM count
+     - ``multi`` bitmap, corrected from D1
+     - ``nonempty_matches`` at D1 and E1
+   * - flush and dequeue in one cycle
+     - flush not accepted with ``deq_valid``
+     - ``flush_not_with_deq``
+   * - chain FIFO full
+     - ``flush_ready`` counts the flush in D1
+     - ``chain_no_overflow``
+   * - entry read before its first write since reset
+     - ``enq_known`` and ``deq_known`` bitmaps
+     - ``deq_has_cell``, ``multi_matches_enq`` (a stale count breaks them)
+   * - count overflow
+     - at most ``IBUF_SLOTS`` cells exist
+     - ``enq_no_overflow``
+
+Throughput
+~~~~~~~~~~
+
+Enqueue and dequeue each take one operation per cycle and never stall. A flush
+waits for a cycle without a dequeue request. The dequeue of a long VOQ reads
+the link RAM in every cycle, and the walker shares the port. The walker
+frees one slot a cycle, and a flush waits while four flushed chains are still
+queued for it.
+
+Flops
+~~~~~
+
+By a count from the RTL (not a synthesis result), the large build keeps about
+2,200 flop bits: 1,024 in the four bitmaps, about 170 in the two pipelines and their forwarding registers, 110
+in the chain FIFO and walker, about 330 in the free list staging and
+prefetch, 540 in the read data path and 44 in the class occupancy.

@@ -1,5 +1,6 @@
 // The ingress buffer holds cells in a column-striped memory of single-port
-// macros: beat b of slot s sits in column b of bank s / 256. The seg write always
+// macros: beat b of slot s sits in column (b + s) mod BEATS_PER_CELL of bank
+// s / 256, so one-beat cells spread over every column. The seg write always
 // goes ahead, and a read stream that meets it or the other stream in one macro
 // waits a cycle. VOQ lists and the free slot supply are in submodules, and the
 // class occupancy is counted here.
@@ -70,6 +71,8 @@ module lfa_ibuf
 
   // Read arbitration
   bank_t                                              wr_bank;
+  col_t                                               wr_col;
+  col_t   [ RD_STREAMS-1:0]                           rd_col;
   bank_t  [ RD_STREAMS-1:0]                           rd_bank;
   logic   [ RD_STREAMS-1:0]                           rd_hits_write;
   logic                                               rd_clash;
@@ -86,7 +89,8 @@ module lfa_ibuf
   logic   [    RETURNS-1:0]                           ret_valid;
   islot_t [    RETURNS-1:0]                           ret_slot;
   class_t [    RETURNS-1:0]                           ret_class;
-  logic                                               flush_fire;
+  logic                                               flush_done;
+  voq_t                                               flush_done_voq;
   count_t                                             flush_count;
   count_t [NUM_CLASSES-1:0]                           occ_q;
   count_t                                             free_slots;
@@ -100,16 +104,22 @@ module lfa_ibuf
     return bank_t'({{ROW_W{1'b0}}, slot} >> ROW_W);
   endfunction
 
+  function automatic col_t col_of(col_t slot_low, col_t beat);
+    return beat + slot_low;
+  endfunction
+
   // Read arbitration: the write wins, a clash between streams alternates
   assign wr_bank = bank_of(wr_slot_i);
+  assign wr_col  = col_of(col_t'(wr_slot_i), wr_beat_i);
 
   always_comb begin
     for (int stream = 0; stream < RD_STREAMS; stream++) begin
       rd_bank[stream] = bank_of(rd_slot_i[stream]);
-      rd_hits_write[stream] = wr_valid_i && (wr_beat_i == rd_beat_i[stream]) &&
+      rd_col[stream] = col_of(col_t'(rd_slot_i[stream]), rd_beat_i[stream]);
+      rd_hits_write[stream] = wr_valid_i && (wr_col == rd_col[stream]) &&
           (wr_bank == rd_bank[stream]);
     end
-    rd_clash = &rd_valid_i && (rd_beat_i[0] == rd_beat_i[1]) && (rd_bank[0] == rd_bank[1]);
+    rd_clash = &rd_valid_i && (rd_col[0] == rd_col[1]) && (rd_bank[0] == rd_bank[1]);
     rd_grant[0] = rd_valid_i[0] && !rd_hits_write[0] && !(rd_clash && rd_prio_q);
     rd_grant[1] = rd_valid_i[1] && !rd_hits_write[1] && !(rd_clash && !rd_prio_q);
   end
@@ -132,11 +142,11 @@ module lfa_ibuf
       logic read1_here;
       row_t addr;
 
-      assign write_here = wr_valid_i && (wr_bank == bank_t'(bank)) && (wr_beat_i == col_t'(col));
+      assign write_here = wr_valid_i && (wr_bank == bank_t'(bank)) && (wr_col == col_t'(col));
       assign read0_here = rd_grant[0] && (rd_bank[0] == bank_t'(bank)) &&
-          (rd_beat_i[0] == col_t'(col));
+          (rd_col[0] == col_t'(col));
       assign read1_here = rd_grant[1] && (rd_bank[1] == bank_t'(bank)) &&
-          (rd_beat_i[1] == col_t'(col));
+          (rd_col[1] == col_t'(col));
       assign addr = write_here ? row_t'(wr_slot_i) :
           read0_here ? row_t'(rd_slot_i[0]) : row_t'(rd_slot_i[1]);
 
@@ -168,7 +178,7 @@ module lfa_ibuf
       rd_data_valid_q <= rd_valid_q;
       for (int stream = 0; stream < RD_STREAMS; stream++) begin
         if (rd_grant[stream]) begin
-          rd_col_q[stream]  <= rd_beat_i[stream];
+          rd_col_q[stream]  <= rd_col[stream];
           rd_bank_q[stream] <= rd_bank[stream];
         end
       end
@@ -199,8 +209,6 @@ module lfa_ibuf
   end
 
   // Class occupancy
-  assign flush_fire = flush_valid_i && flush_ready_o;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       occ_q <= '0;
@@ -216,7 +224,7 @@ module lfa_ibuf
             occ = occ - 1'b1;
           end
         end
-        if (flush_fire && (voq_class(flush_voq_i) == class_t'(cls))) begin
+        if (flush_done && (voq_class(flush_done_voq) == class_t'(cls))) begin
           occ = occ - flush_count;
         end
         occ_q[cls] <= occ;
@@ -227,25 +235,27 @@ module lfa_ibuf
   assign class_occ_o = occ_q;
 
   lfa_ibuf_voq u_voq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .enq_valid_i    (enq_valid_i),
-      .enq_voq_i      (enq_voq_i),
-      .enq_desc_i     (enq_desc_i),
-      .nonempty_o     (nonempty_o),
-      .deq_valid_i    (deq_valid_i),
-      .deq_voq_i      (deq_voq_i),
-      .deq_valid_o    (deq_valid_o),
-      .deq_voq_o      (deq_voq_o),
-      .deq_desc_o     (deq_desc_o),
-      .flush_valid_i  (flush_valid_i),
-      .flush_voq_i    (flush_voq_i),
-      .flush_ready_o  (flush_ready_o),
-      .flush_count_o  (flush_count),
-      .walk_valid_o   (walk_valid),
-      .walk_slot_o    (walk_slot),
-      .walk_take_i    (walk_valid),
-      .flushed_slots_o(flushed_slots)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enq_valid_i     (enq_valid_i),
+      .enq_voq_i       (enq_voq_i),
+      .enq_desc_i      (enq_desc_i),
+      .nonempty_o      (nonempty_o),
+      .deq_valid_i     (deq_valid_i),
+      .deq_voq_i       (deq_voq_i),
+      .deq_valid_o     (deq_valid_o),
+      .deq_voq_o       (deq_voq_o),
+      .deq_desc_o      (deq_desc_o),
+      .flush_valid_i   (flush_valid_i),
+      .flush_voq_i     (flush_voq_i),
+      .flush_ready_o   (flush_ready_o),
+      .flush_done_o    (flush_done),
+      .flush_done_voq_o(flush_done_voq),
+      .flush_count_o   (flush_count),
+      .walk_valid_o    (walk_valid),
+      .walk_slot_o     (walk_slot),
+      .walk_take_i     (walk_valid),
+      .flushed_slots_o (flushed_slots)
   );
 
   // Flushed slots join the returns, and their class occupancy already dropped at the flush

@@ -1,11 +1,11 @@
 // VOQ linked lists of the ingress buffer, with descriptors and flushed chains
 //
-// Each VOQ keeps head, the head's successor, tail and count in flops, and the
-// successor of every queued slot sits in the link RAM. A dequeue takes the
-// stored successor as new head and reads the one after it, so the same VOQ can
-// be dequeued every cycle. A flush only records the chain, and a walker feeds
-// its slots to the free list through the link RAM read port when dequeue
-// leaves it idle.
+// The enqueue side owns each VOQ's tail and enqueue total, the dequeue side its
+// head and dequeue total, all in register files, and the count is the
+// difference of the totals. Both pipelines read in stage 0 and decide in stage
+// 1, forwarding from the writes their reads missed; when they meet on one VOQ
+// the dequeue counts first. A flush runs through the dequeue pipeline and
+// leaves its chain to a walker that frees one slot a cycle.
 
 `include "lfa_assert.svh"
 
@@ -32,6 +32,8 @@ module lfa_ibuf_voq
     input  logic                        flush_valid_i,
     input  voq_t                        flush_voq_i,
     output logic                        flush_ready_o,
+    output logic                        flush_done_o,
+    output voq_t                        flush_done_voq_o,
     output logic       [IBUF_CNT_W-1:0] flush_count_o,
     // flushed slots towards the free list
     output logic                        walk_valid_o,
@@ -46,50 +48,113 @@ module lfa_ibuf_voq
 
   typedef logic [IBUF_CNT_W-1:0] count_t;
   typedef logic [CHAIN_PTR_W-1:0] chain_ptr_t;
+  typedef logic [CHAIN_PTR_W:0] chain_cnt_t;
 
-  // VOQ tables
-  islot_t     [    NUM_VOQ-1:0] head_q;
-  islot_t     [    NUM_VOQ-1:0] head_next_q;
-  islot_t     [    NUM_VOQ-1:0] tail_q;
-  count_t     [    NUM_VOQ-1:0] count_q;
+  typedef struct packed {
+    count_t total;
+    islot_t first;
+  } enq_view_t;
+
+  typedef struct packed {
+    islot_t    tail;
+    enq_view_t view;
+  } enq_rec_t;
+
+  typedef struct packed {
+    islot_t head;
+    logic   use_first;
+  } head_rec_t;
+
+  localparam int unsigned ENQ_REC_W = $bits(enq_rec_t);
+  localparam int unsigned ENQ_VIEW_W = $bits(enq_view_t);
+  localparam int unsigned HEAD_REC_W = $bits(head_rec_t);
+
+  // Entries written since reset; the RAM holds nothing valid before that
+  logic       [    NUM_VOQ-1:0] enq_known_q;
+  logic       [    NUM_VOQ-1:0] deq_known_q;
+
+  // Enqueue pipeline
+  logic                         e1_valid_q;
+  voq_t                         e1_voq_q;
+  islot_t                       e1_slot_q;
+  enq_rec_t                     er_enq_rdata;
+  count_t                       dt_enq_rdata;
+  enq_rec_t                     e1_rec;
+  count_t                       e1_dt;
+  count_t                       e1_count;
+  logic                         e1_empty;
+  enq_rec_t                     e1_new;
+  logic                         er_we;
+  voq_t                         er_waddr;
+  enq_rec_t                     er_wdata;
+
+  // Dequeue pipeline
+  logic                         d0_valid;
+  voq_t                         d0_voq;
+  logic                         flush_fire;
+  logic                         d1_valid_q;
+  logic                         d1_flush_q;
+  voq_t                         d1_voq_q;
+  enq_view_t                    er_deq_rdata;
+  count_t                       dt_deq_rdata;
+  head_rec_t                    hr_rdata;
+  count_t                       d1_dt;
+  enq_view_t                    d1_rec;
+  head_rec_t                    d1_hr;
+  count_t                       d1_count;
+  islot_t                       d1_head;
+  logic                         d1_deq;
+  logic                         d1_link_read;
+  count_t                       d1_dt_new;
+  count_t                       d1_left;
+  logic                         dt_we;
+  voq_t                         dt_waddr;
+  count_t                       dt_wdata;
+  logic                         d2_valid_q;
+  logic                         d2_deq_q;
+  logic                         d2_more_q;
+  voq_t                         d2_voq_q;
+  islot_t                       d2_slot_q;
+  head_rec_t                    d2_hr;
+  logic                         hr_we;
+  voq_t                         hr_waddr;
+  head_rec_t                    hr_wdata;
+
+  // Writes the stage-0 reads missed
+  logic                         e_last_valid_q;
+  voq_t                         e_last_voq_q;
+  enq_rec_t                     e_last_rec_q;
+  logic                         d_last_valid_q;
+  voq_t                         d_last_voq_q;
+  count_t                       d_last_total_q;
+  logic                         h_last_valid_q;
+  voq_t                         h_last_voq_q;
+  head_rec_t                    h_last_rec_q;
+
+  // Bitmaps
   logic       [    NUM_VOQ-1:0] nonempty_q;
+  logic       [    NUM_VOQ-1:0] nonempty_d;
+  logic       [    NUM_VOQ-1:0] multi_q;
+  logic       [    NUM_VOQ-1:0] multi_d;
 
-  // Successor read in flight for one VOQ
-  logic                         pend_q;
-  voq_t                         pend_voq_q;
-
-  // Link RAM
+  // Link and descriptor RAMs
   logic                         link_we;
-  islot_t                       link_waddr;
   logic                         link_re;
   islot_t                       link_raddr;
   islot_t                       link_rdata;
-
-  // Descriptor RAM
   logic       [     DESC_W-1:0] desc_wdata;
   logic       [     DESC_W-1:0] desc_rdata;
-
-  // Operations this cycle
-  count_t                       enq_count;
-  count_t                       deq_count;
-  logic                         same_voq;
-  islot_t                       deq_head_next;
-  logic                         deq_read;
-  logic                         flush_fire;
-
-  // Dequeue pipeline
-  logic                         deq_valid_q;
-  voq_t                         deq_voq_q;
-  islot_t                       deq_slot_q;
 
   // Flushed chains and walker
   islot_t     [CHAIN_DEPTH-1:0] chain_head_q;
   count_t     [CHAIN_DEPTH-1:0] chain_count_q;
   chain_ptr_t                   chain_rd_q;
   chain_ptr_t                   chain_wr_q;
-  logic       [  CHAIN_PTR_W:0] chain_used_q;
+  chain_cnt_t                   chain_used_q;
+  chain_cnt_t                   chain_claimed;
   logic                         chain_push;
   logic                         chain_pop;
+  logic                         link_busy;
   logic                         walk_active_q;
   logic                         walk_wait_q;
   islot_t                       walk_head_q;
@@ -97,87 +162,305 @@ module lfa_ibuf_voq
   islot_t                       walk_head;
   logic                         walk_read;
 
-  // Current successor of a head, taking a read that lands this cycle
-  function automatic islot_t head_next_of(voq_t voq);
-    if (pend_q && (pend_voq_q == voq)) begin
-      return link_rdata;
-    end
-    return head_next_q[voq];
-  endfunction
-
-  assign enq_count = count_q[enq_voq_i];
-  assign deq_count = count_q[deq_voq_i];
-  assign same_voq = enq_valid_i && deq_valid_i && (enq_voq_i == deq_voq_i);
-  assign deq_head_next = head_next_of(deq_voq_i);
-  assign deq_read = deq_valid_i && (deq_count > count_t'(2));
-
-  // Flush
-  assign flush_ready_o = (chain_used_q != (CHAIN_PTR_W + 1)'(CHAIN_DEPTH)) &&
-      !(enq_valid_i && (enq_voq_i == flush_voq_i));
-  assign flush_fire = flush_valid_i && flush_ready_o;
-  assign flush_count_o = count_q[flush_voq_i];
-  assign chain_push = flush_fire && (flush_count_o != '0);
-
-  // VOQ tables
+  // An entry reads as an empty VOQ until its writer first writes it. The
+  // dequeue bit covers the head record too, because D2 writes it one cycle after D1
+  // and every read in between takes it from the forwarding path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q <= '0;
-      head_next_q <= '0;
-      tail_q <= '0;
-      count_q <= '0;
-      nonempty_q <= '0;
-      pend_q <= 1'b0;
-      pend_voq_q <= '0;
+      enq_known_q <= '0;
+      deq_known_q <= '0;
     end else begin
-      // successor read lands; an enqueue below may override it
-      if (pend_q) begin
-        head_next_q[pend_voq_q] <= link_rdata;
+      if (e1_valid_q) begin
+        enq_known_q[e1_voq_q] <= 1'b1;
       end
-
-      if (deq_valid_i) begin
-        if (deq_count >= count_t'(2)) begin
-          head_q[deq_voq_i] <= deq_head_next;
-        end
-        if (!same_voq) begin
-          count_q[deq_voq_i] <= deq_count - 1'b1;
-          if (deq_count == count_t'(1)) begin
-            nonempty_q[deq_voq_i] <= 1'b0;
-          end
-        end
+      if (d1_valid_q) begin
+        deq_known_q[d1_voq_q] <= 1'b1;
       end
+    end
+  end
 
+  // E0: read the enqueue record and the dequeue total
+  lfa_ram_1r1w #(
+      .DEPTH(NUM_VOQ),
+      .WIDTH(ENQ_REC_W)
+  ) u_er_enq (
+      .clk_i  (clk_i),
+      .we_i   (er_we),
+      .waddr_i(er_waddr),
+      .wdata_i(er_wdata),
+      .re_i   (enq_valid_i),
+      .raddr_i(enq_voq_i),
+      .rdata_o(er_enq_rdata)
+  );
+
+  lfa_ram_1r1w #(
+      .DEPTH(NUM_VOQ),
+      .WIDTH(IBUF_CNT_W)
+  ) u_dt_enq (
+      .clk_i  (clk_i),
+      .we_i   (dt_we),
+      .waddr_i(dt_waddr),
+      .wdata_i(dt_wdata),
+      .re_i   (enq_valid_i),
+      .raddr_i(enq_voq_i),
+      .rdata_o(dt_enq_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e1_valid_q <= 1'b0;
+      e1_voq_q   <= '0;
+      e1_slot_q  <= '0;
+    end else begin
+      e1_valid_q <= enq_valid_i;
       if (enq_valid_i) begin
-        tail_q[enq_voq_i] <= enq_desc_i.slot;
-        nonempty_q[enq_voq_i] <= 1'b1;
-        if (!same_voq) begin
-          count_q[enq_voq_i] <= enq_count + 1'b1;
-        end
-        if (enq_count == '0 || (same_voq && enq_count == count_t'(1))) begin
-          head_q[enq_voq_i] <= enq_desc_i.slot;
-        end else if (enq_count == count_t'(1) || (same_voq && enq_count == count_t'(2))) begin
-          head_next_q[enq_voq_i] <= enq_desc_i.slot;
-        end
+        e1_voq_q  <= enq_voq_i;
+        e1_slot_q <= enq_desc_i.slot;
       end
+    end
+  end
 
-      if (flush_fire) begin
-        count_q[flush_voq_i] <= '0;
-        nonempty_q[flush_voq_i] <= 1'b0;
-      end
+  // E1: the dequeue in D1 this cycle counts before the enqueue
+  always_comb begin
+    e1_rec = enq_known_q[e1_voq_q] ? er_enq_rdata : '0;
+    if (e_last_valid_q && (e_last_voq_q == e1_voq_q)) begin
+      e1_rec = e_last_rec_q;
+    end
 
-      pend_q <= deq_read;
-      if (deq_read) begin
-        pend_voq_q <= deq_voq_i;
+    e1_dt = deq_known_q[e1_voq_q] ? dt_enq_rdata : '0;
+    if (d1_valid_q && (d1_voq_q == e1_voq_q)) begin
+      e1_dt = d1_dt_new;
+    end else if (d_last_valid_q && (d_last_voq_q == e1_voq_q)) begin
+      e1_dt = d_last_total_q;
+    end
+  end
+
+  assign e1_count = e1_rec.view.total - e1_dt;
+  assign e1_empty = e1_count == '0;
+
+  always_comb begin
+    e1_new = e1_rec;
+    e1_new.tail = e1_slot_q;
+    e1_new.view.total = e1_rec.view.total + 1'b1;
+    if (e1_empty) begin
+      e1_new.view.first = e1_slot_q;
+    end
+  end
+
+  // Both copies of the enqueue record take the same write
+  assign er_we = e1_valid_q;
+  assign er_waddr = e1_voq_q;
+  assign er_wdata = e1_new;
+
+  // D0: a flush takes the dequeue pipeline in a cycle without a dequeue
+  assign d0_valid = deq_valid_i || flush_fire;
+  assign d0_voq = deq_valid_i ? deq_voq_i : flush_voq_i;
+
+  lfa_ram_1r1w #(
+      .DEPTH(NUM_VOQ),
+      .WIDTH(ENQ_VIEW_W)
+  ) u_er_deq (
+      .clk_i  (clk_i),
+      .we_i   (er_we),
+      .waddr_i(er_waddr),
+      .wdata_i(er_wdata.view),
+      .re_i   (d0_valid),
+      .raddr_i(d0_voq),
+      .rdata_o(er_deq_rdata)
+  );
+
+  lfa_ram_1r1w #(
+      .DEPTH(NUM_VOQ),
+      .WIDTH(IBUF_CNT_W)
+  ) u_dt_deq (
+      .clk_i  (clk_i),
+      .we_i   (dt_we),
+      .waddr_i(dt_waddr),
+      .wdata_i(dt_wdata),
+      .re_i   (d0_valid),
+      .raddr_i(d0_voq),
+      .rdata_o(dt_deq_rdata)
+  );
+
+  lfa_ram_1r1w #(
+      .DEPTH(NUM_VOQ),
+      .WIDTH(HEAD_REC_W)
+  ) u_hr (
+      .clk_i  (clk_i),
+      .we_i   (hr_we),
+      .waddr_i(hr_waddr),
+      .wdata_i(hr_wdata),
+      .re_i   (d0_valid),
+      .raddr_i(d0_voq),
+      .rdata_o(hr_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_valid_q <= 1'b0;
+      d1_flush_q <= 1'b0;
+      d1_voq_q   <= '0;
+    end else begin
+      d1_valid_q <= d0_valid;
+      d1_flush_q <= flush_fire;
+      if (d0_valid) begin
+        d1_voq_q <= d0_voq;
       end
+    end
+  end
+
+  // D1: head and count, with forwarding
+  always_comb begin
+    d1_dt = deq_known_q[d1_voq_q] ? dt_deq_rdata : '0;
+    if (d_last_valid_q && (d_last_voq_q == d1_voq_q)) begin
+      d1_dt = d_last_total_q;
+    end
+
+    d1_rec = enq_known_q[d1_voq_q] ? er_deq_rdata : '0;
+    if (e_last_valid_q && (e_last_voq_q == d1_voq_q)) begin
+      d1_rec = e_last_rec_q.view;
+    end
+
+    d1_hr = deq_known_q[d1_voq_q] ? hr_rdata : '{head: '0, use_first: 1'b1};
+    if (d2_valid_q && (d2_voq_q == d1_voq_q)) begin
+      d1_hr = d2_hr;
+    end else if (h_last_valid_q && (h_last_voq_q == d1_voq_q)) begin
+      d1_hr = h_last_rec_q;
+    end
+  end
+
+  assign d1_count = d1_rec.total - d1_dt;
+  assign d1_head = d1_hr.use_first ? d1_rec.first : d1_hr.head;
+  assign d1_deq = d1_valid_q && !d1_flush_q;
+  assign d1_link_read = d1_deq && (d1_count > count_t'(1));
+  assign d1_dt_new = d1_flush_q ? d1_rec.total : d1_dt + 1'b1;
+
+  // Cells left once every operation before this cycle is applied
+  assign d1_left = d1_count - 1'b1 + count_t'(e1_valid_q && (e1_voq_q == d1_voq_q));
+
+  assign dt_we = d1_valid_q;
+  assign dt_waddr = d1_voq_q;
+  assign dt_wdata = d1_dt_new;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d2_valid_q <= 1'b0;
+      d2_deq_q   <= 1'b0;
+      d2_more_q  <= 1'b0;
+      d2_voq_q   <= '0;
+      d2_slot_q  <= '0;
+    end else begin
+      d2_valid_q <= d1_valid_q;
+      d2_deq_q   <= d1_deq;
+      d2_more_q  <= d1_link_read;
+      if (d1_valid_q) begin
+        d2_voq_q  <= d1_voq_q;
+        d2_slot_q <= d1_head;
+      end
+    end
+  end
+
+  // D2: the successor read in D1 becomes the head
+  always_comb begin
+    d2_hr.head = '0;
+    d2_hr.use_first = !d2_more_q;
+    if (d2_more_q) begin
+      d2_hr.head = link_rdata;
+    end
+  end
+
+  assign hr_we = d2_valid_q;
+  assign hr_waddr = d2_voq_q;
+  assign hr_wdata = d2_hr;
+
+  assign deq_valid_o = d2_deq_q;
+  assign deq_voq_o = d2_voq_q;
+
+  always_comb begin
+    deq_desc_o = '0;
+    if (d2_deq_q) begin
+      deq_desc_o = '{
+          slot: d2_slot_q,
+          len_m1: desc_rdata[DESC_W-1-:LEN_W],
+          first: desc_rdata[2],
+          last: desc_rdata[1],
+          aborted: desc_rdata[0]
+      };
+    end
+  end
+
+  // Last writes, for the reads that missed them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_last_valid_q <= 1'b0;
+      e_last_voq_q   <= '0;
+      e_last_rec_q   <= '0;
+      d_last_valid_q <= 1'b0;
+      d_last_voq_q   <= '0;
+      d_last_total_q <= '0;
+      h_last_valid_q <= 1'b0;
+      h_last_voq_q   <= '0;
+      h_last_rec_q   <= '0;
+    end else begin
+      e_last_valid_q <= e1_valid_q;
+      if (e1_valid_q) begin
+        e_last_voq_q <= e1_voq_q;
+        e_last_rec_q <= e1_new;
+      end
+      d_last_valid_q <= d1_valid_q;
+      if (d1_valid_q) begin
+        d_last_voq_q   <= d1_voq_q;
+        d_last_total_q <= d1_dt_new;
+      end
+      h_last_valid_q <= d2_valid_q;
+      if (d2_valid_q) begin
+        h_last_voq_q <= d2_voq_q;
+        h_last_rec_q <= d2_hr;
+      end
+    end
+  end
+
+  // Bitmaps: D1 corrects the VOQ it holds, then this cycle's requests apply
+  always_comb begin
+    nonempty_d = nonempty_q;
+    multi_d = multi_q;
+    if (d1_deq) begin
+      nonempty_d[d1_voq_q] = d1_left != '0;
+      multi_d[d1_voq_q] = d1_left > count_t'(1);
+    end
+
+    // A VOQ with more than one cell stays non-empty; D1 settles multi next cycle
+    if (deq_valid_i) begin
+      nonempty_d[deq_voq_i] = multi_d[deq_voq_i];
+    end
+
+    if (flush_fire) begin
+      nonempty_d[flush_voq_i] = 1'b0;
+      multi_d[flush_voq_i] = 1'b0;
+    end
+
+    if (enq_valid_i) begin
+      multi_d[enq_voq_i] = nonempty_d[enq_voq_i];
+      nonempty_d[enq_voq_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nonempty_q <= '0;
+      multi_q <= '0;
+    end else begin
+      nonempty_q <= nonempty_d;
+      multi_q <= multi_d;
     end
   end
 
   assign nonempty_o = nonempty_q;
 
-  // Link RAM: the tail of a non-empty VOQ learns its successor at enqueue
-  assign link_we = enq_valid_i && (enq_count != '0);
-  assign link_waddr = tail_q[enq_voq_i];
-  assign link_re = deq_read || walk_read;
-  assign link_raddr = deq_read ? deq_head_next : walk_head;
+  // Link RAM: the old tail learns its successor only while it is still queued
+  assign link_we = e1_valid_q && !e1_empty;
+  assign link_re = d1_link_read || walk_read;
+  assign link_raddr = d1_link_read ? d1_head : walk_head;
 
   lfa_ram_1r1w #(
       .DEPTH(IBUF_SLOTS),
@@ -185,8 +468,8 @@ module lfa_ibuf_voq
   ) u_link_ram (
       .clk_i  (clk_i),
       .we_i   (link_we),
-      .waddr_i(link_waddr),
-      .wdata_i(enq_desc_i.slot),
+      .waddr_i(e1_rec.tail),
+      .wdata_i(e1_slot_q),
       .re_i   (link_re),
       .raddr_i(link_raddr),
       .rdata_o(link_rdata)
@@ -203,39 +486,21 @@ module lfa_ibuf_voq
       .we_i   (enq_valid_i),
       .waddr_i(enq_desc_i.slot),
       .wdata_i(desc_wdata),
-      .re_i   (deq_valid_i),
-      .raddr_i(head_q[deq_voq_i]),
+      .re_i   (d1_deq),
+      .raddr_i(d1_head),
       .rdata_o(desc_rdata)
   );
 
-  // Dequeue answer two cycles after the request
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      deq_valid_q <= 1'b0;
-      deq_voq_q   <= '0;
-      deq_slot_q  <= '0;
-      deq_valid_o <= 1'b0;
-      deq_voq_o   <= '0;
-      deq_desc_o  <= '0;
-    end else begin
-      deq_valid_q <= deq_valid_i;
-      if (deq_valid_i) begin
-        deq_voq_q  <= deq_voq_i;
-        deq_slot_q <= head_q[deq_voq_i];
-      end
-      deq_valid_o <= deq_valid_q;
-      if (deq_valid_q) begin
-        deq_voq_o <= deq_voq_q;
-        deq_desc_o <= '{
-            slot: deq_slot_q,
-            len_m1: desc_rdata[DESC_W-1-:LEN_W],
-            first: desc_rdata[2],
-            last: desc_rdata[1],
-            aborted: desc_rdata[0]
-        };
-      end
-    end
-  end
+  // Flush
+  assign chain_claimed = chain_used_q + chain_cnt_t'(d1_valid_q && d1_flush_q);
+  assign flush_ready_o = !deq_valid_i &&
+      (chain_claimed < chain_cnt_t'(CHAIN_DEPTH)) && !(enq_valid_i && (enq_voq_i == flush_voq_i));
+  assign flush_fire = flush_valid_i && flush_ready_o;
+
+  assign flush_done_o = d1_valid_q && d1_flush_q;
+  assign flush_done_voq_o = d1_voq_q;
+  assign flush_count_o = d1_count;
+  assign chain_push = flush_done_o && (d1_count != '0);
 
   // Flushed chains
   assign chain_pop = !walk_active_q && (chain_used_q != '0);
@@ -249,20 +514,21 @@ module lfa_ibuf_voq
       chain_used_q <= '0;
     end else begin
       if (chain_push) begin
-        chain_head_q[chain_wr_q] <= head_q[flush_voq_i];
-        chain_count_q[chain_wr_q] <= flush_count_o;
+        chain_head_q[chain_wr_q] <= d1_head;
+        chain_count_q[chain_wr_q] <= d1_count;
         chain_wr_q <= chain_wr_q + 1'b1;
       end
       if (chain_pop) begin
         chain_rd_q <= chain_rd_q + 1'b1;
       end
-      chain_used_q <= chain_used_q + (CHAIN_PTR_W + 1)'(chain_push) - (CHAIN_PTR_W + 1)'(chain_pop);
+      chain_used_q <= chain_used_q + chain_cnt_t'(chain_push) - chain_cnt_t'(chain_pop);
     end
   end
 
-  // Walker: one slot per cycle while the link RAM read port is free
+  // Walker: one slot a cycle while no dequeue holds the link read port
+  assign link_busy = d1_valid_q && !d1_flush_q;
   assign walk_head = walk_wait_q ? link_rdata : walk_head_q;
-  assign walk_valid_o = walk_active_q && (walk_left_q == count_t'(1) || !deq_read);
+  assign walk_valid_o = walk_active_q && (walk_left_q == count_t'(1) || !link_busy);
   assign walk_slot_o = walk_head;
   assign walk_read = walk_take_i && (walk_left_q != count_t'(1));
 
@@ -292,7 +558,7 @@ module lfa_ibuf_voq
     flushed_slots_o = walk_active_q ? walk_left_q : '0;
     for (int idx = 0; idx < CHAIN_DEPTH; idx++) begin
       if (chain_ptr_t'(idx - int'(chain_rd_q)) < chain_ptr_t'(chain_used_q) ||
-          chain_used_q == (CHAIN_PTR_W + 1)'(CHAIN_DEPTH)) begin
+          chain_used_q == chain_cnt_t'(CHAIN_DEPTH)) begin
         flushed_slots_o = flushed_slots_o + chain_count_q[idx];
       end
     end
@@ -300,21 +566,34 @@ module lfa_ibuf_voq
 
   // Assertions
   `LFA_ASSERT_HANDSHAKE(flush, flush_valid_i, flush_ready_o, flush_voq_i, clk_i, rst_ni)
-  `LFA_ASSERT(deq_nonempty, deq_valid_i |-> deq_count != '0, clk_i, rst_ni)
-  `LFA_ASSERT(deq_not_flushed, deq_valid_i && flush_valid_i |-> deq_voq_i != flush_voq_i, clk_i,
-              rst_ni)
-  `LFA_ASSERT(enq_no_overflow, enq_valid_i |-> enq_count < count_t'(IBUF_SLOTS), clk_i, rst_ni)
-  `LFA_ASSERT(nonempty_matches, nonempty_q[deq_voq_i] == (count_q[deq_voq_i] != '0), clk_i, rst_ni)
-  `LFA_ASSERT(chain_no_overflow, chain_push |-> chain_used_q < (CHAIN_PTR_W + 1)'(CHAIN_DEPTH),
+  `LFA_ASSERT(deq_nonempty, deq_valid_i |-> nonempty_q[deq_voq_i], clk_i, rst_ni)
+  `LFA_ASSERT(deq_has_cell, d1_deq |-> d1_count != '0, clk_i, rst_ni)
+  `LFA_ASSERT(flush_not_with_deq, flush_fire |-> !deq_valid_i, clk_i, rst_ni)
+  `LFA_ASSERT(enq_no_overflow, e1_valid_q |-> e1_count < count_t'(IBUF_SLOTS), clk_i, rst_ni)
+  `LFA_ASSERT(enq_sees_deq,
+              e1_valid_q && d1_deq && e1_voq_q == d1_voq_q && d1_count == count_t'(1) |-> e1_empty,
               clk_i, rst_ni)
+  `LFA_ASSERT(nonempty_matches_deq, d1_deq |-> nonempty_q[d1_voq_q] == (d1_left != '0), clk_i,
+              rst_ni)
+  `LFA_ASSERT(nonempty_matches_enq, e1_valid_q |-> nonempty_q[e1_voq_q], clk_i, rst_ni)
+  `LFA_ASSERT(multi_matches_enq,
+              e1_valid_q && !(d1_deq && d1_voq_q == e1_voq_q) |-> multi_q[e1_voq_q] == !e1_empty,
+              clk_i, rst_ni)
+  `LFA_ASSERT(link_read_not_written, link_we && link_re |-> e1_rec.tail != link_raddr, clk_i,
+              rst_ni)
+  `LFA_ASSERT(one_link_reader, !(d1_link_read && walk_read), clk_i, rst_ni)
+  `LFA_ASSERT(chain_no_overflow, chain_push |-> chain_used_q < chain_cnt_t'(CHAIN_DEPTH), clk_i,
+              rst_ni)
   `LFA_ASSERT(walk_take_offered, walk_take_i |-> walk_valid_o, clk_i, rst_ni)
   `LFA_ASSERT(walk_left_positive, walk_active_q |-> walk_left_q != '0, clk_i, rst_ni)
-  `LFA_ASSERT(one_link_reader, !(deq_read && walk_read), clk_i, rst_ni)
-  `LFA_ASSERT(enq_tail_not_read, link_we && deq_read |-> link_waddr != link_raddr, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(deq_valid_known, deq_valid_o, clk_i, rst_ni)
   `LFA_ASSERT(deq_desc_known, deq_valid_o |-> !$isunknown(deq_desc_o), clk_i, rst_ni)
-  `LFA_COVER(enq_deq_same, same_voq, clk_i, rst_ni)
-  `LFA_COVER(deq_back_to_back, deq_valid_i && pend_q && pend_voq_q == deq_voq_i, clk_i, rst_ni)
+  `LFA_ASSERT(head_known, d1_valid_q |-> !$isunknown({d1_head, d1_count}), clk_i, rst_ni)
+  `LFA_COVER(enq_deq_same, e1_valid_q && d1_deq && e1_voq_q == d1_voq_q, clk_i, rst_ni)
+  `LFA_COVER(deq_back_to_back, d1_deq && d2_deq_q && d1_voq_q == d2_voq_q, clk_i, rst_ni)
+  `LFA_COVER(deq_after_first, d1_deq && d1_hr.use_first && d1_count > count_t'(1), clk_i, rst_ni)
+  `LFA_COVER(flush_after_enq, d1_flush_q && e_last_valid_q && e_last_voq_q == d1_voq_q, clk_i,
+             rst_ni)
   `LFA_COVER(walk_step, walk_take_i && walk_wait_q, clk_i, rst_ni)
 
 endmodule
