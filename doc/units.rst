@@ -216,3 +216,316 @@ static for the units unless the interface specification says a change takes
 effect at once. Each unit reports one-cycle event pulses in its ``*_evt_t``
 struct; a vector field (one bit per link) may have several bits set in one
 cycle.
+
+Egress grant table pipeline
+---------------------------
+
+egrant keeps four values per context: the grant edge ``G`` (14 bits, in
+chunks), the chunks it holds ``H`` (``PCHUNK_CNT_W`` bits), the demand edge
+``D`` and the sent edge (16 bits each). All four live in ``lfa_ram_1r1w``
+register files. Flops keep only what the grant scheduler reads for every
+context or node at once, a few bits per node, the class totals and the
+pipeline registers. We group the tables by the stage that writes them, so that
+every table has exactly one writer, and give each reader its own copy.
+
+Two stages write context tables:
+
+* The account stage (``lfa_egrant_account``) is the old commit stage. In one
+  cycle it applies one event to the record ``{G, H}`` of one context: a grant
+  commit (``G + 1``, ``H + 1``) or a chunk free (``H - 1``). It also keeps the
+  class totals, the class 3 extra count and the per-node class 3 flags.
+* The VOQ_STATE stage (``lfa_egrant_vs``, the second stage of the VOQ_STATE
+  pipeline) writes the record ``{sent, D}`` of one context when it accepts a
+  report.
+
+Tables
+~~~~~~
+
+Depths are ``NUM_CTX``: 256 in the large build, 64 in the small build. The
+wrapper places a 256-entry table on two ``fakeregfile_128x64`` macros and a
+64-entry table on one ``fakeregfile_64x64``. The formal build (8 contexts)
+keeps them in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - contents, width
+     - written by
+     - read by, read address issued in
+   * - ``u_record_ram``
+     - ``{G, H}``, 22 bits
+     - account stage
+     - account stage, in the pick cycle (``pick_ctx``, or ``free_i.ctx`` when
+       a free arrives)
+   * - ``u_vs_edge_ram``
+     - ``G``, 14 bits (copy)
+     - account stage
+     - VOQ_STATE stage, in the accept cycle
+   * - ``u_queue_edge_ram``
+     - ``G``, 14 bits (copy)
+     - account stage
+     - GRANT queue, in its select cycle
+   * - ``u_owner_held_ram``
+     - ``H``, 8 bits (copy)
+     - account stage
+     - owner cache, in its fetch cycle
+   * - ``u_vs_ram``
+     - ``{sent, D}``, 32 bits
+     - VOQ_STATE stage
+     - VOQ_STATE stage, in the accept cycle
+   * - ``u_demand_ram``
+     - ``D``, 16 bits (copy)
+     - VOQ_STATE stage
+     - account stage, in the pick cycle
+
+Every read address is issued one cycle before the data is used, and data is
+used only in the cycle after its read enable. That is the cycle in which the
+RAM returns it, so no read result is held in a register.
+
+A restart clear used to write the four contexts of a peer in one cycle. The
+tables are not written at all now. Two bitmaps say whether a context's
+records hold data since the last clear: ``grant_known`` (set by every account
+write) and ``sent_known`` (set by every VOQ_STATE write). A clear drops the
+peer's four bits of each, and a reader that finds its bit low takes the
+record as zero. The clear also drops the peer's four hungry bits and zeroes
+its ``held3``, so no context of a restarted flow is picked before a
+VOQ_STATE of the new epoch raises its demand (class 3 is placed its standing
+chunks by the restart itself). The known bits also make an initialisation
+sweep after reset unnecessary.
+
+Stages and forwarding
+~~~~~~~~~~~~~~~~~~~~~
+
+Each table write is also kept for one cycle in a forwarding register of its
+writer (``acct_wr_q`` for ``{G, H}``, ``vs_wr_q`` for ``{sent, D}``). A read
+issued in cycle ``t`` sees, in cycle ``t + 1``:
+
+1. the write of the same context made in cycle ``t + 1`` itself, where the
+   reader needs it in that cycle (taken combinationally from the writer),
+2. else the forwarding register, which holds the write of cycle ``t`` that
+   the RAM does not yet return,
+3. else the RAM, or zero when the context's known bit is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reader
+     - value
+     - same-cycle write taken
+     - forwarding register taken
+   * - account stage
+     - ``{G, H}``
+     - none needed (the stage is the writer)
+     - ``acct_wr_q``
+   * - account stage
+     - ``D``
+     - VOQ_STATE write of the same context
+     - ``vs_wr_q``
+   * - VOQ_STATE stage
+     - ``{sent, D}``
+     - none needed (the stage is the writer)
+     - ``vs_wr_q``
+   * - VOQ_STATE stage
+     - ``G``
+     - account commit of the same context
+     - ``acct_wr_q``
+   * - GRANT queue
+     - ``G``
+     - account commit of the same context
+     - ``acct_wr_q``
+   * - owner cache
+     - ``H``
+     - account write of the same context
+     - ``acct_wr_q``
+
+The hungry bit of a context (``D`` above ``4G``) is written by both stages.
+When a VOQ_STATE and a commit meet on one context in one cycle, each stage
+has the other's new value through the first rule, so both compute the same
+bit.
+
+Picks and frees
+~~~~~~~~~~~~~~~
+
+The pick stage is unchanged: it reads only the flop bitmaps and makes one
+decision per cycle, and the committing context is never picked again in the
+next cycle. The record read of the pick is issued with ``pick_ctx``, so the
+account stage has ``{G, H}`` and ``D`` when the commit lands.
+
+A chunk free from rob needs the same record port. rob raises at most one free
+per cycle and egrant takes it always, so the free has priority: in a cycle in
+which ``free_valid`` is high no pick is made and the read is issued for the
+freed context instead. The registered free then reaches the account stage
+alone. Every free follows a grant of its chunk, so grants can still be made in
+at least every other cycle. That is more than the pacer allows and more than
+the egress drains (one cell per cycle, so at most one chunk per four cycles).
+The free chunk list and the pacer take the free in the cycle after it
+arrives, as before.
+
+Standing credit and class totals
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The standing rule needs ``H < STANDING`` for the class 3 context of every node
+in one cycle. Each node keeps ``held3`` in flops, the class 3 ``H`` saturated
+at 7 (3 bits). The account stage writes it with every change of a class 3
+``H``, and a clear zeroes it. ``STANDING`` is at most 7, so ``held3 <
+STANDING`` equals ``H < STANDING`` for any value of the register, also right
+after software changes it.
+
+``class_held[c]`` and the class 3 extra count are updated by the account
+stage from the old ``H`` of the record it applies, as before. Because a free
+and a commit never share the stage, the old rule for a free and a commit of
+one context in one cycle is gone.
+
+Owner cache
+~~~~~~~~~~~
+
+The pool of the contexts that do not own the egress of class ``c`` is
+``CLASS_POOL[c] - OWNER_RESERVE`` minus the chunks of the class not held by
+the owner, so it needs the owner's ``H``. Each class keeps it in a register
+while its owner holds the egress. When ``owner_node[c]`` or
+``owner_valid[c]`` changes, the entry is marked stale and a fetch reads
+``u_owner_held_ram`` (one fetch per cycle, lowest class first). While the
+entry is fresh, every account write of the owner's context updates it. While
+it is stale, the pool flags count the owner's chunks as other chunks, which
+only holds the other contexts back for the two or three cycles of the fetch.
+A fetch whose owner changed again before it returns is dropped and issued
+again.
+
+GRANT queue
+~~~~~~~~~~~
+
+The queue selects the next pending context as before and issues the read of
+``u_queue_edge_ram``. The message is built in the next cycle from the data and
+goes to the output register, or into a one-entry skid register when ltx holds
+the output. A new select is made only when the skid register will be empty
+in the next cycle, so one GRANT per cycle still leaves when ltx takes one
+per cycle.
+
+Hazards
+~~~~~~~
+
+The forwarding assertions compare each value a stage uses with a
+simulation-only copy of the last word written per context, so they check the
+RAM read and the forwarding together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - resolution
+     - assertion
+   * - a VOQ_STATE and a commit of one context in one cycle
+     - each stage takes the other's new value (rule 1)
+     - ``a_eg_vs_commit_agree``: both hungry bits are equal
+   * - a VOQ_STATE read in the cycle of a commit of its context
+     - ``acct_wr_q`` forwarded
+     - ``a_vs_edge_forward``: the ``G`` the stage uses equals the last one
+       written
+   * - a commit read in the cycle of a VOQ_STATE write of its context
+     - ``vs_wr_q`` forwarded
+     - ``a_acct_demand_forward``: the ``D`` the commit uses equals the last
+       one written
+   * - two VOQ_STATEs of one context in consecutive cycles
+     - ``vs_wr_q`` forwarded
+     - ``a_vs_forward``: the ``{sent, D}`` the stage uses equals the last one
+       written
+   * - a chunk freed and re-allocated to one context in consecutive cycles,
+       two frees of one context, a commit and then a free
+     - ``acct_wr_q`` forwarded
+     - ``a_acct_forward``: the record the stage starts from equals the last
+       one written
+   * - a free and a commit of one context in one cycle
+     - cannot happen: the free suppresses the pick of its cycle
+     - ``a_acct_single``: at most one event in the account stage
+   * - a clear meeting a commit, a free or a VOQ_STATE of the same peer
+     - the peer is not live from its flush to the end of its restart, so
+       nothing of it is picked or accepted, and rob has freed its chunks
+       before the drain time starts. No forwarding register can then hold
+       the peer at the clear.
+     - ``a_eg_clear_quiet`` (covers commits, frees and VOQ_STATE writes)
+   * - a lost grant whose resync races a new grant
+     - the answer and the commit both mark the context pending, and a
+       message built in the cycle of a commit takes the new ``G``. The queue
+       keeps its messages in order, so the source never sees ``G`` go back.
+     - ``a_queue_edge_forward``: the ``G`` of a message equals the last one
+       written
+   * - an owner change while its fetch is in flight
+     - the fetch is dropped and issued again
+     - ``a_owner_fresh_ctx``: a fresh entry equals the last count written
+       for the current owner
+   * - read data used without a read in the cycle before
+     - each consumer's valid is its registered read enable
+     - ``a_acct_read`` (the stage's context is the one read). The queue and
+       owner fetch use the registered read enable as their valid.
+
+Submodules
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``lfa_egrant``
+     - input registers, pick, source cap, class pool flags, hungry and
+       known bitmaps, wiring
+   * - ``lfa_egrant_vs``
+     - VOQ_STATE stages, ``u_vs_ram``, ``u_vs_edge_ram``, rob edge output
+   * - ``lfa_egrant_account``
+     - account stage, ``u_record_ram``, ``u_demand_ram``, class totals,
+       ``held3``, ``grant_known``, alloc output
+   * - ``lfa_egrant_owner``
+     - owner cache and fetch, ``u_owner_held_ram``
+   * - ``lfa_egrant_queue``
+     - GRANT queue, ``u_queue_edge_ram``, skid register
+   * - ``lfa_egrant_restart``, ``_pool``, ``_pacer``, ``_rr``
+     - unchanged
+
+Flop bits
+~~~~~~~~~
+
+In the large build the per-context flop arrays held about 9,700 bits
+(``G`` 3,584, ``D`` 4,096, ``H`` 2,048). They go to the six RAMs above. What
+stays, by estimate: the hungry, ``sent_known`` and ``grant_known`` bitmaps
+(768), ``held3`` (192), the per-node source cap timers (1,280) and restart
+state (about 2,100, of which 1,280 are the per-node answer times), the GRANT
+queue's pending bits (384), the free chunk list (896) and about 500 bits of
+pipeline registers. That is about 6,100 bits for the unit, down from about
+15,800. The source cap timers, the answer times and the free chunk list are
+per-node and per-chunk tables that stay in flops for now, and they are the
+next candidates.
+
+Tests
+~~~~~
+
+The unit testbench runs four directed phases after its random ones. Each is
+checked by the testbench's reference model (grant reasons, pools, chunk
+numbers, edges to rob, GRANT edges never going back and never beyond the
+placed edge) and by an end condition of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - stimulus
+     - end condition
+   * - ``vs_commit``
+     - a VOQ_STATE of one class 0 context in every cycle while it is granted
+       every other cycle, the demand moving a chunk per report and, in every
+       other round, repeating
+     - ``G`` equals the demand in chunks, no more and no less
+   * - ``free_realloc``
+     - class 3 beyond its standing credit, each chunk freed as soon as rob
+       holds it while new grants land
+     - once demand is met, exactly ``STANDING`` chunks are held
+   * - ``clear_race``
+     - a source restarts while its contexts are hungry and waiting for pool
+       room, with reports of the old epoch and frees in flight
+     - nothing of classes 0 to 2 is granted before a report of the new
+       epoch, and grants then start from chunk 0
+   * - ``grant_loss``
+     - 30% of GRANTs lost while resyncs race new grants and ltx takes a
+       GRANT in half of the cycles
+     - after one more resync per context every source holds the placed
+       ``G``

@@ -223,12 +223,12 @@ module lfa_egrant_props
       own_valid_hist_q <= {own_valid_hist_q[1:0], owner_valid_i};
       own_node_hist_q  <= {own_node_hist_q[1:0], owner_node_i};
 
-      // pick waits
+      // pick waits, not counting cycles in which a free takes the record port
       for (int i = 0; i < NUM_CTX; i++) begin
         if (!other_req[i] || top_valid || owner_valid || take_inject
             || (commit_valid_q && commit_ctx_q == ctx_t'(i))) begin
           wait_q[i] <= '0;
-        end else if (wait_q[i] != '1) begin
+        end else if (wait_q[i] != '1 && !free_valid_i) begin
           wait_q[i] <= wait_q[i] + 8'd1;
         end
       end
@@ -237,7 +237,7 @@ module lfa_egrant_props
                 node_t'(n), TOP
             ))) begin
           top_wait_q[n] <= '0;
-        end else if (top_wait_q[n] != '1) begin
+        end else if (top_wait_q[n] != '1 && !free_valid_i) begin
           top_wait_q[n] <= top_wait_q[n] + 8'd1;
         end
       end

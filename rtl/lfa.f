@@ -37,10 +37,13 @@ ${LFA_ROOT}/rtl/rob/lfa_rob_flush.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_out.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_sweep.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant.sv
+${LFA_ROOT}/rtl/egrant/lfa_egrant_account.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_pacer.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_pool.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_queue.sv
+${LFA_ROOT}/rtl/egrant/lfa_egrant_owner.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_restart.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_rr.sv
+${LFA_ROOT}/rtl/egrant/lfa_egrant_vs.sv
 ${LFA_ROOT}/rtl/pwr_csr/lfa_pwr_csr.sv
 ${LFA_ROOT}/rtl/top/lfa_top.sv

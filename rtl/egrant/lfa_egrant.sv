@@ -1,8 +1,10 @@
 // Egress credit scheduler. Each cycle at most one context is picked from hungry bitmaps
 // (restart standing chunks, then class 3, then the egress packet owners, then round robin)
-// and committed in the next cycle, where G moves up by one chunk, a free physical chunk is
-// placed in rob and a GRANT is queued. Picks read registered headroom flags that already count
-// the one commit in flight, so free chunks, pacer tokens and class pools are never overdrawn.
+// and committed in the next cycle by the account stage, where G moves up by one chunk, a free
+// physical chunk is placed in rob and a GRANT is queued. Picks read registered headroom flags
+// that already count the one commit in flight, so free chunks, pacer tokens and class pools
+// are never overdrawn. The per-context tables sit in register files owned by the account and
+// VOQ_STATE stages.
 
 `include "lfa_assert.svh"
 
@@ -42,16 +44,16 @@ module lfa_egrant
   localparam int unsigned HELD_W = PCHUNK_CNT_W;
   localparam int unsigned ROOM_W = HELD_W + 2;
   localparam class_t TOP = class_t'(NUM_CLASSES - 1);
+  localparam int unsigned STANDING_W = $bits(cfg_i.standing_credit);
 
   typedef logic [HELD_W-1:0] held_t;
   typedef logic signed [ROOM_W-1:0] room_t;
 
-  // Context state
-  chunk_no_t [NUM_CTX-1:0] grant_edge_q;
-  seq_t [NUM_CTX-1:0] demand_q;
-  held_t [NUM_CTX-1:0] held_q;
+  // Context bitmaps
   logic [NUM_CTX-1:0] hungry_q;
   logic [NUM_CTX-1:0] sent_known_q;
+  logic [NUM_CTX-1:0] grant_known;
+  logic [NUM_NODES-1:0][STANDING_W-1:0] held3;
 
   // Class holdings, with class 3 counted only beyond standing credit
   held_t [2:0] class_held_q;
@@ -76,20 +78,30 @@ module lfa_egrant
 
   // VOQ_STATE pipeline
   logic vs_accept;
-  logic vs1_valid_q;
+  logic vs1_valid;
+  // The restart sequencer takes some fields and the bound checker the rest
+  // verilator lint_off UNUSEDSIGNAL
   vs_msg_t vs1_q;
+  // verilator lint_on UNUSEDSIGNAL
   ctx_t vs1_ctx;
-  seq_t sent_rdata;
-  seq_t sent_stored;
-  logic sent_wr_valid_q;
-  ctx_t sent_wr_ctx_q;
-  seq_t sent_wr_q;
   logic vs_update;
-  logic vs_newer;
-  seq_t sent_new;
-  seq_t skip_new;
   seq_t demand_new;
   logic vs_hungry;
+  logic vs_wr_valid;
+  ctx_t vs_wr_ctx;
+  seq_t vs_wr_demand;
+
+  // Account stage writes
+  logic acct_we;
+  ctx_t acct_ctx;
+  chunk_no_t acct_edge;
+  held_t acct_held;
+  logic acct_wr_valid;
+  ctx_t acct_wr_ctx;
+  chunk_no_t acct_wr_edge;
+  held_t acct_wr_held;
+  held_t acct_held_old;
+  held_t [2:0] owner_held;
 
   // Pick stage
   logic free_ok;
@@ -130,14 +142,11 @@ module lfa_egrant
   ctx_t commit_ctx_q;
   node_t commit_node;
   class_t commit_class;
-  chunk_no_t commit_edge_new;
+  chunk_no_t commit_edge;
   held_t commit_held_old;
-  logic commit_same_free;
-  held_t commit_held_new;
-  seq_t commit_demand;
   logic commit_hungry;
   pchunk_t commit_pchunk;
-  held_t free_held_new;
+  held_t free_held_before;
   class_t free_class;
 
   // Restart and queue
@@ -145,7 +154,6 @@ module lfa_egrant
   node_t clear_node;
   logic [NUM_NODES-1:0] ack_set;
   logic [NUM_NODES-1:0] restart_set;
-  ctx_t queue_edge_ctx;
   logic restart_done;
   logic restart_repeat;
   logic stale_vs;
@@ -190,67 +198,31 @@ module lfa_egrant
   assign vs_ready_o = ready_q;
   assign vs_accept  = vs_valid_i && vs_ready_o;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vs1_valid_q <= 1'b0;
-      vs1_q       <= '0;
-    end else begin
-      vs1_valid_q <= vs_accept;
-      if (vs_accept) begin
-        vs1_q <= vs_i;
-      end
-    end
-  end
-
-  lfa_ram_1r1w #(
-      .DEPTH(NUM_CTX),
-      .WIDTH(SEQ_W)
-  ) u_sent_ram (
-      .clk_i  (clk_i),
-      .we_i   (vs_update),
-      .waddr_i(vs1_ctx),
-      .wdata_i(sent_new),
-      .re_i   (vs_accept),
-      .raddr_i(voq_of(vs_i.peer, vs_i.cls)),
-      .rdata_o(sent_rdata)
+  lfa_egrant_vs u_vs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .vs_accept_i    (vs_accept),
+      .vs_i           (vs_i),
+      .vs1_valid_o    (vs1_valid),
+      .vs1_o          (vs1_q),
+      .vs1_ctx_o      (vs1_ctx),
+      .vs_update_i    (vs_update),
+      .sent_known_i   (sent_known_q),
+      .grant_known_i  (grant_known),
+      .acct_we_i      (acct_we),
+      .acct_ctx_i     (acct_ctx),
+      .acct_edge_i    (acct_edge),
+      .acct_wr_valid_i(acct_wr_valid),
+      .acct_wr_ctx_i  (acct_wr_ctx),
+      .acct_wr_edge_i (acct_wr_edge),
+      .demand_new_o   (demand_new),
+      .hungry_o       (vs_hungry),
+      .vs_wr_valid_o  (vs_wr_valid),
+      .vs_wr_ctx_o    (vs_wr_ctx),
+      .vs_wr_demand_o (vs_wr_demand),
+      .edge_valid_o   (edge_valid_o),
+      .edge_o         (edge_o)
   );
-
-  assign vs1_ctx = voq_of(vs1_q.peer, vs1_q.cls);
-
-  // The RAM returns old contents for a write in the cycle of the read
-  assign sent_stored = (sent_wr_valid_q && sent_wr_ctx_q == vs1_ctx) ? sent_wr_q : sent_rdata;
-  assign vs_newer = !sent_known_q[vs1_ctx] || !seq_lt(vs1_q.sent, sent_stored);
-  assign sent_new = vs_newer ? vs1_q.sent : sent_stored;
-  // A late VOQ_STATE returns nothing, because its range may hold cells sent since
-  assign skip_new = vs_newer ? vs1_q.skip : sent_new;
-  assign demand_new = seq_lt(demand_q[vs1_ctx], vs1_q.demand) ? vs1_q.demand : demand_q[vs1_ctx];
-
-  always_comb begin
-    chunk_no_t grant_edge_now;
-    grant_edge_now = (commit_valid_q && commit_ctx_q == vs1_ctx) ? commit_edge_new :
-        grant_edge_q[vs1_ctx];
-    vs_hungry = seq_lt({grant_edge_now, 2'b00}, demand_new);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sent_wr_valid_q <= 1'b0;
-      sent_wr_ctx_q   <= '0;
-      sent_wr_q       <= '0;
-      edge_valid_o    <= 1'b0;
-      edge_o          <= '0;
-    end else begin
-      sent_wr_valid_q <= vs_update;
-      edge_valid_o    <= vs_update;
-      if (vs_update) begin
-        sent_wr_ctx_q <= vs1_ctx;
-        sent_wr_q     <= sent_new;
-        edge_o.ctx    <= vs1_ctx;
-        edge_o.sent   <= sent_new;
-        edge_o.skip   <= skip_new;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Restart and peer state
@@ -265,7 +237,7 @@ module lfa_egrant
       .guard_time_i    (cfg_i.guard_time),
       .resync_period_i (cfg_i.resync_period),
       .standing_i      (cfg_i.standing_credit),
-      .vs_valid_i      (vs1_valid_q),
+      .vs_valid_i      (vs1_valid),
       .vs_node_i       (vs1_q.peer),
       .vs_epoch_i      (vs1_q.epoch),
       .vs_restart_i    (vs1_q.restart),
@@ -342,16 +314,14 @@ module lfa_egrant
       for (int c = 0; c < 3; c++) begin
         room_t class_room;
         room_t other_room;
-        held_t owner_held;
         logic  class_taking;
         logic  other_taking;
-        owner_held = owner_valid_q[c] ? held_q[owner_ctx[c]] : '0;
         class_taking = commit_valid_q && commit_class == class_t'(c);
         other_taking = class_taking && !(owner_valid_q[c] && commit_ctx_q == owner_ctx[c]);
         class_room = room_t'(cfg_i.class_pool[c]) - room_t'(class_held_q[c]) -
             room_t'(class_taking);
         other_room = room_t'(cfg_i.class_pool[c]) - room_t'(cfg_i.owner_reserve) -
-            (room_t'(class_held_q[c]) - room_t'(owner_held)) - room_t'(other_taking);
+            (room_t'(class_held_q[c]) - room_t'(owner_held[c])) - room_t'(other_taking);
         class_one_q[c] <= class_room >= room_t'(1);
         class_two_q[c] <= class_room >= room_t'(2);
         other_one_q[c] <= other_room >= room_t'(1);
@@ -404,7 +374,7 @@ module lfa_egrant
     for (int n = 0; n < NUM_NODES; n++) begin
       node_ok[n] = node_live[n] && cap_q[n] == '0 &&
           !(cap_active && commit_valid_q && commit_node == node_t'(n));
-      standing[n] = held_q[voq_of(node_t'(n), TOP)] < held_t'(cfg_i.standing_credit);
+      standing[n] = held3[n] < cfg_i.standing_credit;
     end
   end
 
@@ -470,10 +440,11 @@ module lfa_egrant
       .idx_o    (other_ctx)
   );
 
-  assign take_inject = inject_valid && free_ok;
-  assign take_top = !take_inject && top_valid;
-  assign take_owner = !take_inject && !top_valid && owner_valid;
-  assign take_other = !take_inject && !top_valid && !owner_valid && other_valid;
+  // A free arriving now takes the record port of the account stage, so nothing is picked
+  assign take_inject = !free_valid_i && inject_valid && free_ok;
+  assign take_top = !free_valid_i && !take_inject && top_valid;
+  assign take_owner = !free_valid_i && !take_inject && !top_valid && owner_valid;
+  assign take_other = !free_valid_i && !take_inject && !top_valid && !owner_valid && other_valid;
   assign pick_valid = take_inject || take_top || take_owner || take_other;
 
   always_comb begin
@@ -508,15 +479,62 @@ module lfa_egrant
 
   assign commit_node = voq_node(commit_ctx_q);
   assign commit_class = voq_class(commit_ctx_q);
-  assign commit_edge_new = grant_edge_q[commit_ctx_q] + 1'b1;
-  assign commit_held_old = held_q[commit_ctx_q];
-  assign commit_same_free = commit_valid_q && free_valid_q && free_q.ctx == commit_ctx_q;
-  assign commit_held_new = commit_same_free ? commit_held_old : commit_held_old + 1'b1;
-  assign commit_demand = (vs_update && vs1_ctx == commit_ctx_q) ? demand_new :
-      demand_q[commit_ctx_q];
-  assign commit_hungry = seq_lt({commit_edge_new, 2'b00}, commit_demand);
-  assign free_held_new = held_q[free_q.ctx] - 1'b1;
+  assign commit_held_old = acct_held_old;
+  assign free_held_before = acct_held_old;
   assign free_class = voq_class(free_q.ctx);
+
+  lfa_egrant_account #(
+      .STANDING_W(STANDING_W)
+  ) u_account (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pick_valid_i   (pick_valid),
+      .pick_ctx_i     (pick_ctx),
+      .free_read_i    (free_valid_i),
+      .free_read_ctx_i(free_i.ctx),
+      .commit_valid_i (commit_valid_q),
+      .commit_ctx_i   (commit_ctx_q),
+      .free_valid_i   (free_valid_q),
+      .free_ctx_i     (free_q.ctx),
+      .vs_update_i    (vs_update),
+      .vs_ctx_i       (vs1_ctx),
+      .vs_demand_i    (demand_new),
+      .vs_wr_valid_i  (vs_wr_valid),
+      .vs_wr_ctx_i    (vs_wr_ctx),
+      .vs_wr_demand_i (vs_wr_demand),
+      .sent_known_i   (sent_known_q),
+      .clear_valid_i  (clear_valid),
+      .clear_node_i   (clear_node),
+      .acct_we_o      (acct_we),
+      .acct_ctx_o     (acct_ctx),
+      .acct_edge_o    (acct_edge),
+      .acct_held_o    (acct_held),
+      .acct_wr_valid_o(acct_wr_valid),
+      .acct_wr_ctx_o  (acct_wr_ctx),
+      .acct_wr_edge_o (acct_wr_edge),
+      .acct_wr_held_o (acct_wr_held),
+      .grant_known_o  (grant_known),
+      .edge_old_o     (commit_edge),
+      .held_old_o     (acct_held_old),
+      .commit_hungry_o(commit_hungry),
+      .held3_o        (held3)
+  );
+
+  lfa_egrant_owner u_owner (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .owner_valid_i  (owner_valid_q),
+      .owner_node_i   (owner_node_q),
+      .owner_changed_i(owner_changed_q),
+      .grant_known_i  (grant_known),
+      .acct_we_i      (acct_we),
+      .acct_ctx_i     (acct_ctx),
+      .acct_held_i    (acct_held),
+      .acct_wr_valid_i(acct_wr_valid),
+      .acct_wr_ctx_i  (acct_wr_ctx),
+      .acct_wr_held_i (acct_wr_held),
+      .owner_held_o   (owner_held)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -526,41 +544,29 @@ module lfa_egrant
       alloc_valid_o <= commit_valid_q;
       if (commit_valid_q) begin
         alloc_o.ctx      <= commit_ctx_q;
-        alloc_o.chunk_no <= grant_edge_q[commit_ctx_q];
+        alloc_o.chunk_no <= commit_edge;
         alloc_o.pchunk   <= commit_pchunk;
       end
     end
   end
 
-  // Context arrays
+  // Context bitmaps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grant_edge_q <= '0;
-      demand_q     <= '0;
-      held_q       <= '0;
       hungry_q     <= '0;
       sent_known_q <= '0;
     end else begin
-      if (free_valid_q && !commit_same_free) begin
-        held_q[free_q.ctx] <= free_held_new;
-      end
-
       if (commit_valid_q) begin
-        grant_edge_q[commit_ctx_q] <= commit_edge_new;
-        held_q[commit_ctx_q] <= commit_held_new;
         hungry_q[commit_ctx_q] <= commit_hungry;
       end
 
       if (vs_update) begin
-        demand_q[vs1_ctx]     <= demand_new;
         hungry_q[vs1_ctx]     <= vs_hungry;
         sent_known_q[vs1_ctx] <= 1'b1;
       end
 
       if (clear_valid) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          grant_edge_q[voq_of(clear_node, class_t'(c))] <= '0;
-          demand_q[voq_of(clear_node, class_t'(c))]     <= '0;
           hungry_q[voq_of(clear_node, class_t'(c))]     <= 1'b0;
           sent_known_q[voq_of(clear_node, class_t'(c))] <= 1'b0;
         end
@@ -581,13 +587,12 @@ module lfa_egrant
             held_t'(commit_valid_q && commit_class == class_t'(c)) -
             held_t'(free_valid_q && free_class == class_t'(c));
       end
-      // A free is taken before a commit to the same context
       if (free_valid_q && free_class == TOP &&
-          held_q[free_q.ctx] > held_t'(cfg_i.standing_credit)) begin
+          free_held_before > held_t'(cfg_i.standing_credit)) begin
         top_extra = top_extra - 1'b1;
       end
       if (commit_valid_q && commit_class == TOP &&
-          commit_held_old - held_t'(commit_same_free) >= held_t'(cfg_i.standing_credit)) begin
+          commit_held_old >= held_t'(cfg_i.standing_credit)) begin
         top_extra = top_extra + 1'b1;
       end
       top_extra_q <= top_extra;
@@ -599,24 +604,29 @@ module lfa_egrant
   // ---------------------------------------------------------------------------
 
   lfa_egrant_queue u_queue (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .enable_i      (cfg_i.enable),
-      .node_en_i     (node_en),
-      .node_live_i   (node_live),
-      .node_wait_i   (node_wait),
-      .epoch_i       (peer_epoch_o),
-      .answer_valid_i(vs_update),
-      .answer_ctx_i  (vs1_ctx),
-      .commit_valid_i(commit_valid_q && !commit_inject_q),
-      .commit_ctx_i  (commit_ctx_q),
-      .ack_set_i     (ack_set),
-      .restart_set_i (restart_set),
-      .edge_ctx_o    (queue_edge_ctx),
-      .edge_i        (grant_edge_q[queue_edge_ctx]),
-      .grant_valid_o (grant_valid_o),
-      .grant_ready_i (grant_ready_i),
-      .grant_o       (grant_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (cfg_i.enable),
+      .node_en_i      (node_en),
+      .node_live_i    (node_live),
+      .node_wait_i    (node_wait),
+      .epoch_i        (peer_epoch_o),
+      .answer_valid_i (vs_update),
+      .answer_ctx_i   (vs1_ctx),
+      .commit_valid_i (commit_valid_q && !commit_inject_q),
+      .commit_ctx_i   (commit_ctx_q),
+      .ack_set_i      (ack_set),
+      .restart_set_i  (restart_set),
+      .grant_known_i  (grant_known),
+      .acct_we_i      (acct_we),
+      .acct_ctx_i     (acct_ctx),
+      .acct_edge_i    (acct_edge),
+      .acct_wr_valid_i(acct_wr_valid),
+      .acct_wr_ctx_i  (acct_wr_ctx),
+      .acct_wr_edge_i (acct_wr_edge),
+      .grant_valid_o  (grant_valid_o),
+      .grant_ready_i  (grant_ready_i),
+      .grant_o        (grant_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -640,19 +650,24 @@ module lfa_egrant
 
   assign commit_reason = commit_inject_q || hungry_q[commit_ctx_q] ||
       (commit_class == TOP && commit_held_old < held_t'(cfg_i.standing_credit));
-  assign clear_clash = (commit_valid_q && commit_node == clear_node) ||
-      (vs_update && vs1_q.peer == clear_node);
+  assign clear_clash = (commit_valid_q && commit_node == clear_node) || (free_valid_q && voq_node(
+      free_q.ctx
+  ) == clear_node) || (vs_update && vs1_q.peer == clear_node);
   assign held_total = 32'(class_held_q[0]) + 32'(class_held_q[1]) + 32'(class_held_q[2]) +
       32'(top_extra_q);
 `endif
 
   // Lint counts the disable-iff term of an assertion as a synchronous use of the reset
   // verilator lint_off SYNCASYNCNET
-  `LFA_ASSERT(a_eg_free_held, free_valid_q |-> held_q[free_q.ctx] != '0, clk_i, rst_ni)
+  `LFA_ASSERT(a_eg_free_held, free_valid_q |-> free_held_before != '0, clk_i, rst_ni)
   `LFA_ASSERT(a_eg_commit_reason, commit_valid_q |-> commit_reason, clk_i, rst_ni)
   `LFA_ASSERT(a_eg_pick_live, (pick_valid && !take_inject) |-> node_live[voq_node(pick_ctx)],
               clk_i, rst_ni)
   `LFA_ASSERT(a_eg_clear_quiet, clear_valid |-> !clear_clash, clk_i, rst_ni)
+  `LFA_ASSERT(
+      a_eg_vs_commit_agree,
+      (vs_update && commit_valid_q && vs1_ctx == commit_ctx_q) |-> vs_hungry == commit_hungry,
+      clk_i, rst_ni)
   `LFA_ASSERT(a_eg_held_total, held_total <= ROB_CHUNKS, clk_i, rst_ni)
   `LFA_ASSERT(a_eg_free_class_held,
               (free_valid_q && free_class != TOP) |-> class_held_q[free_class[1:0]] != '0, clk_i,
@@ -665,6 +680,10 @@ module lfa_egrant
   // verilator lint_on SYNCASYNCNET
   `LFA_COVER(c_eg_owner_pick, take_owner, clk_i, rst_ni)
   `LFA_COVER(c_eg_top_over_other, take_top && other_valid, clk_i, rst_ni)
-  `LFA_COVER(c_eg_same_ctx_free_commit, commit_valid_q && commit_same_free, clk_i, rst_ni)
+  `LFA_COVER(c_eg_free_holds_pick,
+             free_valid_i && (inject_valid || top_valid || owner_valid || other_valid), clk_i,
+             rst_ni)
+  `LFA_COVER(c_eg_vs_meets_commit, vs_update && commit_valid_q && vs1_ctx == commit_ctx_q, clk_i,
+             rst_ni)
 
 endmodule

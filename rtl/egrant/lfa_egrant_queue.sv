@@ -1,4 +1,7 @@
-// GRANT queue to ltx with one pending bit per context, coalesced because G is cumulative
+// GRANT queue to ltx with one pending bit per context, coalesced because G is cumulative.
+// A select reads the context's grant edge from a copy of the G table, the message is built
+// in the next cycle and goes to the output register, or to a skid register while ltx holds
+// the output. A new select is made only when the skid register is sure to be free.
 
 `include "lfa_assert.svh"
 
@@ -19,9 +22,14 @@ module lfa_egrant_queue
     input  ctx_t                       commit_ctx_i,
     input  logic       [NUM_NODES-1:0] ack_set_i,
     input  logic       [NUM_NODES-1:0] restart_set_i,
-    // grant edge lookup
-    output ctx_t                       edge_ctx_o,
-    input  chunk_no_t                  edge_i,
+    // grant edge written by the account stage, now and one cycle ago
+    input  logic       [  NUM_CTX-1:0] grant_known_i,
+    input  logic                       acct_we_i,
+    input  ctx_t                       acct_ctx_i,
+    input  chunk_no_t                  acct_edge_i,
+    input  logic                       acct_wr_valid_i,
+    input  ctx_t                       acct_wr_ctx_i,
+    input  chunk_no_t                  acct_wr_edge_i,
     // to ltx
     output logic                       grant_valid_o,
     input  logic                       grant_ready_i,
@@ -40,11 +48,23 @@ module lfa_egrant_queue
   logic ctx_valid;
   ctx_t ctx_pick;
 
-  logic load;
+  logic select;
   logic load_ack;
   logic load_restart;
   logic load_ctx;
+  ctx_t select_ctx;
+  chunk_no_t edge_rdata;
+  chunk_no_t edge_now;
   grant_msg_t msg;
+  logic out_free;
+
+  logic read_valid_q;
+  logic read_ack_q;
+  logic read_restart_q;
+  node_t read_node_q;
+  ctx_t read_ctx_q;
+  logic skid_valid_q;
+  grant_msg_t skid_q;
 
   always_comb begin
     for (int i = 0; i < NUM_CTX; i++) begin
@@ -86,32 +106,75 @@ module lfa_egrant_queue
       .idx_o    (ctx_pick)
   );
 
-  assign load = enable_i && (!grant_valid_o || grant_ready_i);
-  assign load_ack = load && ack_valid;
-  assign load_restart = load && !ack_valid && restart_valid;
-  assign load_ctx = load && !ack_valid && !restart_valid && ctx_valid;
+  // One message may wait in the read stage or the skid register, never both
+  assign out_free = !grant_valid_o || grant_ready_i;
+  assign select = enable_i && (ack_valid || restart_valid || ctx_valid) &&
+      ((!read_valid_q && !skid_valid_q) || ((read_valid_q ^ skid_valid_q) && out_free));
+  assign load_ack = select && ack_valid;
+  assign load_restart = select && !ack_valid && restart_valid;
+  assign load_ctx = select && !ack_valid && !restart_valid;
 
-  assign edge_ctx_o = ack_valid ? voq_of(ack_node, class_t'(3)) : ctx_pick;
+  assign select_ctx = ack_valid ? voq_of(ack_node, class_t'(3)) : ctx_pick;
+
+  lfa_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(CHUNK_NO_W)
+  ) u_queue_edge_ram (
+      .clk_i  (clk_i),
+      .we_i   (acct_we_i),
+      .waddr_i(acct_ctx_i),
+      .wdata_i(acct_edge_i),
+      .re_i   (select),
+      .raddr_i(select_ctx),
+      .rdata_o(edge_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q   <= 1'b0;
+      read_ack_q     <= 1'b0;
+      read_restart_q <= 1'b0;
+      read_node_q    <= '0;
+      read_ctx_q     <= '0;
+    end else begin
+      read_valid_q <= select;
+      if (select) begin
+        read_ack_q     <= load_ack;
+        read_restart_q <= load_restart;
+        read_node_q    <= load_ack ? ack_node : load_restart ? restart_node : voq_node(ctx_pick);
+        read_ctx_q     <= select_ctx;
+      end
+    end
+  end
+
+  // The commit of the select cycle is not in the RAM word yet
+  always_comb begin
+    if (acct_we_i && acct_ctx_i == read_ctx_q) begin
+      edge_now = acct_edge_i;
+    end else if (acct_wr_valid_i && acct_wr_ctx_i == read_ctx_q) begin
+      edge_now = acct_wr_edge_i;
+    end else if (grant_known_i[read_ctx_q]) begin
+      edge_now = edge_rdata;
+    end else begin
+      edge_now = '0;
+    end
+  end
 
   // Message build
   always_comb begin
     msg = '0;
-    if (ack_valid) begin
-      msg.peer        = ack_node;
+    msg.peer = read_node_q;
+    msg.epoch = epoch_i[read_node_q];
+    if (read_ack_q) begin
       msg.cls         = class_t'(3);
-      msg.epoch       = epoch_i[ack_node];
-      msg.grant_edge  = edge_i;
+      msg.grant_edge  = edge_now;
       msg.restart_ack = 1'b1;
-    end else if (restart_valid) begin
-      msg.peer    = restart_node;
+    end else if (read_restart_q) begin
       msg.cls     = class_t'(3);
-      msg.epoch   = epoch_i[restart_node];
       msg.restart = 1'b1;
     end else begin
-      msg.peer       = voq_node(ctx_pick);
-      msg.cls        = voq_class(ctx_pick);
-      msg.epoch      = epoch_i[voq_node(ctx_pick)];
-      msg.grant_edge = edge_i;
+      msg.cls        = voq_class(read_ctx_q);
+      msg.grant_edge = edge_now;
     end
   end
 
@@ -119,11 +182,24 @@ module lfa_egrant_queue
     if (!rst_ni) begin
       grant_valid_o <= 1'b0;
       grant_o       <= '0;
-    end else if (load) begin
-      grant_valid_o <= load_ack || load_restart || load_ctx;
-      grant_o       <= msg;
-    end else if (grant_ready_i) begin
-      grant_valid_o <= 1'b0;
+      skid_valid_q  <= 1'b0;
+      skid_q        <= '0;
+    end else begin
+      if (out_free) begin
+        grant_valid_o <= skid_valid_q || read_valid_q;
+        if (skid_valid_q) begin
+          grant_o <= skid_q;
+        end else if (read_valid_q) begin
+          grant_o <= msg;
+        end
+      end
+
+      if (read_valid_q && (skid_valid_q || !out_free)) begin
+        skid_valid_q <= 1'b1;
+        skid_q       <= msg;
+      end else if (out_free) begin
+        skid_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -161,10 +237,33 @@ module lfa_egrant_queue
     end
   end
 
+`ifndef SYNTHESIS
+  // Last edge written per context, to check the RAM and the forwarding against
+  chunk_no_t [NUM_CTX-1:0] shadow_edge_q;
+  logic edge_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_edge_q <= '0;
+    end else if (acct_we_i) begin
+      shadow_edge_q[acct_ctx_i] <= acct_edge_i;
+    end
+  end
+
+  assign edge_match = edge_now == ((acct_we_i && acct_ctx_i == read_ctx_q) ? acct_edge_i :
+      grant_known_i[read_ctx_q] ? shadow_edge_q[read_ctx_q] : '0);
+`endif
+
+  // verilator lint_off SYNCASYNCNET
+  `LFA_ASSERT(a_queue_edge_forward, read_valid_q |-> edge_match, clk_i, rst_ni)
+  `LFA_ASSERT(a_queue_one_waiting, !(read_valid_q && skid_valid_q), clk_i, rst_ni)
+  // verilator lint_on SYNCASYNCNET
   `LFA_ASSERT_HANDSHAKE(a_queue_grant, grant_valid_o, grant_ready_i, grant_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_queue_valid_known, grant_valid_o, clk_i, rst_ni)
   `LFA_ASSERT(a_queue_flags_exclusive, grant_valid_o |-> !(grant_o.restart && grant_o.restart_ack),
               clk_i, rst_ni)
   `LFA_COVER(c_queue_backpressure, grant_valid_o && !grant_ready_i, clk_i, rst_ni)
+  `LFA_COVER(c_queue_skid, skid_valid_q, clk_i, rst_ni)
+  `LFA_COVER(c_queue_edge_now, read_valid_q && acct_we_i && acct_ctx_i == read_ctx_q, clk_i, rst_ni)
 
 endmodule

@@ -145,6 +145,12 @@ module tb_lfa_egrant;
   bit edge_known[NUM_CTX];
   rob_edge_t edge_expect[$];
 
+  // Directed cases drive the sources and the frees by hand
+  bit manual;
+  int grant_loss_pct;
+  int lost_grants;
+  ctx_t free_plan[$];
+
   // Event counters
   int cnt_done;
   int cnt_repeat;
@@ -283,6 +289,9 @@ module tb_lfa_egrant;
           end
         end
       end
+    end else if (grant_loss_pct > 0 && chance(grant_loss_pct)) begin
+      // Lost in the fabric
+      lost_grants++;
     end else if (src_state[n] == SRC_SYNC && g.epoch == src_epoch[n] && chunk_lt(
             src_gedge[ctx], g.grant_edge
         )) begin
@@ -474,6 +483,15 @@ module tb_lfa_egrant;
       return;
     end
 
+    // Directed cases free only what they plan
+    if (manual) begin
+      if (free_plan.size() > 0) begin
+        ctx_t ctx = free_plan.pop_front();
+        if (rob_chunks[ctx].size() > 0) rob_take_free(ctx);
+      end
+      return;
+    end
+
     // Owners hand over when their packet has drained
     if (ph.owner_mode) begin
       for (int c = 0; c < 3; c++) begin
@@ -571,8 +589,9 @@ module tb_lfa_egrant;
       cnt_repeat += int'(evt.restart_repeat);
       cnt_stale += int'(evt.stale_vs);
 
-      // Owner-mode progress: a packet never waits for ever
-      if (ph.owner_mode) begin
+      // Owner-mode progress: a packet never waits for ever. Sources are silent while a phase
+      // drains, so an owner whose cells are still unsent cannot finish then.
+      if (ph.owner_mode && traffic_on) begin
         for (int c = 0; c < 3; c++) begin
           if (rob_owner_valid[c] && cycle - rob_owner_since[c] > 6000) begin
             model.error($sformatf("class %0d owner %0d stalled", c, rob_owner_node[c]));
@@ -813,6 +832,271 @@ module tb_lfa_egrant;
     end
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Directed hazard cases
+  // ---------------------------------------------------------------------------
+
+  function automatic cfg_t directed_cfg();
+    cfg_t c;
+    c = base_cfg();
+    c.resync_period = timer_t'(200);
+    c.guard_time = timer_t'(400);
+    c.drain_time = timer_t'(30);
+    c.pacer_rate = RATE_W'(4095);
+    return c;
+  endfunction
+
+  function automatic void set_demand(ctx_t ctx, int demand);
+    src_demand[ctx] = seq_t'(demand);
+    send_vs(ctx, 1'b0);
+  endfunction
+
+  task automatic wait_synced(int n, int limit);
+    for (int t = 0; t < limit; t++) begin
+      if (src_state[n] == SRC_SYNC && model.pstate[n] == PS_SYNC && vs_queue.size() == 0) return;
+      ctrl_step(1);
+    end
+    model.error($sformatf("peer %0d not synchronised after %0d cycles", n, limit));
+  endtask
+
+  // Peers come up through the restart protocol, then only the case moves
+  task automatic start_directed(string name, int peers, cfg_t c);
+    phase_t p;
+    p = '{
+        name: name,
+        cycles: 0,
+        peers: peers,
+        class_mask: 15,
+        demand_pct: 0,
+        top_pct: 0,
+        backlog: 0,
+        late_pct: 0,
+        return_pct: 0,
+        plan_pct: 0,
+        deaf_pct: 0,
+        ready_pct: 100,
+        vs_gap_pct: 0,
+        free_min: 0,
+        free_max: 0,
+        full_chunks: 1,
+        owner_mode: 0,
+        packet_max: 2,
+        mid_reset: 0,
+        toggle_peer: 0,
+        disabled_start: 0
+    };
+    ph = p;
+    model = new();
+    for (int k = 0; k < 3; k++) packets_done[k] = 0;
+    manual = 1;
+    grant_loss_pct = 0;
+    lost_grants = 0;
+    free_plan.delete();
+    apply_reset();
+    cfg = c;
+    model.holdoff_end = reset_cycle + 2 * longint'(cfg.guard_time);
+    model.top_traffic = 1'b1;
+    pick_peers(peers);
+    traffic_on = 0;
+    cfg.enable = 1'b1;
+    model.set_cfg(cfg);
+    ctrl_step(2 * int'(cfg.guard_time));
+    foreach (active_nodes[k]) wait_synced(active_nodes[k], 3000);
+  endtask
+
+  task automatic finish_directed();
+    ph.ready_pct   = 100;
+    grant_loss_pct = 0;
+    ctrl_step(int'(cfg.guard_time) + 1000);
+    model.final_check(cnt_done, cnt_repeat, cnt_stale);
+    finish_phase();
+    manual = 0;
+  endtask
+
+  task automatic free_all(ctx_t ctx, int gap);
+    for (int t = 0; t < 4 * ROB_CHUNKS && rob_chunks[ctx].size() > 0; t++) begin
+      free_plan.push_back(ctx);
+      ctrl_step(gap);
+    end
+  endtask
+
+  // A VOQ_STATE of one context in every cycle while it is granted every other cycle. The
+  // demand moves a chunk per report and, in every other round, then repeats, so each stage
+  // must see the other's write of the same or the previous cycle: a stale G grants beyond
+  // the demand, a stale D stops short of it when no report follows.
+  task automatic case_vs_commit();
+    cfg_t c;
+    ctx_t x;
+    c = directed_cfg();
+    c.class_pool[0] = PCHUNK_CNT_W'(ROB_CHUNKS / 4);
+    start_directed("vs_commit", 1, c);
+    x = voq_of(node_t'(active_nodes[0]), 2'd0);
+    for (int round = 0; round < 12; round++) begin
+      int steps = 2 + round % 3;
+      int repeats = (round % 2 == 0) ? 10 + round : 0;
+      int base = int'(model.gedge[x]);
+      for (int i = 1; i <= steps; i++) begin
+        set_demand(x, 4 * (base + i) - 1 - (round / 2) % 2);
+        ctrl_step(1);
+      end
+      for (int i = 0; i < repeats; i++) begin
+        set_demand(x, 4 * (base + steps) - 1 - (round / 2) % 2);
+        ctrl_step(1);
+      end
+      ctrl_step(80);
+      if (int'(model.gedge[x]) != base + steps) begin
+        model.error(
+            $sformatf(
+            "vs_commit round %0d: G %0d, demand wants %0d", round, model.gedge[x], base + steps));
+      end
+      free_all(x, 3);
+    end
+    finish_directed();
+  endtask
+
+  // Class 3 beyond its standing credit: chunks are freed as soon as rob holds them while new
+  // grants land, so frees and grants of one context meet in consecutive cycles in both
+  // orders and a free arrives in the cycle of a pick. Once demand is met, standing renewal
+  // must leave exactly STANDING chunks held, which a held count off by one misses.
+  task automatic case_free_realloc();
+    cfg_t c;
+    ctx_t x;
+    int   demand;
+    int   standing = 2;
+    c = directed_cfg();
+    c.standing_credit = 3'(standing);
+    c.class_pool[3] = PCHUNK_CNT_W'(4);
+    start_directed("free_realloc", 1, c);
+    x = voq_of(node_t'(active_nodes[0]), 2'd3);
+    demand = 4 * (int'(model.gedge[x]) + 8);
+    set_demand(x, demand);
+    for (int t = 0; t < 800; t++) begin
+      if (rob_chunks[x].size() > 0 && free_plan.size() == 0 && (t % 7 != 3)) begin
+        free_plan.push_back(x);
+      end
+      if (4 * int'(model.gedge[x]) + 16 > demand) begin
+        demand += 16;
+        set_demand(x, demand);
+      end
+      ctrl_step(1);
+    end
+    for (int t = 0; t < 4000; t++) begin
+      if (rob_chunks[x].size() <= standing && !seq_lt({model.gedge[x], 2'b00}, seq_t'(demand)))
+        break;
+      if (t % 20 == 0) free_plan.push_back(x);
+      ctrl_step(1);
+    end
+    ctrl_step(100);
+    if (model.held[x] != standing) begin
+      model.error(
+          $sformatf(
+          "free_realloc: %0d chunks held after renewal, expected %0d", model.held[x], standing));
+    end
+    finish_directed();
+  endtask
+
+  // A source restarts while its contexts are hungry and waiting for pool room, with reports
+  // of the old epoch and frees still arriving. Nothing of classes 0 to 2 may be granted again
+  // before a report of the new epoch, and grants then start from chunk 0.
+  task automatic case_clear_race();
+    cfg_t c;
+    int   n;
+    c = directed_cfg();
+    for (int k = 0; k < 3; k++) c.class_pool[k] = PCHUNK_CNT_W'(3);
+    c.owner_reserve = PCHUNK_CNT_W'(1);
+    start_directed("clear_race", 2, c);
+    n = active_nodes[0];
+    for (int k = 0; k < NUM_CLASSES; k++) set_demand(voq_of(node_t'(n), class_t'(k)), 4 * 40);
+    ctrl_step(100);
+    // Past the guard time of the last answer, so the destination takes it as a new restart
+    ctrl_step(int'(cfg.guard_time));
+    source_restart(n);
+    for (int t = 0; t < 60; t++) begin
+      vs_msg_t m;
+      ctx_t ctx = voq_of(node_t'(n), class_t'(t % NUM_CLASSES));
+      m.peer = node_t'(n);
+      m.cls = class_t'(t % NUM_CLASSES);
+      m.epoch = src_epoch[n];
+      m.sent = '0;
+      m.demand = seq_t'(4 * 40 + t);
+      m.skip = '0;
+      m.restart = 1'b0;
+      if (t < 20) vs_queue.push_back(m);
+      if (t % 3 == 0 && rob_chunks[ctx].size() > 0) free_plan.push_back(ctx);
+      ctrl_step(1);
+    end
+    wait_synced(n, 4000);
+    ctrl_step(200);
+    for (int k = 0; k < 3; k++) begin
+      if (model.gedge[voq_of(node_t'(n), class_t'(k))] != '0) begin
+        model.error($sformatf("clear_race: class %0d of peer %0d granted before a report", k, n));
+      end
+    end
+    set_demand(voq_of(node_t'(n), 2'd1), 6);
+    ctrl_step(100);
+    if (model.gedge[voq_of(node_t'(n), 2'd1)] != chunk_no_t'(2)) begin
+      model.error($sformatf(
+                  "clear_race: class 1 of peer %0d at G %0d after the restart",
+                  n,
+                  model.gedge[voq_of(
+                      node_t'(n), 2'd1
+                  )]
+                  ));
+    end
+    finish_directed();
+  endtask
+
+  // GRANTs are lost while resyncs of the same contexts race new grants and ltx holds the
+  // queue. Once losses stop, one resync per context must bring every source to the G placed.
+  task automatic case_grant_loss();
+    cfg_t c;
+    ctx_t set[$];
+    c = directed_cfg();
+    for (int k = 0; k < 3; k++) c.class_pool[k] = PCHUNK_CNT_W'(ROB_CHUNKS / 4);
+    start_directed("grant_loss", 2, c);
+    foreach (active_nodes[k]) begin
+      set.push_back(voq_of(node_t'(active_nodes[k]), 2'd0));
+      set.push_back(voq_of(node_t'(active_nodes[k]), 2'd1));
+    end
+    grant_loss_pct = 30;
+    ph.ready_pct   = 50;
+    for (int t = 0; t < 1500; t++) begin
+      ctx_t ctx = set[rand_range(0, set.size()-1)];
+      if (chance(50) && seq_lt(src_demand[ctx], {src_gedge[ctx], 2'b00} + seq_t'(64))) begin
+        set_demand(ctx, int'(src_demand[ctx]) + rand_range(1, 8));
+      end else if (chance(30)) begin
+        send_vs(ctx, 1'b0);
+      end
+      if (t % 4 == 0) begin
+        ctx_t f = set[rand_range(0, set.size()-1)];
+        if (rob_chunks[f].size() > 0) free_plan.push_back(f);
+      end
+      ctrl_step(1);
+    end
+    grant_loss_pct = 0;
+    ph.ready_pct   = 100;
+    ctrl_step(100);
+    foreach (set[k]) begin
+      send_vs(set[k], 1'b0);
+      ctrl_step(1);
+    end
+    ctrl_step(300);
+    foreach (set[k]) begin
+      if (src_gedge[set[k]] != model.gedge[set[k]]) begin
+        model.error($sformatf(
+                    "grant_loss: source of ctx %0d at G %0d, placed %0d",
+                    set[k],
+                    src_gedge[set[k]],
+                    model.gedge[set[k]]
+                    ));
+      end
+    end
+    if (lost_grants == 0) model.error("grant_loss: no GRANT was lost");
+    $display("    %0d GRANTs lost", lost_grants);
+    finish_directed();
+  endtask
+
   initial begin
     int seed;
     phase_t p;
@@ -832,6 +1116,8 @@ module tb_lfa_egrant;
     free = '0;
     owner_node = '0;
     for (int i = 0; i < NUM_CTX; i++) src_old_valid[i] = 0;
+    manual = 0;
+    grant_loss_pct = 0;
     model = new();
 
     // Mixed traffic with restarts, repeats, late reports and a reset under traffic
@@ -1010,6 +1296,11 @@ module tb_lfa_egrant;
     ctrl_step(int'(cfg.guard_time) + 1000);
     model.final_check(cnt_done, cnt_repeat, cnt_stale);
     finish_phase();
+
+    case_vs_commit();
+    case_free_realloc();
+    case_clear_race();
+    case_grant_loss();
 
     if (total_errors == 0) begin
       $display("TEST PASSED");
