@@ -402,6 +402,18 @@ the output. A new select is made only when the skid register will be empty
 in the next cycle, so one GRANT per cycle still leaves when ltx takes one
 per cycle.
 
+Free chunk list
+~~~~~~~~~~~~~~~
+
+Chunks that were never used since reset are handed out from a counter, so
+the list needs no initialisation. A freed chunk goes into a two-entry buffer
+and, when the buffer is full, into ``u_list_ram`` (``ROB_CHUNKS`` entries of
+``PCHUNK_W`` bits, one ``fakeregfile_128x64`` in the large build). The
+register file refills the buffer one read ahead: whenever it holds chunks,
+the buffer and the read in flight hold two between them, so a take always
+finds a chunk in the buffer. Chunks are interchangeable, so the order in
+which they come back does not matter.
+
 Hazards
 ~~~~~~~
 
@@ -454,6 +466,9 @@ RAM read and the forwarding together.
      - the fetch is dropped and issued again
      - ``a_owner_fresh_ctx``: a fresh entry equals the last count written
        for the current owner
+   * - a take while the freed chunks are still in the register file
+     - the read ahead keeps two chunks in the buffer and in flight
+     - ``a_pool_read_ahead``, ``a_pool_buffer_ready``
    * - read data used without a read in the cycle before
      - each consumer's valid is its registered read enable
      - ``a_acct_read`` (the stage's context is the one read). The queue and
@@ -479,22 +494,23 @@ Submodules
      - owner cache and fetch, ``u_owner_held_ram``
    * - ``lfa_egrant_queue``
      - GRANT queue, ``u_queue_edge_ram``, skid register
-   * - ``lfa_egrant_restart``, ``_pool``, ``_pacer``, ``_rr``
+   * - ``lfa_egrant_pool``
+     - free chunk list, ``u_list_ram``
+   * - ``lfa_egrant_restart``, ``_pacer``, ``_rr``
      - unchanged
 
 Flop bits
 ~~~~~~~~~
 
-In the large build the per-context flop arrays held about 9,700 bits
-(``G`` 3,584, ``D`` 4,096, ``H`` 2,048). They go to the six RAMs above. What
-stays, by estimate: the hungry, ``sent_known`` and ``grant_known`` bitmaps
-(768), ``held3`` (192), the per-node source cap timers (1,280) and restart
-state (about 2,100, of which 1,280 are the per-node answer times), the GRANT
-queue's pending bits (384), the free chunk list (896) and about 500 bits of
-pipeline registers. That is about 6,100 bits for the unit, down from about
-15,800. The source cap timers, the answer times and the free chunk list are
-per-node and per-chunk tables that stay in flops for now, and they are the
-next candidates.
+In the large build the per-context flop arrays held 9,728 bits (``G``
+3,584, ``D`` 4,096, ``H`` 2,048), and the free chunk list another 896. All of
+them now sit in register files. From the widths above we expect about 5,400
+flop bits to stay in the unit: the hungry, ``sent_known`` and ``grant_known``
+bitmaps (768), ``held3`` (192), the per-node source cap timers (1,280), the
+restart state (about 2,100, of which 1,280 are the per-node answer times),
+the GRANT queue's pending bits (384) and about 600 bits of pipeline
+registers. The source cap timers and the answer times are per-node timers
+that every cycle compares for all nodes, and they stay in flops.
 
 Tests
 ~~~~~

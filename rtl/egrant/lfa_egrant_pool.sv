@@ -1,4 +1,7 @@
-// Free list of physical egress chunks, full at reset
+// Free list of physical egress chunks. Chunks never used since reset are handed out from a
+// counter, so the list needs no initialisation. Freed chunks go to a two-entry buffer and,
+// when it is full, to a register file, which refills the buffer one read ahead of the takes.
+// Chunks are interchangeable, so the order in which they come back does not matter.
 
 `include "lfa_assert.svh"
 
@@ -15,39 +18,112 @@ module lfa_egrant_pool
 );
 
   localparam int unsigned CNT_W = PCHUNK_CNT_W;
+  localparam int unsigned BUF_DEPTH = 2;
 
-  pchunk_t [ROB_CHUNKS-1:0] list_q;
-  pchunk_t head_q;
-  pchunk_t tail_q;
-  logic [CNT_W-1:0] count_q;
-  logic [CNT_W-1:0] after_take;
+  typedef logic [CNT_W-1:0] count_t;
+
+  // Chunk counts
+  count_t count_q;
+  count_t after_take;
   logic one_q;
   logic two_q;
 
-  assign pchunk_o   = list_q[head_q];
+  // Never-used chunks
+  count_t fresh_q;
+  logic fresh_left;
+
+  // Buffer and register file of freed chunks
+  pchunk_t [BUF_DEPTH-1:0] buf_q;
+  logic [1:0] buf_count_q;
+  pchunk_t head_q;
+  pchunk_t tail_q;
+  count_t ram_count_q;
+  logic read_q;
+  pchunk_t read_data;
+
+  logic buf_take;
+  logic [1:0] kept;
+  logic [1:0] room;
+  logic put_to_buf;
+  logic put_to_ram;
+  logic read;
+  pchunk_t [BUF_DEPTH-1:0] buf_d;
+  logic [1:0] buf_count_d;
+
+  assign fresh_left = fresh_q != count_t'(ROB_CHUNKS);
+  assign pchunk_o   = fresh_left ? pchunk_t'(fresh_q) : buf_q[0];
+  assign buf_take   = take_i && !fresh_left;
   assign after_take = take_i ? count_q - 1'b1 : count_q;
+
+  lfa_ram_1r1w #(
+      .DEPTH(ROB_CHUNKS),
+      .WIDTH(PCHUNK_W)
+  ) u_list_ram (
+      .clk_i  (clk_i),
+      .we_i   (put_to_ram),
+      .waddr_i(tail_q),
+      .wdata_i(put_pchunk_i),
+      .re_i   (read),
+      .raddr_i(head_q),
+      .rdata_o(read_data)
+  );
+
+  // Buffer update: what is left after a take, then the read that lands, then a put
+  always_comb begin
+    kept  = buf_count_q - 2'(buf_take);
+    buf_d = buf_q;
+    if (buf_take) begin
+      buf_d[0] = buf_q[1];
+    end
+
+    buf_count_d = kept;
+    if (read_q) begin
+      buf_d[buf_count_d[0]] = read_data;
+      buf_count_d = buf_count_d + 1'b1;
+    end
+
+    room = 2'(BUF_DEPTH) - buf_count_d;
+    put_to_buf = put_i && (room != '0);
+    put_to_ram = put_i && !put_to_buf;
+    if (put_to_buf) begin
+      buf_d[buf_count_d[0]] = put_pchunk_i;
+      buf_count_d = buf_count_d + 1'b1;
+    end
+
+    // Read ahead while the buffer is sure to have room next cycle. Whenever the register file
+    // holds chunks the buffer and the read in flight hold two, so a take never finds it empty.
+    read = (ram_count_q != '0) && (buf_count_d <= 2'd1);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < ROB_CHUNKS; i++) begin
-        list_q[i] <= pchunk_t'(i);
-      end
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= CNT_W'(ROB_CHUNKS);
-      one_q   <= 1'b0;
-      two_q   <= 1'b0;
+      count_q     <= count_t'(ROB_CHUNKS);
+      one_q       <= 1'b0;
+      two_q       <= 1'b0;
+      fresh_q     <= '0;
+      buf_q       <= '0;
+      buf_count_q <= '0;
+      head_q      <= '0;
+      tail_q      <= '0;
+      ram_count_q <= '0;
+      read_q      <= 1'b0;
     end else begin
-      if (take_i) begin
+      count_q <= count_q + count_t'(put_i) - count_t'(take_i);
+      one_q   <= after_take >= count_t'(1);
+      two_q   <= after_take >= count_t'(2);
+      if (take_i && fresh_left) begin
+        fresh_q <= fresh_q + 1'b1;
+      end
+      buf_q       <= buf_d;
+      buf_count_q <= buf_count_d;
+      read_q      <= read;
+      if (read) begin
         head_q <= head_q + 1'b1;
       end
-      if (put_i) begin
-        list_q[tail_q] <= put_pchunk_i;
+      if (put_to_ram) begin
         tail_q <= tail_q + 1'b1;
       end
-      count_q <= count_q + CNT_W'(put_i) - CNT_W'(take_i);
-      one_q   <= after_take >= CNT_W'(1);
-      two_q   <= after_take >= CNT_W'(2);
+      ram_count_q <= ram_count_q + count_t'(put_to_ram) - count_t'(read);
     end
   end
 
@@ -57,6 +133,14 @@ module lfa_egrant_pool
   `LFA_ASSERT(a_pool_no_underflow, take_i |-> count_q != '0, clk_i, rst_ni)
   `LFA_ASSERT(a_pool_no_overflow, put_i |-> (count_q != CNT_W'(ROB_CHUNKS) || take_i), clk_i,
               rst_ni)
+  `LFA_ASSERT(a_pool_buffer_ready, buf_take |-> buf_count_q != '0, clk_i, rst_ni)
+  `LFA_ASSERT(
+      a_pool_counts,
+      count_q == count_t'(ROB_CHUNKS) - fresh_q + count_t'(buf_count_q) + count_t'(read_q) + ram_count_q,
+      clk_i, rst_ni)
+  `LFA_ASSERT(a_pool_buffer_room, buf_count_q <= 2'(BUF_DEPTH), clk_i, rst_ni)
+  `LFA_ASSERT(a_pool_read_ahead,
+              (ram_count_q != '0) |-> 32'(buf_count_q) + 32'(read_q) >= BUF_DEPTH, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   logic [ROB_CHUNKS-1:0] out_q;

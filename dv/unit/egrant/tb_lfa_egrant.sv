@@ -1023,7 +1023,9 @@ module tb_lfa_egrant;
       m.skip = '0;
       m.restart = 1'b0;
       if (t < 20) vs_queue.push_back(m);
-      if (t % 3 == 0 && rob_chunks[ctx].size() > 0) free_plan.push_back(ctx);
+      // rob frees only chunks granted before the flush, never the new standing chunks
+      if (model.pstate[n] == PS_FLUSHED) free_plan.delete();
+      else if (t % 3 == 0 && rob_chunks[ctx].size() > 0) free_plan.push_back(ctx);
       ctrl_step(1);
     end
     wait_synced(n, 4000);
