@@ -100,24 +100,35 @@ is granted to the other.
 
 Its tables are those of ``lfa_rob``: the chunk table (valid, context, chunk
 number), the slot table (empty, filling, arrived, lost, released, with the
-context and sequence number of the cell in it as observer tags), and per
-context ``E``, the grant edge and the chunk list. The stages and the only
-bypass are those the architecture states:
+context and sequence number of the cell in it as observer tags), the
+expected-slot map, and per context the head-missing and ready flags. Per
+context the model also keeps ``E``, the grant edge and the physical chunk of
+each granted chunk number; the design has no such list and finds chunks
+through the chunk table, so the list serves the checks. The stages and the
+only bypasses are those the design states:
 
 * Lookup (cycle ``t``) reads the window, the chunk table and the slot state.
 * Accept (cycle ``t + 1``) marks the slot filling, or arrived when the last
   beat comes in the same cycle, and sees the sweep's mark of the same cycle.
-* The sweep visits one context per cycle and may mark ``E`` lost when its
-  slot is empty and its chunk is granted.
-* Release walks the head chunk, one beat per cycle, steps over lost slots,
-  and keeps a released slot taken until its chunk is freed.
+  A slot that becomes arrived while it is the expected slot sets ``ready``.
+* The sweep visits one physical chunk per cycle, takes ``E`` from the
+  chunk's expected slot, and may mark that slot lost when it is empty.
+* Release picks a ready context in stage A and finds its head chunk and
+  slot through the expected-slot map; stage B commits in the next cycle
+  against the slot state of that cycle, moves the expected slot (to the next
+  slot, to the next granted chunk, or to a chunk granted in that very cycle)
+  and sets ``ready`` from the new slot. Nothing is picked while B is busy.
 * A chunk is freed once ``E`` has left it and none of its slots is filling.
-  egrant sees the free one cycle later.
+  egrant sees the free one cycle later. A grant to a context whose head
+  chunk is missing puts the expected slot on the new chunk's slot 0.
 
 Checks: no slot or chunk owned twice, a cell written only into a chunk its
 context owns, release in order and only of the expected cell, no chunk freed
-with an undelivered cell (nothing lost without a counted cause), no filling
-slot marked lost or freed, and the sweep never at or past the grant edge.
+with an undelivered cell or with ``E`` in it (nothing lost without a counted
+cause), no filling slot marked lost or freed, the sweep never at or past the
+grant edge, the expected-slot map marking exactly ``E`` of every context
+whose head chunk is granted, and ``ready`` set exactly when that slot has
+settled, except while the context is being committed.
 
 What the pipeline model leaves out: the second receive stream (two cells for
 one slot in one cycle are settled by the rule that one wins), returned slots
@@ -158,8 +169,8 @@ minutes.
      - 19 s
    * - ``rob_pipe``
      - reorder pipeline
-     - 67,906
-     - 6 s
+     - 97,410
+     - 32 s
 
 ``make model-findings`` switches off, one at a time, each rule that a
 finding below led to, and passes only if every such run fails.
@@ -208,6 +219,14 @@ context is looked up in cycle ``t`` and finds its slot empty. In cycle
 filling, so the cell would be written into a slot that ``E`` steps over and
 whose chunk can be freed and granted again. Fix: the accept stage sees the
 sweep's mark of the same cycle and drops the cell.
+
+Grant in the cycle of the commit (``no_next_bypass``). A context's head
+chunk holds ``E`` in its last slot and the next chunk is not granted yet. In
+the cycle the commit releases that cell and finds no next chunk, egrant
+grants it. The commit sets head missing while the grant still reads it clear,
+so neither puts the expected slot on the new chunk, and the context never
+becomes ready again. Fix: the commit takes a grant to its context in the same
+cycle as the next chunk.
 
 Released slots. The pipeline model keeps a released slot taken until its
 chunk is freed. Clearing it to empty at release makes no difference, since

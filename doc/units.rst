@@ -160,7 +160,8 @@ Egress grant and reorder buffer
    * - ``alloc_valid``, ``alloc`` (``chunk_alloc_t``)
      - egrant has granted chunk ``chunk_no`` of context ``ctx`` and placed it
        in physical chunk ``pchunk``. Chunks of one context are allocated in
-       increasing chunk number; rob appends it to the context's chunk list.
+       increasing chunk number, and rob relies on that order: it enters the
+       chunk in its chunk table and finds a context's chunks there by number.
    * - ``free_valid``, ``free`` (``chunk_free_t``)
      - rob has released every slot of the physical chunk. ``used_bytes`` is
        the payload that really arrived in it, for the pacer refund. At most
@@ -216,3 +217,248 @@ static for the units unless the interface specification says a change takes
 effect at once. Each unit reports one-cycle event pulses in its ``*_evt_t``
 struct; a vector field (one bit per link) may have several bits set in one
 cycle.
+
+Reorder buffer table pipeline
+-----------------------------
+
+lfa_rob keeps its per-context and per-chunk tables in ``lfa_ram_1r1w``
+register files. Flops hold only what the arbiter, the sweep or the header
+check reads in parallel: the chunk table (a content match), the slot states,
+and bitmaps of one bit per context, chunk or slot. Every table has exactly one
+write port, driven by one pipeline stage, and a second reader gets its own
+copy that the same stage writes.
+
+The per-context head and tail pointers and the chunk links of the earlier
+design are gone rather than moved. egrant grants the chunks of a context in
+chunk-number order and rob frees them only after ``E`` has passed them, so the
+head chunk of context ``x`` is the chunk-table entry that matches
+``(x, E >> 2)``, and the chunk after it matches ``(x, (E >> 2) + 1)``. A
+bitmap with one bit per slot marks the slot that holds ``E`` of its context
+(the expected-slot map, ``exp``). With it the release finds the head chunk and
+``E`` itself from the chunk table, so only the header check reads ``E`` from a
+table.
+
+Tables
+~~~~~~
+
+Sizes are for the large build (256 contexts, 128 chunks, 512 slots). The
+wrapper puts every table of 32 entries or more on register-file macros, so
+the small build maps the same tables onto 64x64 and 32x46 macros, and the
+formal build (8 contexts, 4 chunks) keeps them in flops behind the wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - entries x bits
+     - macros (large)
+     - written by
+     - read by
+   * - ``E``
+     - 256 x 16
+     - 2 x fakeregfile_128x64
+     - commit stage B
+     - header pick stage P
+   * - arrival evidence ``EVA`` (two copies)
+     - 256 x 16
+     - 2 x 2 x fakeregfile_128x64
+     - header check stage H
+     - P (read-modify-write), sweep stage V0
+   * - sent-edge evidence ``EVS`` (two copies)
+     - 256 x 16
+     - 2 x 2 x fakeregfile_128x64
+     - edge stage E1
+     - edge arrival (read-modify-write), sweep stage V0
+   * - bytes used per chunk (two copies)
+     - 128 x 11
+     - 2 x fakeregfile_128x64
+     - header check stage H
+     - P (read-modify-write), chunk free
+   * - loss stamp per chunk
+     - 128 x 22
+     - 1 x fakeregfile_128x64
+     - sweep stage V1
+     - sweep stage V0
+   * - slot descriptor (length, first, last, aborted)
+     - 512 x 11
+     - 4 x fakeregfile_128x64
+     - header check stage H
+     - release stage A
+
+The evidence edge that the earlier design kept as one value per context is
+split into the arrival half (largest accepted ``seq + 1``) and the sent-edge
+half (largest sent edge from VOQ_STATE), so each half has one writer. A
+context waits on evidence when ``E`` is below either half.
+
+Reset and a restart flush must leave ``E`` and both evidence halves at zero,
+but their writers keep running for other contexts. Each of these three tables
+therefore has a cleared flag per entry, set by reset and by the flush, which
+makes the entry read as zero until its writer writes it. The tables need no
+initialisation sweep, and the flush needs no write port. Bytes used are
+handled the same way by a fresh flag per chunk that the grant sets.
+
+Flops that stay:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - bits (large)
+     - read by
+   * - chunk table: valid, context, chunk number
+     - 128 x 23
+     - five matches a cycle (pick, edge, release, commit, flush)
+   * - slot state
+     - 512 x 3
+     - header check, commit, sweep, edge and free in one cycle
+   * - ``exp``
+     - 512
+     - release, sweep, write streams, flush
+   * - ``ready``, head missing ``hm``
+     - 2 x 256
+     - arbiter, grant
+   * - cleared flags of ``E``, ``EVA``, ``EVS``
+     - 3 x 256
+     - P, H, V1, E1
+   * - stamped and fresh flags
+     - 2 x 128
+     - sweep, H, free
+   * - owners, idle timers, queues, pipeline registers
+     - about 2,000
+     - control and datapath
+
+Counted from the sizes above, rob holds about 8,600 flop bits in the large
+build, against about 20,000 in the earlier design, which kept ``E``, ``EV``,
+head, tail, links and bytes used in flops. These are estimates from the
+widths, not a count from ``make synth``.
+
+Expected-slot map
+~~~~~~~~~~~~~~~~~
+
+``exp[s]`` is set when slot ``s`` holds ``E`` of the context that owns its
+chunk. A context has at most one set bit, and none while its head chunk has
+not been granted yet (``hm`` set). A write stream that completes slot ``s``
+sets ``ready`` of its context when ``exp[s]`` is set, and so does a returned
+slot. The commit moves the bit to the next slot of the chunk, or to slot 0 of
+the next chunk when that chunk is in the chunk table or is granted in the
+same cycle. Otherwise it sets ``hm``, and the grant of the next chunk to a
+context with ``hm`` set puts the bit on that chunk's slot 0 and clears ``hm``.
+A chunk free clears the four bits of its slots. Reset and the reset step of a
+flush set ``hm`` and clear ``ready``.
+
+Release pipeline
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - A
+     - the arbiter picks a ready context; the chunk table entry of that
+       context with a bit in ``exp`` is its head chunk, the bit gives the slot,
+       and ``E`` is the chunk number with the slot index; read the slot
+       descriptor
+   * - B
+     - commit with the current slot state: push the cell, a null beat or
+       nothing, write ``E + 1``, move ``exp``, compute ``ready``
+
+This is the same two-stage pipeline as before, so the throughput and the
+class-3 latency do not change: a class is busy while its decision is in B, and
+decisions of different classes go every cycle. The release reads no table
+for ``E``, so ``E`` needs no second copy and no forwarding on this path.
+
+Header check
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - P
+     - pick one header of the two streams; chunk-table match for
+       ``(context, seq >> 2)``; read ``E``, ``EVA`` (copy 0) and bytes used
+       (copy 0) of the matched chunk
+   * - H
+     - window, epoch, hit and slot checks against the current chunk table and
+       slot state; on accept write the slot descriptor, ``EVA`` (both copies)
+       and bytes used (both copies)
+
+``E`` read in P misses a commit in the same cycle, so H takes the commit's
+write of the cycle before when the context matches. H forwards its own last
+``EVA`` and bytes-used writes to the next header in the same way.
+
+Edges and the loss sweep
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A VOQ_STATE edge reads ``EVS`` in its arrival cycle and writes
+``max(EVS, sent)`` in E1, forwarding its own write of the cycle before. The
+returned-slot logic is unchanged (chunk match in E1, slot marks in E2).
+
+The sweep visits one chunk per cycle instead of one context. In V0 it reads
+the chunk's stamp and the two evidence halves of the context in the chunk
+table. In V1 it takes the chunk's ``exp`` bit, so ``E`` is the chunk number
+with the bit's index. It checks that the chunk still belongs to that context,
+takes the evidence writes of the cycle before, and marks the slot lost when it
+is empty, below the evidence and has waited for ``LOSS_TIMEOUT``. A chunk
+without an ``exp`` bit is skipped. Every visit sets the chunk's stamped flag to
+whether the context is waiting (writing the stamp when the flag rises or the
+slot index changed), and the grant clears it. A round is 128 cycles in the
+large build and 32 in the small one, so the timeout still fires within
+``LOSS_TIMEOUT + 2 x NUM_NODES x 4`` cycles.
+
+Flush
+~~~~~
+
+The flush finds the source's chunks by a find-first over the chunk table
+(valid entries of the context under work) instead of a list, counts the
+unreleased arrived slots of each (an arrived slot below the chunk's ``exp``
+bit has been released) and frees it. Its reset step takes one cycle per class
+and sets the cleared flags of ``E``, ``EVA`` and ``EVS``, sets ``hm`` and
+clears ``ready``.
+
+Hazards
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - resolution
+     - checked by
+   * - both write streams complete cells of one context while the commit
+       releases its head cell
+     - ``ready`` is set from ``exp`` of each completed slot; the commit
+       overrides with the next slot's state including this cycle's
+       completions
+     - ``a_ready_exact``; unit test of both streams with skews 0 to 7
+   * - the commit moves ``E`` out of its chunk in the cycle that egrant grants
+       the next chunk of that context
+     - the commit takes the grant as its next chunk and sets ``exp`` on its
+       slot 0
+     - ``a_next_in_order``, ``a_alloc_head_clash``; unit test of grant skews
+       0 to 23
+   * - a chunk freed and granted again to the same context in the next cycle
+     - the free cleared ``exp`` and the slot states; the grant clears the
+       stamped flag and sets the fresh flag
+     - ``a_alloc_unused``, ``a_alloc_in_order``; unit test with one chunk
+   * - ``E`` read in P while B writes it
+     - forward B's write of the cycle before into H
+     - ``a_e_current`` against a reference copy
+   * - the loss sweep and an arrival on one slot in one cycle
+     - the accept stage sees the sweep's mark
+     - unit test at offsets -4 to +4
+   * - the sweep's evidence read missing a write of the cycle before
+     - forward from the writer stages
+     - ``a_sweep_evidence``, ``a_sweep_sent``, ``a_loss_not_early``
+   * - a VOQ_STATE return and a commit of the same context in one cycle
+     - ``ready`` from the returned slot's ``exp`` bit; the commit overrides
+     - unit test of return skews 0 to 23
+   * - a chunk free and an accept into that chunk in one cycle
+     - cannot happen: every slot of a freed chunk is settled
+     - ``a_free_no_accept``
+   * - a restart flush and an arrival of that source
+     - the source is pending from the request on, and arrivals drop as
+       restart; a cell accepted before is discarded by the flush
+     - unit test at skews -4 to +4

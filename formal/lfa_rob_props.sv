@@ -37,21 +37,20 @@ module lfa_rob_props
     input rob_evt_t                                      evt_o,
     input rob_evt_t                                      evt_d,
     // named internal state
-    input seq_t         [       NUM_CTX-1:0]             e_q,
     input slot_state_e  [     ROB_SLOTS-1:0]             state_q,
     input logic         [    ROB_CHUNKS-1:0]             ct_valid_q,
     input ctx_t         [    ROB_CHUNKS-1:0]             ct_ctx_q,
     input chunk_no_t    [    ROB_CHUNKS-1:0]             ct_chunk_q,
     input logic         [       NUM_CTX-1:0]             ready_q,
-    input logic         [   NUM_CLASSES-1:0]             own_valid_q,
-    input node_t        [   NUM_CLASSES-1:0]             own_node_q,
+    input logic         [   NUM_CLASSES-1:0]             own_valid,
+    input node_t        [   NUM_CLASSES-1:0]             own_node,
     input logic                                          h_valid,
     input logic                                          h_accept,
     input rslot_t                                        h_slot,
     input logic                                          b_step,
-    input ctx_t                                          b_ctx_q,
-    input rslot_t                                        b_slot_q,
-    input pchunk_t                                       b_pchunk_q,
+    input ctx_t                                          b_ctx,
+    input rslot_t                                        b_slot,
+    input pchunk_t                                       b_pchunk,
     input seq_t                                          b_e,
     input slot_state_e                                   b_state,
     input logic                                          b_push,
@@ -61,7 +60,9 @@ module lfa_rob_props
     input seq_t                                          sw_e,
     input rslot_t                                        sw_slot,
     input logic                                          fr_valid,
-    input pchunk_t                                       fr_pchunk
+    input pchunk_t                                       fr_pchunk,
+    input logic                                          fl_reset,
+    input ctx_t                                          fl_ctx
 );
 
   localparam int unsigned BEAT_CNT_W = BEAT_IDX_W + 1;
@@ -115,9 +116,7 @@ module lfa_rob_props
   seq_t [NUM_CTX-1:0] sent_q;
 
   logic [ROB_SLOTS-1:0] pending_q;
-  seq_t [NUM_CTX-1:0] e_prev_q;
-  logic step_prev_q;
-  ctx_t step_ctx_q;
+  seq_t [NUM_CTX-1:0] commits_q;
   logic drop_prev_q;
 
   logic out_valid_q;
@@ -155,7 +154,7 @@ module lfa_rob_props
         end
       end
       wait_on[c] = ready_q[c] && m_axis_tready_i && !top_ahead
-          && (!own_valid_q[cls] || own_node_q[cls] == node);
+          && (!own_valid[cls] || own_node[cls] == node);
     end
   end
 
@@ -174,9 +173,7 @@ module lfa_rob_props
       grant_q <= '0;
       sent_q <= '0;
       pending_q <= '0;
-      e_prev_q <= '0;
-      step_prev_q <= 1'b0;
-      step_ctx_q <= '0;
+      commits_q <= '0;
       drop_prev_q <= 1'b0;
       out_valid_q <= 1'b0;
       out_ready_q <= 1'b0;
@@ -220,12 +217,15 @@ module lfa_rob_props
         pending_q[h_slot] <= 1'b1;
       end
       if (b_step && b_state == SLOT_ARRIVED) begin
-        pending_q[b_slot_q] <= 1'b0;
+        pending_q[b_slot] <= 1'b0;
       end
 
-      e_prev_q <= e_q;
-      step_prev_q <= b_step;
-      step_ctx_q <= b_ctx_q;
+      if (b_step) begin
+        commits_q[b_ctx] <= commits_q[b_ctx] + seq_t'(1);
+      end
+      if (fl_reset) begin
+        commits_q[fl_ctx] <= '0;
+      end
       drop_prev_q <= h_valid && !h_accept;
 
       // egress port
@@ -240,7 +240,7 @@ module lfa_rob_props
 
       // release waits
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (!wait_on[c] || (b_step && b_ctx_q == ctx_t'(c))) begin
+        if (!wait_on[c] || (b_step && b_ctx == ctx_t'(c))) begin
           wait_q[c] <= '0;
         end else if (wait_q[c] != '1) begin
           wait_q[c] <= wait_q[c] + 8'd1;
@@ -289,17 +289,15 @@ module lfa_rob_props
   // Properties
   // ---------------------------------------------------------------------------
 
-  // in-order release
+  // in-order release: every commit is of the next number, counted from zero
+  `LFA_PROVE(p_rob_expected_steps, !b_step || b_e == commits_q[b_ctx])
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
-    `LFA_PROVE(p_rob_expected_steps,
-               e_q[c] == e_prev_q[c] || (e_q[c] == e_prev_q[c] + seq_t'(1)
-               && step_prev_q && step_ctx_q == ctx_t'(c)))
     `LFA_PROVE(p_rob_release_bound, wait_q[c] < 8'(RELEASE_BOUND))
   end
 
   `LFA_PROVE(
       p_rob_release_own_slot,
-      !b_step || (ct_valid_q[b_pchunk_q] && ct_ctx_q[b_pchunk_q] == b_ctx_q && ct_chunk_q[b_pchunk_q] == b_e[SEQ_W-1:2] && b_slot_q == {b_pchunk_q, b_e[1:0]}))
+      !b_step || (ct_valid_q[b_pchunk] && ct_ctx_q[b_pchunk] == b_ctx && ct_chunk_q[b_pchunk] == b_e[SEQ_W-1:2] && b_slot == {b_pchunk, b_e[1:0]}))
   `LFA_PROVE(p_rob_release_settled,
              !b_step || b_state == SLOT_ARRIVED || b_state == SLOT_LOST || b_state == SLOT_RETURNED)
   `LFA_PROVE(p_rob_data_arrived,
@@ -319,7 +317,7 @@ module lfa_rob_props
 
   // every accepted cell is released or counted exactly once
   `LFA_PROVE(p_rob_accept_empty, !h_accept || !pending_q[h_slot])
-  `LFA_PROVE(p_rob_settle_once, !(b_step && b_state == SLOT_ARRIVED) || pending_q[b_slot_q])
+  `LFA_PROVE(p_rob_settle_once, !(b_step && b_state == SLOT_ARRIVED) || pending_q[b_slot])
   `LFA_PROVE(
       p_rob_settle_counted,
       !(b_step && b_state == SLOT_ARRIVED) || (b_push && b_entry.op == OUT_DATA) || evt_d.orphan_drop)

@@ -9,6 +9,7 @@ const
 
   -- Set to 0 to see the traces that led to these rules
   LOST_BYPASS: 1;       -- accept stage sees the sweep's mark of the same cycle
+  NEXT_BYPASS: 1;       -- commit takes a grant of the same cycle as its next chunk
 
 type
   ctx_t: 0..NUM_CTX - 1;
@@ -53,15 +54,25 @@ type
 var
   table: array [pchunk_t] of entry_t;
   slots: array [pchunk_t] of array [slot_idx_t] of slot_t;
+  expect_map: array [pchunk_t] of array [slot_idx_t] of boolean;  -- slot of E
+  head_missing: array [ctx_t] of boolean;
+  ready: array [ctx_t] of boolean;
   ctx: array [ctx_t] of context_t;
   stream: array [stream_t] of stream_rec_t;
-  out_busy: boolean;       -- egress is between the two beats of a cell
-  out_ctx: ctx_t;
-  sweep_ptr: ctx_t;
+  b_valid: boolean;        -- a cell picked last cycle is committed this cycle
+  b_ctx: ctx_t;
+  b_pchunk: pchunk_t;
+  b_index: slot_idx_t;
+  sweep_ptr: pchunk_t;
 
 function has_head(c: ctx_t): boolean;
 begin
   return ctx[c].expect < SEQ_END & ctx[c].expect / SLOTS < ctx[c].grant;
+end;
+
+function settled(st: slot_state_t): boolean;
+begin
+  return st = ARRIVED | st = LOST;
 end;
 
 startstate
@@ -74,12 +85,15 @@ begin
       slots[p][k].state := EMPTY;
       undefine slots[p][k].ctx;
       undefine slots[p][k].seq;
+      expect_map[p][k] := false;
     end;
   end;
   for c: ctx_t do
     ctx[c].expect := 0;
     ctx[c].grant := 0;
     undefine ctx[c].chunks;
+    head_missing[c] := true;
+    ready[c] := false;
   end;
   for s: stream_t do
     stream[s].state := ST_IDLE;
@@ -88,8 +102,10 @@ begin
     undefine stream[s].hit;
     undefine stream[s].pchunk;
   end;
-  out_busy := false;
-  undefine out_ctx;
+  b_valid := false;
+  undefine b_ctx;
+  undefine b_pchunk;
+  undefine b_index;
   sweep_ptr := 0;
 end;
 
@@ -114,27 +130,44 @@ var
   old_slots: array [pchunk_t] of array [slot_idx_t] of slot_t;
   old_table: array [pchunk_t] of entry_t;
   old_ctx: array [ctx_t] of context_t;
+  old_expect: array [pchunk_t] of array [slot_idx_t] of boolean;
+  old_missing: array [ctx_t] of boolean;
+  old_ready: array [ctx_t] of boolean;
+  old_b_valid: boolean;
   c: ctx_t;
   seq: seq_t;
   p: pchunk_t;
   k: slot_idx_t;
   ok: boolean;
+  found: boolean;
+  taken: boolean;       -- this cycle's grant became the commit's next chunk
+  next_p: pchunk_t;
+  next_k: slot_idx_t;
 begin
   input[0] := in0;
   old_slots := slots;
   old_table := table;
   old_ctx := ctx;
+  old_expect := expect_map;
+  old_missing := head_missing;
+  old_ready := ready;
+  old_b_valid := b_valid;
+  taken := false;
 
-  -- Loss sweep, one context per cycle
-  c := sweep_ptr;
-  sweep_ptr := (sweep_ptr + 1) % NUM_CTX;
-  if sweep_fire & old_ctx[c].expect < SEQ_END
-     & !isundefined(old_ctx[c].chunks[old_ctx[c].expect / SLOTS]) then
-    p := old_ctx[c].chunks[old_ctx[c].expect / SLOTS];
-    k := old_ctx[c].expect % SLOTS;
-    if old_slots[p][k].state = EMPTY then
-      assert old_ctx[c].expect / SLOTS < old_ctx[c].grant "sweep at or past the grant edge";
-      slots[p][k].state := LOST;
+  -- Loss sweep, one physical chunk per cycle: its expected slot gives E
+  p := sweep_ptr;
+  sweep_ptr := (sweep_ptr + 1) % NUM_PCHUNKS;
+  if old_table[p].valid then
+    for j: slot_idx_t do
+      if old_expect[p][j] then
+        c := old_table[p].ctx;
+        assert old_ctx[c].expect = old_table[p].cno * SLOTS + j "expected slot is not E";
+        if sweep_fire & old_slots[p][j].state = EMPTY then
+          assert old_ctx[c].expect / SLOTS < old_ctx[c].grant "sweep at or past the grant edge";
+          slots[p][j].state := LOST;
+          ready[c] := true;
+        end;
+      end;
     end;
   end;
 
@@ -162,6 +195,9 @@ begin
         slots[p][k].seq := seq;
         if input[s] = 1 then
           slots[p][k].state := ARRIVED;
+          if old_expect[p][k] then
+            ready[c] := true;
+          end;
           stream[s].state := ST_IDLE;
           undefine stream[s].ctx;
           undefine stream[s].seq;
@@ -189,6 +225,9 @@ begin
       assert slots[p][k].state = FILLING & slots[p][k].ctx = stream[s].ctx
              & slots[p][k].seq = stream[s].seq "payload written into a slot the cell lost";
       slots[p][k].state := ARRIVED;
+      if old_expect[p][k] then
+        ready[stream[s].ctx] := true;
+      end;
       stream[s].state := ST_IDLE;
       undefine stream[s].ctx;
       undefine stream[s].seq;
@@ -219,33 +258,73 @@ begin
     end;
   end;
 
-  -- Release: the egress walks the head chunk of one context at a time
-  if out_busy then
-    if egress_ready then
-      c := out_ctx;
-      p := old_ctx[c].chunks[old_ctx[c].expect / SLOTS];
-      k := old_ctx[c].expect % SLOTS;
-      assert old_slots[p][k].state = ARRIVED & old_slots[p][k].ctx = c
-             & old_slots[p][k].seq = old_ctx[c].expect "released cell changed under egress";
+  -- Release B: commit the cell picked last cycle against the current slot state
+  if old_b_valid then
+    c := b_ctx;
+    p := b_pchunk;
+    k := b_index;
+    assert has_head(c) & old_ctx[c].chunks[old_ctx[c].expect / SLOTS] = p
+           & old_ctx[c].expect % SLOTS = k "commit of a slot other than E";
+    assert settled(old_slots[p][k].state) "commit of an unsettled slot";
+    if old_slots[p][k].state = ARRIVED then
+      assert old_slots[p][k].ctx = c & old_slots[p][k].seq = old_ctx[c].expect
+        "cell released out of order or from another flow";
       slots[p][k].state := RELEASED;
-      ctx[c].expect := old_ctx[c].expect + 1;
-      out_busy := false;
-      undefine out_ctx;
     end;
-  else
-    for d: ctx_t do
-      if !out_busy & has_head(d) then
-        p := old_ctx[d].chunks[old_ctx[d].expect / SLOTS];
-        k := old_ctx[d].expect % SLOTS;
-        if old_slots[p][k].state = ARRIVED & egress_ready then
-          assert old_slots[p][k].ctx = d & old_slots[p][k].seq = old_ctx[d].expect
-            "cell released out of order or from another flow";
-          out_busy := true;
-          out_ctx := d;
-        elsif old_slots[p][k].state = LOST then
-          -- a lost cell is stepped over, and counted in the design
-          ctx[d].expect := old_ctx[d].expect + 1;
+    ctx[c].expect := old_ctx[c].expect + 1;
+    expect_map[p][k] := false;
+
+    -- the expected slot moves on: in the chunk, to the next granted chunk,
+    -- or to a chunk granted in this cycle
+    found := false;
+    if k + 1 < SLOTS then
+      found := true;
+      next_p := p;
+      next_k := k + 1;
+    else
+      for q: pchunk_t do
+        if old_table[q].valid & old_table[q].ctx = c & old_table[q].cno = old_table[p].cno + 1 then
+          found := true;
+          next_p := q;
+          next_k := 0;
         end;
+      end;
+      if !found & NEXT_BYPASS = 1 & alloc != 0 & (alloc - 1) / NUM_PCHUNKS = c then
+        taken := true;
+        expect_map[(alloc - 1) % NUM_PCHUNKS][0] := true;
+      end;
+    end;
+    if found then
+      expect_map[next_p][next_k] := true;
+      ready[c] := settled(slots[next_p][next_k].state);
+    else
+      ready[c] := false;
+      if !taken then
+        head_missing[c] := true;
+      end;
+    end;
+    b_valid := false;
+    undefine b_ctx;
+    undefine b_pchunk;
+    undefine b_index;
+  end;
+
+  -- Release A: pick a ready context; its head chunk is the chunk with an
+  -- expected slot. One class, so nothing is picked while B is busy.
+  if !old_b_valid & egress_ready then
+    for d: ctx_t do
+      if !b_valid & old_ready[d] then
+        for q: pchunk_t do
+          for j: slot_idx_t do
+            if old_table[q].valid & old_table[q].ctx = d & old_expect[q][j] then
+              b_valid := true;
+              b_ctx := d;
+              b_pchunk := q;
+              b_index := j;
+            end;
+          end;
+        end;
+        assert b_valid "ready context without an expected slot";
       end;
     end;
   end;
@@ -259,6 +338,7 @@ begin
            & !(exists j: slot_idx_t do slots[p][j].state = FILLING endexists) then
           for j: slot_idx_t do
             assert slots[p][j].state != ARRIVED "chunk freed with an undelivered cell";
+            assert !expect_map[p][j] "chunk freed while it holds E";
             slots[p][j].state := EMPTY;
             undefine slots[p][j].ctx;
             undefine slots[p][j].seq;
@@ -282,6 +362,11 @@ begin
     table[p].cno := ctx[c].grant;
     ctx[c].chunks[ctx[c].grant] := p;
     ctx[c].grant := ctx[c].grant + 1;
+    if old_missing[c] then
+      assert !taken "grant taken twice";
+      expect_map[p][0] := true;
+      head_missing[c] := false;
+    end;
   end;
 end;
 end;
@@ -298,3 +383,23 @@ invariant "filling slot belongs to a live chunk"
   forall p: pchunk_t do forall k: slot_idx_t do
     slots[p][k].state = FILLING -> table[p].valid
   endforall endforall;
+
+invariant "the expected slot marks E of a context whose chunk is granted"
+  forall c: ctx_t do
+    (has_head(c) -> expect_map[ctx[c].chunks[ctx[c].expect / SLOTS]][ctx[c].expect % SLOTS]
+                    & !head_missing[c])
+    & ((ctx[c].expect < SEQ_END & !has_head(c)) -> head_missing[c])
+  endforall;
+
+invariant "an expected slot belongs to a live chunk at E"
+  forall p: pchunk_t do forall k: slot_idx_t do
+    expect_map[p][k] -> (table[p].valid
+                         & ctx[table[p].ctx].expect = table[p].cno * SLOTS + k)
+  endforall endforall;
+
+invariant "ready is set exactly when the expected cell has settled"
+  forall c: ctx_t do
+    (b_valid & b_ctx = c)
+    | (ready[c] = (has_head(c)
+                   & settled(slots[ctx[c].chunks[ctx[c].expect / SLOTS]][ctx[c].expect % SLOTS].state)))
+  endforall;

@@ -18,7 +18,8 @@ MODEL_RUNS := \
 MODEL_FINDINGS := \
   no_dst_hold_off:lfa_restart:DST_HOLD_OFF=0,MAX_SRC_RESETS=0,MAX_FAULTS=2 \
   no_epoch_skip:lfa_restart:EPOCH_SKIP=0,MAX_SRC_RESETS=0,MAX_FAULTS=2 \
-  no_lost_bypass:lfa_rob_pipe:LOST_BYPASS=0
+  no_lost_bypass:lfa_rob_pipe:LOST_BYPASS=0 \
+  no_next_bypass:lfa_rob_pipe:NEXT_BYPASS=0
 
 .PHONY: model model-one model-findings model-finding-one
 

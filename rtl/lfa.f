@@ -33,8 +33,11 @@ ${LFA_ROOT}/rtl/rob/lfa_rob.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_arb.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_arrive.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_cellmem.sv
+${LFA_ROOT}/rtl/rob/lfa_rob_check.sv
+${LFA_ROOT}/rtl/rob/lfa_rob_edge.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_flush.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_out.sv
+${LFA_ROOT}/rtl/rob/lfa_rob_release.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_sweep.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_pacer.sv

@@ -1,8 +1,9 @@
 // Reorder and reassembly at egress. Arriving cells are matched to their chunk
 // through the chunk table, checked against the context's window and slot state,
-// and written into the egress cell memory; the egress side walks each context's
-// head chunk in sequence order and releases whole cells, cut-through per packet,
-// while a background sweep turns a cell that is missing on evidence into a loss.
+// and written into the egress cell memory; the egress side releases each
+// context's cells in sequence order, cut-through per packet, while a background
+// sweep turns a cell that is missing on evidence into a loss. Per-context and
+// per-chunk tables live in register files inside the submodules that write them.
 
 `include "lfa_assert.svh"
 
@@ -52,48 +53,18 @@ module lfa_rob
     output rob_evt_t                                      evt_o
 );
 
-  localparam int unsigned DESC_W = $bits(slot_desc_t);
-
-
-  function automatic rslot_t slot_of(pchunk_t pchunk, logic [1:0] index);
-    return {pchunk, index};
-  endfunction
-
-  function automatic seq_t seq_max(seq_t a, seq_t b);
-    return seq_lt(a, b) ? b : a;
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // State
-  // ---------------------------------------------------------------------------
-
-  // chunk table and chunk lists
+  // Chunk table
   logic [ROB_CHUNKS-1:0] ct_valid_q, ct_valid_d;
   ctx_t [ROB_CHUNKS-1:0] ct_ctx_q, ct_ctx_d;
   chunk_no_t [ROB_CHUNKS-1:0] ct_chunk_q, ct_chunk_d;
-  pchunk_t [ROB_CHUNKS-1:0] ct_next_q, ct_next_d;
-  used_bytes_t [ROB_CHUNKS-1:0] used_q, used_d;
 
-  // contexts
-  seq_t [NUM_CTX-1:0] e_q, e_d;
-  seq_t [NUM_CTX-1:0] ev_q, ev_d;
-  pchunk_t [NUM_CTX-1:0] head_q, head_d;
-  pchunk_t [NUM_CTX-1:0] tail_q, tail_d;
-  logic [NUM_CTX-1:0] list_q, list_d;
-  logic [NUM_CTX-1:0] ready_q, ready_d;
-  logic [NUM_CTX-1:0] drop_q, drop_d;
-
-  // slots
+  // Slots and contexts
   slot_state_e [ROB_SLOTS-1:0] state_q, state_d;
+  logic [ROB_SLOTS-1:0] expect_q, expect_d;
+  logic [NUM_CTX-1:0] ready_q, ready_d;
+  logic [NUM_CTX-1:0] head_missing_q, head_missing_d;
 
-  // egress class owners
-  logic [NUM_CLASSES-1:0] own_valid_q, own_valid_d;
-  node_t [NUM_CLASSES-1:0] own_node_q, own_node_d;
-  timer_t [NUM_CLASSES-1:0] idle_cnt_q;
-  logic [NUM_CLASSES-1:0] owner_ready;
-  logic [NUM_CLASSES-1:0] idle_expired;
-
-  // write streams and header check
+  // Write streams and header check
   logic [WR_STREAMS-1:0] ws_req;
   logic [WR_STREAMS-1:0] ws_grant;
   logic [WR_STREAMS-1:0] ws_writing;
@@ -101,70 +72,63 @@ module lfa_rob
   rslot_t [WR_STREAMS-1:0] ws_slot;
   logic [WR_STREAMS-1:0][BEAT_IDX_W-1:0] ws_beat;
   ctx_t [WR_STREAMS-1:0] ws_ctx;
-  seq_t [WR_STREAMS-1:0] ws_seq;
   logic h_pick_valid;
   ctx_t h_pick_ctx;
   chunk_no_t h_pick_chunk;
-  cam_t h_pick_cam;
   logic h_valid;
   rx_cell_t h_hdr;
-  cam_t h_cam_q;
-  ctx_t h_ctx;
   rslot_t h_slot;
-  slot_state_e h_state;
-  logic h_hit;
+  logic h_accept;
+  logic h_claim;
   logic h_restart;
   logic h_epoch_bad;
   logic h_oow;
+  logic h_no_chunk;
   logic h_late;
   logic h_dup;
-  logic h_accept;
-  logic h_claim;
 
-  // edge pipeline
-  logic e1_valid_q;
-  rob_edge_t e1_q;
-  cam_t e1_cam;
-  logic [3:0] e1_mask;
-  logic e2_valid_q;
-  rob_edge_t e2_q;
-  cam_t e2_cam_q;
-  logic [3:0] e2_mask_q;
-  logic e2_live;
+  // Returned slots
   logic [3:0] e2_ret;
+  ctx_t e2_ctx;
+  pchunk_t e2_pchunk;
 
-  // loss sweep
+  // Loss sweep
+  ctx_t sw_read_ctx;
+  seq_t sw_arrival_edge;
+  seq_t sw_sent_edge;
   logic sw_visit;
   ctx_t sw_ctx;
+  // E of the visited context, named for the bound formal checkers
+  // verilator lint_off UNUSEDSIGNAL
   seq_t sw_e;
+  // verilator lint_on UNUSEDSIGNAL
   rslot_t sw_slot;
-  logic sw_waiting;
-  logic sw_expired;
   logic sw_mark;
 
-  // release
-  logic a_enable;
-  logic a_valid;
-  ctx_t a_ctx;
-  logic a_idle;
-  logic [NUM_CLASSES-1:0] class_busy;
-  logic b_valid_q;
-  logic b_idle_q;
-  ctx_t b_ctx_q;
-  rslot_t b_slot_q;
-  pchunk_t b_pchunk_q;
-  slot_desc_t b_desc;
-  slot_state_e b_state;
-  class_t b_cls;
-  node_t b_node;
-  logic b_own;
-  seq_t b_e;
+  // Release
+  logic rel_busy;
   logic b_step;
+  ctx_t b_ctx;
+  seq_t b_e;
+  rslot_t b_slot;
+  pchunk_t b_pchunk;
+  slot_state_e b_state;
+  logic b_next_valid;
+  rslot_t b_next_slot;
+  logic b_next_fresh;
   logic b_ready_next;
   logic b_push;
   out_entry_t b_entry;
+  logic b_owner_idle;
+  logic b_orphan;
+  logic desc_re;
+  rslot_t desc_slot;
+  slot_desc_t desc;
+  ctx_write_t e_write;
+  logic [NUM_CLASSES-1:0] own_valid;
+  node_t [NUM_CLASSES-1:0] own_node;
 
-  // egress queue and free
+  // Egress queue and free
   logic q_push;
   out_entry_t q_entry;
   logic [2:0] q_room;
@@ -179,12 +143,12 @@ module lfa_rob
   logic fr_valid;
   ctx_t fr_ctx;
   pchunk_t fr_pchunk;
-  logic pop_valid;
-  ctx_t pop_ctx;
   logic free_valid_q;
-  chunk_free_t free_q;
+  ctx_t free_ctx_q;
+  pchunk_t free_pchunk_q;
+  used_bytes_t free_used;
 
-  // flush
+  // Flush
   node_t fl_src;
   class_t fl_cls;
   logic [1:0] fl_index;
@@ -198,25 +162,10 @@ module lfa_rob
   logic fl_reset;
   logic fl_drop_cell;
   ctx_t fl_ctx;
-  pchunk_t fl_pchunk;
+  cam_t fl_chunk;
 
   rob_evt_t evt_d;
   rob_evt_t evt_q;
-
-  // Chunk table lookup; at most one entry can match
-  function automatic cam_t cam_lookup(logic [ROB_CHUNKS-1:0] valid, ctx_t [ROB_CHUNKS-1:0] ctxs,
-                                      chunk_no_t [ROB_CHUNKS-1:0] chunks, ctx_t ctx,
-                                      chunk_no_t chunk);
-    cam_t result;
-    result = '0;
-    for (int p = 0; p < ROB_CHUNKS; p++) begin
-      if (valid[p] && ctxs[p] == ctx && chunks[p] == chunk) begin
-        result.hit = 1'b1;
-        result.pchunk = result.pchunk | pchunk_t'(p);
-      end
-    end
-    return result;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Arrival: header lookup, checks, then beats into the cell memory
@@ -243,59 +192,48 @@ module lfa_rob
       .wr_grant_i   (ws_grant),
       .writing_o    (ws_writing),
       .done_o       (ws_complete),
-      .ctx_o        (ws_ctx),
-      .seq_o        (ws_seq)
+      .ctx_o        (ws_ctx)
   );
 
-  assign h_pick_cam = cam_lookup(ct_valid_q, ct_ctx_q, ct_chunk_q, h_pick_ctx, h_pick_chunk);
-
-  always_ff @(posedge clk_i) begin
-    if (h_pick_valid) begin
-      h_cam_q <= h_pick_cam;
-    end
-  end
-
-  // Checks in order of precedence; a table change since the lookup counts as a miss
-  assign h_ctx = voq_of(h_hdr.src, h_hdr.cls);
-  assign h_slot = slot_of(h_cam_q.pchunk, h_hdr.seq[1:0]);
-  assign h_state = state_q[h_slot];
-  assign h_hit = h_cam_q.hit && ct_valid_q[h_cam_q.pchunk] && ct_ctx_q[h_cam_q.pchunk] == h_ctx
-      && ct_chunk_q[h_cam_q.pchunk] == h_hdr.seq[SEQ_W-1:2];
-
-  always_comb begin
-    seq_t offset;
-    offset = h_hdr.seq - e_q[h_ctx];
-    h_restart = !peer_sync_i[h_hdr.src] || fl_pend[h_hdr.src];
-    h_epoch_bad = !h_restart && (h_hdr.epoch != peer_epoch_i[h_hdr.src]);
-    h_oow = !h_restart && !h_epoch_bad && (offset >= seq_t'(WINDOW_CELLS));
-  end
-
-  // A header that would take its slot, before the sweep has its say
-  assign h_claim = h_valid && !h_restart && !h_epoch_bad && !h_oow && h_hit
-      && (h_state == SLOT_EMPTY);
-
-  always_comb begin
-    h_late = 1'b0;
-    h_dup = 1'b0;
-    h_accept = 1'b0;
-    if (h_valid && !h_restart && !h_epoch_bad && !h_oow && h_hit) begin
-      h_late = (h_state == SLOT_LOST) || (sw_mark && sw_slot == h_slot);
-      h_dup = !h_late && (h_state != SLOT_EMPTY);
-      h_accept = !h_late && !h_dup;
-    end
-  end
-
-  lfa_ram_1r1w #(
-      .DEPTH(ROB_SLOTS),
-      .WIDTH(DESC_W)
-  ) u_desc (
-      .clk_i  (clk_i),
-      .we_i   (h_accept),
-      .waddr_i(h_slot),
-      .wdata_i({h_hdr.len_m1, h_hdr.first, h_hdr.last, h_hdr.aborted}),
-      .re_i   (a_valid),
-      .raddr_i(slot_of(head_q[a_ctx], e_q[a_ctx][1:0])),
-      .rdata_o(b_desc)
+  lfa_rob_check u_check (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .pick_valid_i    (h_pick_valid),
+      .pick_ctx_i      (h_pick_ctx),
+      .pick_chunk_i    (h_pick_chunk),
+      .check_valid_i   (h_valid),
+      .check_hdr_i     (h_hdr),
+      .ct_valid_i      (ct_valid_q),
+      .ct_ctx_i        (ct_ctx_q),
+      .ct_chunk_i      (ct_chunk_q),
+      .state_i         (state_q),
+      .alloc_valid_i   (alloc_valid_i),
+      .alloc_pchunk_i  (alloc_i.pchunk),
+      .peer_epoch_i    (peer_epoch_i),
+      .peer_sync_i     (peer_sync_i),
+      .pend_i          (fl_pend),
+      .mark_i          (sw_mark),
+      .mark_slot_i     (sw_slot),
+      .e_write_i       (e_write),
+      .clear_valid_i   (fl_reset),
+      .clear_ctx_i     (fl_ctx),
+      .sweep_ctx_i     (sw_read_ctx),
+      .sweep_evidence_o(sw_arrival_edge),
+      .desc_re_i       (desc_re),
+      .desc_slot_i     (desc_slot),
+      .desc_o          (desc),
+      .used_re_i       (fr_valid),
+      .used_pchunk_i   (fr_pchunk),
+      .used_o          (free_used),
+      .accept_o        (h_accept),
+      .claim_o         (h_claim),
+      .slot_o          (h_slot),
+      .restart_o       (h_restart),
+      .epoch_bad_o     (h_epoch_bad),
+      .oow_o           (h_oow),
+      .no_chunk_o      (h_no_chunk),
+      .late_o          (h_late),
+      .dup_o           (h_dup)
   );
 
   lfa_rob_cellmem u_cellmem (
@@ -313,201 +251,99 @@ module lfa_rob
   );
 
   // ---------------------------------------------------------------------------
-  // Sent edges and returned sequence numbers
+  // Sent edges, returned slots and the loss sweep
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e1_valid_q <= 1'b0;
-      e2_valid_q <= 1'b0;
-    end else begin
-      e1_valid_q <= edge_valid_i;
-      e2_valid_q <= e1_valid_q;
-    end
-  end
-
-  always_comb begin
-    e1_cam = cam_lookup(ct_valid_q, ct_ctx_q, ct_chunk_q, e1_q.ctx, e1_q.skip[SEQ_W-1:2]);
-    for (int i = 0; i < 4; i++) begin
-      e1_mask[i] = seq_lt(e1_q.skip, e1_q.sent) && (2'(i) >= e1_q.skip[1:0]) &&
-          ((e1_q.sent[SEQ_W-1:2] != e1_q.skip[SEQ_W-1:2]) || (2'(i) < e1_q.sent[1:0]));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (edge_valid_i) begin
-      e1_q <= edge_i;
-    end
-    if (e1_valid_q) begin
-      e2_q <= e1_q;
-      e2_cam_q <= e1_cam;
-      e2_mask_q <= e1_mask;
-    end
-  end
-
-  assign e2_live = e2_valid_q && !fl_pend[voq_node(e2_q.ctx)];
-
-  always_comb begin
-    logic hit;
-    hit = e2_live && e2_cam_q.hit && ct_valid_q[e2_cam_q.pchunk]
-        && ct_ctx_q[e2_cam_q.pchunk] == e2_q.ctx
-        && ct_chunk_q[e2_cam_q.pchunk] == e2_q.skip[SEQ_W-1:2];
-    for (int i = 0; i < 4; i++) begin
-      e2_ret[i] = hit && e2_mask_q[i] && state_q[slot_of(e2_cam_q.pchunk, 2'(i))] == SLOT_EMPTY &&
-          !(h_claim && h_slot == slot_of(e2_cam_q.pchunk, 2'(i)));
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Loss sweep
-  // ---------------------------------------------------------------------------
-
-  assign sw_e = e_q[sw_ctx];
-  assign sw_slot = slot_of(head_q[sw_ctx], sw_e[1:0]);
-  // Waiting on evidence: the expected slot is allocated and empty, and a later cell was sent
-  always_comb begin
-    logic allocated;
-    logic evidence;
-    allocated = list_q[sw_ctx] && ct_chunk_q[head_q[sw_ctx]] == sw_e[SEQ_W-1:2];
-    evidence = seq_lt(sw_e, ev_q[sw_ctx]);
-    sw_waiting = sw_visit && !fl_pend[voq_node(sw_ctx)] && allocated &&
-        state_q[sw_slot] == SLOT_EMPTY && evidence;
-  end
-
-  // A slot returned in the same cycle was never sent, so the return wins over the loss
-  assign sw_mark = sw_waiting && sw_expired
-      && !(e2_ret[sw_e[1:0]] && e2_cam_q.pchunk == head_q[sw_ctx]);
+  lfa_rob_edge u_edge (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .edge_valid_i    (edge_valid_i),
+      .edge_i          (edge_i),
+      .ct_valid_i      (ct_valid_q),
+      .ct_ctx_i        (ct_ctx_q),
+      .ct_chunk_i      (ct_chunk_q),
+      .state_i         (state_q),
+      .pend_i          (fl_pend),
+      .claim_i         (h_claim),
+      .claim_slot_i    (h_slot),
+      .clear_valid_i   (fl_reset),
+      .clear_ctx_i     (fl_ctx),
+      .sweep_ctx_i     (sw_read_ctx),
+      .sweep_evidence_o(sw_sent_edge),
+      .ret_o           (e2_ret),
+      .ret_ctx_o       (e2_ctx),
+      .ret_pchunk_o    (e2_pchunk)
+  );
 
   lfa_rob_sweep u_sweep (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .loss_timeout_i (cfg_i.loss_timeout),
-      .visit_valid_o  (sw_visit),
-      .visit_ctx_o    (sw_ctx),
-      .visit_e_i      (sw_e),
-      .visit_waiting_i(sw_waiting),
-      .visit_marked_i (sw_mark),
-      .expired_o      (sw_expired),
-      .forget_valid_i (fl_reset),
-      .forget_node_i  (fl_src)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Release: A picks a context, B commits its expected cell
-  // ---------------------------------------------------------------------------
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      class_busy[c] = b_valid_q && (b_ctx_q[CLASS_W-1:0] == class_t'(c));
-    end
-  end
-
-  assign a_enable = !fl_pause && (q_room > 3'(b_valid_q));
-
-  lfa_rob_arb u_arb (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .weight_i      (cfg_i.egress_weight),
-      .ready_i       (ready_q),
-      .own_valid_i   (own_valid_q),
-      .own_node_i    (own_node_q),
-      .idle_expired_i(idle_expired),
-      .class_busy_i  (class_busy),
-      .enable_i      (a_enable),
-      .sel_valid_o   (a_valid),
-      .sel_ctx_o     (a_ctx),
-      .sel_idle_o    (a_idle)
+      .loss_timeout_i(cfg_i.loss_timeout),
+      .ct_valid_i    (ct_valid_q),
+      .ct_ctx_i      (ct_ctx_q),
+      .ct_chunk_i    (ct_chunk_q),
+      .state_i       (state_q),
+      .expect_i      (expect_q),
+      .pend_i        (fl_pend),
+      .alloc_valid_i (alloc_valid_i),
+      .alloc_pchunk_i(alloc_i.pchunk),
+      .read_ctx_o    (sw_read_ctx),
+      .arrival_edge_i(sw_arrival_edge),
+      .sent_edge_i   (sw_sent_edge),
+      .ret_i         (e2_ret),
+      .ret_pchunk_i  (e2_pchunk),
+      .visit_valid_o (sw_visit),
+      .visit_ctx_o   (sw_ctx),
+      .visit_e_o     (sw_e),
+      .visit_slot_o  (sw_slot),
+      .mark_o        (sw_mark)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-    end else begin
-      b_valid_q <= a_valid;
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Release
+  // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i) begin
-    if (a_valid) begin
-      b_idle_q <= a_idle;
-      b_ctx_q <= a_ctx;
-      b_slot_q <= slot_of(head_q[a_ctx], e_q[a_ctx][1:0]);
-      b_pchunk_q <= head_q[a_ctx];
-    end
-  end
+  lfa_rob_release u_release (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .weight_i            (cfg_i.egress_weight),
+      .owner_idle_timeout_i(cfg_i.owner_idle_timeout),
+      .ready_i             (ready_q),
+      .ct_valid_i          (ct_valid_q),
+      .ct_ctx_i            (ct_ctx_q),
+      .ct_chunk_i          (ct_chunk_q),
+      .state_i             (state_q),
+      .expect_i            (expect_q),
+      .alloc_valid_i       (alloc_valid_i),
+      .alloc_i             (alloc_i),
+      .room_i              (q_room),
+      .pause_i             (fl_pause),
+      .own_clear_i         (fl_push),
+      .own_clear_cls_i     (fl_cls),
+      .desc_re_o           (desc_re),
+      .desc_slot_o         (desc_slot),
+      .desc_i              (desc),
+      .e_write_o           (e_write),
+      .busy_o              (rel_busy),
+      .b_step_o            (b_step),
+      .b_ctx_o             (b_ctx),
+      .b_e_o               (b_e),
+      .b_slot_o            (b_slot),
+      .b_pchunk_o          (b_pchunk),
+      .b_state_o           (b_state),
+      .next_valid_o        (b_next_valid),
+      .next_slot_o         (b_next_slot),
+      .next_fresh_o        (b_next_fresh),
+      .push_o              (b_push),
+      .entry_o             (b_entry),
+      .own_valid_o         (own_valid),
+      .own_node_o          (own_node),
+      .owner_idle_o        (b_owner_idle),
+      .orphan_o            (b_orphan)
+  );
 
-  assign b_state = state_q[b_slot_q];
-  assign b_cls = voq_class(b_ctx_q);
-  assign b_node = voq_node(b_ctx_q);
-  assign b_own = own_valid_q[b_cls] && own_node_q[b_cls] == b_node;
-  assign b_e = e_q[b_ctx_q];
-  assign b_step = b_valid_q && !b_idle_q;
-
-  // Commit decision
-  always_comb begin
-    b_entry = '0;
-    b_entry.op = OUT_NONE;
-    b_entry.slot = b_slot_q;
-    b_entry.len_m1 = b_desc.len_m1;
-    b_entry.cls = b_cls;
-    b_entry.src = b_node;
-    b_entry.free = b_step && (b_e[1:0] == 2'd3);
-    b_entry.free_ctx = b_ctx_q;
-    b_entry.free_pchunk = b_pchunk_q;
-    if (b_valid_q && b_idle_q) begin
-      b_entry.op   = OUT_NULL;
-      b_entry.last = 1'b1;
-      b_entry.cut  = 1'b1;
-    end else if (b_step && b_state == SLOT_LOST && b_own) begin
-      b_entry.op   = OUT_NULL;
-      b_entry.last = 1'b1;
-      b_entry.cut  = 1'b1;
-    end else if (b_step && b_state == SLOT_ARRIVED && (b_own || b_desc.first)) begin
-      b_entry.op   = OUT_DATA;
-      b_entry.last = b_desc.last || b_desc.aborted;
-      b_entry.cut  = b_desc.aborted;
-    end
-    b_push = b_valid_q && (b_entry.op != OUT_NONE || b_entry.free);
-  end
-
-  // Ready again after this cell: the next slot, in this chunk or at the start of
-  // the next one in the list, has already settled
-  always_comb begin
-    logic [1:0] next_index;
-    pchunk_t next_head;
-    next_index = b_e[1:0] + 2'd1;
-    next_head  = head_d[b_ctx_q];
-    if (next_index != 2'd0) begin
-      b_ready_next = slot_done(state_d[slot_of(b_pchunk_q, next_index)]);
-    end else begin
-      b_ready_next = list_d[b_ctx_q] && ct_valid_q[next_head]
-          && ct_chunk_q[next_head] == b_e[SEQ_W-1:2] + chunk_no_t'(1)
-          && slot_done(state_d[slot_of(next_head, 2'd0)]);
-    end
-  end
-
-  // Owner idle timers
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      owner_ready[c] = ready_q[voq_of(own_node_q[c], class_t'(c))];
-      idle_expired[c] = own_valid_q[c] && !owner_ready[c]
-          && (idle_cnt_q[c] >= cfg_i.owner_idle_timeout);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      idle_cnt_q <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (!own_valid_q[c] || owner_ready[c] || (b_step && b_cls == class_t'(c))) begin
-          idle_cnt_q[c] <= '0;
-        end else if (idle_cnt_q[c] != '1) begin
-          idle_cnt_q[c] <= idle_cnt_q[c] + timer_t'(1);
-        end
-      end
-    end
-  end
+  // Ready again after this cell: the next slot has already settled
+  assign b_ready_next = b_next_valid && !b_next_fresh && slot_done(state_d[b_next_slot]);
 
   // ---------------------------------------------------------------------------
   // Egress queue, reader and host port
@@ -552,14 +388,10 @@ module lfa_rob
       .m_axis_tuser_o (m_axis_tuser_o)
   );
 
-  // The head moves on when the expected number leaves a chunk, but the chunk
-  // itself is cleared and returned only once its last cell has been read.
-  assign pop_valid = (b_step && b_e[1:0] == 2'd3) || fl_free;
-  assign pop_ctx = fl_free ? fl_ctx : b_ctx_q;
-
+  // A chunk is cleared and returned only once its last cell has been read
   assign fr_valid = out_free_valid || fl_free;
   assign fr_ctx = fl_free ? fl_ctx : out_free_ctx;
-  assign fr_pchunk = fl_free ? fl_pchunk : out_free_pchunk;
+  assign fr_pchunk = fl_free ? fl_chunk.pchunk : out_free_pchunk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -571,32 +403,46 @@ module lfa_rob
 
   always_ff @(posedge clk_i) begin
     if (fr_valid) begin
-      free_q.ctx <= fr_ctx;
-      free_q.pchunk <= fr_pchunk;
-      free_q.used_bytes <= used_q[fr_pchunk];
+      free_ctx_q <= fr_ctx;
+      free_pchunk_q <= fr_pchunk;
     end
   end
 
   assign free_valid_o = free_valid_q;
-  assign free_o = free_q;
+  assign free_o.ctx = free_ctx_q;
+  assign free_o.pchunk = free_pchunk_q;
+  assign free_o.used_bytes = free_used;
 
   // ---------------------------------------------------------------------------
   // Restart flush
   // ---------------------------------------------------------------------------
 
   assign fl_ctx = voq_of(fl_src, fl_cls);
-  assign fl_pchunk = head_q[fl_ctx];
+
+  // The source's chunks are found in the chunk table; E has passed the slots
+  // of the head chunk that lie below its expected slot
+  always_comb begin
+    logic [SLOTS_PER_CHUNK-1:0] bits;
+    fl_chunk = '0;
+    for (int p = ROB_CHUNKS - 1; p >= 0; p--) begin
+      if (ct_valid_q[p] && ct_ctx_q[p] == fl_ctx) begin
+        fl_chunk.hit = 1'b1;
+        fl_chunk.pchunk = pchunk_t'(p);
+      end
+    end
+    bits = expect_q[slot_of(fl_chunk.pchunk, 2'd0)+:SLOTS_PER_CHUNK];
+    fl_unreleased = state_q[slot_of(fl_chunk.pchunk, fl_index)] == SLOT_ARRIVED &&
+        !((|bits) && fl_index < expect_index(bits));
+  end
 
   always_comb begin
-    fl_quiet = !b_valid_q && q_idle;
+    fl_quiet = !rel_busy && q_idle;
     for (int w = 0; w < WR_STREAMS; w++) begin
       if (ws_writing[w] && voq_node(ws_ctx[w]) == fl_src) begin
         fl_quiet = 1'b0;
       end
     end
-    fl_owner = own_valid_q[fl_cls] && own_node_q[fl_cls] == fl_src;
-    fl_unreleased = state_q[slot_of(fl_pchunk, fl_index)] == SLOT_ARRIVED &&
-        !seq_lt({ct_chunk_q[fl_pchunk], fl_index}, e_q[fl_ctx]);
+    fl_owner = own_valid[fl_cls] && own_node[fl_cls] == fl_src;
   end
 
   lfa_rob_flush u_flush (
@@ -613,7 +459,7 @@ module lfa_rob
       .quiet_i      (fl_quiet),
       .owner_i      (fl_owner),
       .room_i       (q_room != '0),
-      .chunks_i     (list_q[fl_ctx]),
+      .chunks_i     (fl_chunk.hit),
       .unreleased_i (fl_unreleased),
       .push_o       (fl_push),
       .free_o       (fl_free),
@@ -641,7 +487,7 @@ module lfa_rob
     end
     for (int i = 0; i < 4; i++) begin
       if (e2_ret[i]) begin
-        state_d[slot_of(e2_cam_q.pchunk, 2'(i))] = SLOT_RETURNED;
+        state_d[slot_of(e2_pchunk, 2'(i))] = SLOT_RETURNED;
       end
     end
     if (fr_valid) begin
@@ -651,114 +497,58 @@ module lfa_rob
     end
   end
 
-  // Chunk table, chunk lists and bytes per chunk
+  // Chunk table, expected slots and missing heads
   always_comb begin
     ct_valid_d = ct_valid_q;
     ct_ctx_d = ct_ctx_q;
     ct_chunk_d = ct_chunk_q;
-    ct_next_d = ct_next_q;
-    used_d = used_q;
-    head_d = head_q;
-    tail_d = tail_q;
-    list_d = list_q;
-    if (h_accept) begin
-      used_d[h_cam_q.pchunk] = used_q[h_cam_q.pchunk] + used_bytes_t'(h_hdr.len_m1)
-          + used_bytes_t'(1);
-    end
+    expect_d = expect_q;
+    head_missing_d = head_missing_q;
     if (fr_valid) begin
       ct_valid_d[fr_pchunk] = 1'b0;
+      expect_d[slot_of(fr_pchunk, 2'd0)+:SLOTS_PER_CHUNK] = '0;
     end
-    if (pop_valid) begin
-      if (head_q[pop_ctx] == tail_q[pop_ctx]) begin
-        list_d[pop_ctx] = 1'b0;
+    if (b_step) begin
+      expect_d[b_slot] = 1'b0;
+      if (b_next_valid) begin
+        expect_d[b_next_slot] = 1'b1;
       end else begin
-        head_d[pop_ctx] = ct_next_q[head_q[pop_ctx]];
+        head_missing_d[b_ctx] = 1'b1;
       end
     end
     if (alloc_valid_i) begin
       ct_valid_d[alloc_i.pchunk] = 1'b1;
-      ct_ctx_d[alloc_i.pchunk] = alloc_i.ctx;
+      ct_ctx_d[alloc_i.pchunk]   = alloc_i.ctx;
       ct_chunk_d[alloc_i.pchunk] = alloc_i.chunk_no;
-      used_d[alloc_i.pchunk] = '0;
-      if (list_d[alloc_i.ctx]) begin
-        ct_next_d[tail_d[alloc_i.ctx]] = alloc_i.pchunk;
-      end else begin
-        head_d[alloc_i.ctx] = alloc_i.pchunk;
-        list_d[alloc_i.ctx] = 1'b1;
+      if (head_missing_q[alloc_i.ctx]) begin
+        expect_d[slot_of(alloc_i.pchunk, 2'd0)] = 1'b1;
+        head_missing_d[alloc_i.ctx] = 1'b0;
       end
-      tail_d[alloc_i.ctx] = alloc_i.pchunk;
+    end
+    if (fl_reset) begin
+      head_missing_d[fl_ctx] = 1'b1;
     end
   end
 
-  // Context records
+  // Ready bits
   always_comb begin
-    e_d = e_q;
-    ev_d = ev_q;
     ready_d = ready_q;
-    drop_d = drop_q;
-    own_valid_d = own_valid_q;
-    own_node_d = own_node_q;
-
-    // evidence edges
-    if (h_accept) begin
-      ev_d[h_ctx] = seq_max(ev_d[h_ctx], h_hdr.seq + seq_t'(1));
-    end
-    if (e2_live) begin
-      ev_d[e2_q.ctx] = seq_max(ev_d[e2_q.ctx], e2_q.sent);
-    end
-
-    // expected cell settled
     for (int w = 0; w < WR_STREAMS; w++) begin
-      if (ws_complete[w] && list_q[ws_ctx[w]]
-          && head_q[ws_ctx[w]] == ws_slot[w][ROB_SLOT_W-1:2]
-          && e_q[ws_ctx[w]] == ws_seq[w]) begin
+      if (ws_complete[w] && expect_q[ws_slot[w]]) begin
         ready_d[ws_ctx[w]] = 1'b1;
       end
     end
     if (sw_mark) begin
       ready_d[sw_ctx] = 1'b1;
     end
-    if (list_q[e2_q.ctx] && head_q[e2_q.ctx] == e2_cam_q.pchunk && e2_ret[e_q[e2_q.ctx][1:0]]) begin
-      ready_d[e2_q.ctx] = 1'b1;
+    if (|(e2_ret & expect_q[slot_of(e2_pchunk, 2'd0)+:SLOTS_PER_CHUNK])) begin
+      ready_d[e2_ctx] = 1'b1;
     end
-
-    // commit
     if (b_step) begin
-      e_d[b_ctx_q] = b_e + seq_t'(1);
-      ready_d[b_ctx_q] = b_ready_next;
+      ready_d[b_ctx] = b_ready_next;
     end
-    if (b_valid_q && b_idle_q) begin
-      own_valid_d[b_cls] = 1'b0;
-      drop_d[b_ctx_q] = 1'b1;
-    end else if (b_step && b_state == SLOT_LOST) begin
-      own_valid_d[b_cls] = own_valid_q[b_cls] && !b_own;
-      drop_d[b_ctx_q] = 1'b1;
-    end else if (b_step && b_state == SLOT_ARRIVED) begin
-      if (b_own) begin
-        own_valid_d[b_cls] = !(b_desc.last || b_desc.aborted);
-      end else if (b_desc.first) begin
-        drop_d[b_ctx_q] = 1'b0;
-        own_valid_d[b_cls] = !(b_desc.last || b_desc.aborted);
-        own_node_d[b_cls] = b_node;
-      end else begin
-        drop_d[b_ctx_q] = 1'b1;
-      end
-    end
-
-    // flush
-    if (fl_push) begin
-      own_valid_d[fl_cls] = 1'b0;
-    end
-    if (fl_free) begin
+    if (fl_free || fl_reset) begin
       ready_d[fl_ctx] = 1'b0;
-    end
-    if (fl_reset) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        e_d[voq_of(fl_src, class_t'(c))] = '0;
-        ev_d[voq_of(fl_src, class_t'(c))] = '0;
-        ready_d[voq_of(fl_src, class_t'(c))] = 1'b0;
-        drop_d[voq_of(fl_src, class_t'(c))] = 1'b0;
-      end
     end
   end
 
@@ -767,39 +557,23 @@ module lfa_rob
       ct_valid_q <= '0;
       ct_ctx_q <= '0;
       ct_chunk_q <= '0;
-      ct_next_q <= '0;
-      used_q <= '0;
-      e_q <= '0;
-      ev_q <= '0;
-      head_q <= '0;
-      tail_q <= '0;
-      list_q <= '0;
-      ready_q <= '0;
-      drop_q <= '0;
       state_q <= '{default: SLOT_EMPTY};
-      own_valid_q <= '0;
-      own_node_q <= '0;
+      expect_q <= '0;
+      ready_q <= '0;
+      head_missing_q <= '1;
     end else begin
       ct_valid_q <= ct_valid_d;
       ct_ctx_q <= ct_ctx_d;
       ct_chunk_q <= ct_chunk_d;
-      ct_next_q <= ct_next_d;
-      used_q <= used_d;
-      e_q <= e_d;
-      ev_q <= ev_d;
-      head_q <= head_d;
-      tail_q <= tail_d;
-      list_q <= list_d;
-      ready_q <= ready_d;
-      drop_q <= drop_d;
       state_q <= state_d;
-      own_valid_q <= own_valid_d;
-      own_node_q <= own_node_d;
+      expect_q <= expect_d;
+      ready_q <= ready_d;
+      head_missing_q <= head_missing_d;
     end
   end
 
-  assign owner_valid_o = own_valid_q;
-  assign owner_node_o  = own_node_q;
+  assign owner_valid_o = own_valid;
+  assign owner_node_o  = own_node;
 
   // ---------------------------------------------------------------------------
   // Events
@@ -807,17 +581,15 @@ module lfa_rob
 
   always_comb begin
     evt_d = '0;
-    if (h_valid) begin
-      evt_d.restart_drop = h_restart;
-      evt_d.epoch_drop = h_epoch_bad;
-      evt_d.out_of_window = h_oow;
-      evt_d.no_chunk = !h_restart && !h_epoch_bad && !h_oow && !h_hit;
-      evt_d.late_drop = h_late;
-      evt_d.duplicate = h_dup;
-    end
+    evt_d.restart_drop = h_restart;
+    evt_d.epoch_drop = h_epoch_bad;
+    evt_d.out_of_window = h_oow;
+    evt_d.no_chunk = h_no_chunk;
+    evt_d.late_drop = h_late;
+    evt_d.duplicate = h_dup;
     evt_d.lost_cell = sw_mark;
     if (b_push && b_entry.op == OUT_DATA) begin
-      evt_d.cell_out[b_cls] = 1'b1;
+      evt_d.cell_out[b_entry.cls] = 1'b1;
     end
 
     // Every packet end counts, a null beat that cuts a packet short included
@@ -825,8 +597,8 @@ module lfa_rob
       evt_d.pkt_out[q_entry.cls] = 1'b1;
     end
     evt_d.cut_short   = (b_push && b_entry.cut) || fl_push;
-    evt_d.owner_idle  = b_valid_q && b_idle_q;
-    evt_d.orphan_drop = b_step && b_state == SLOT_ARRIVED && !b_own && !b_desc.first;
+    evt_d.owner_idle  = b_owner_idle;
+    evt_d.orphan_drop = b_orphan;
     evt_d.flush_drop  = fl_drop_cell;
   end
 
@@ -849,14 +621,6 @@ module lfa_rob
   end
 
   `LFA_ASSERT(a_alloc_unused, !alloc_valid_i || !ct_valid_q[alloc_i.pchunk], clk_i, rst_ni)
-  `LFA_ASSERT(
-      a_alloc_in_order,
-      !(alloc_valid_i && list_q[alloc_i.ctx]) || alloc_i.chunk_no == ct_chunk_q[tail_q[alloc_i.ctx]] + chunk_no_t'(1),
-      clk_i, rst_ni)
-  `LFA_ASSERT(
-      a_pop_head,
-      !pop_valid || (list_q[pop_ctx] && head_q[pop_ctx] == (fl_free ? fl_pchunk : b_pchunk_q)),
-      clk_i, rst_ni)
   `LFA_ASSERT(a_free_valid, !fr_valid || ct_valid_q[fr_pchunk], clk_i, rst_ni)
   `LFA_ASSERT(a_free_not_filling, !fr_valid || (state_q[slot_of(fr_pchunk, 2'd0
               )] != SLOT_FILLING && state_q[slot_of(fr_pchunk, 2'd1
@@ -864,27 +628,95 @@ module lfa_rob
               )] != SLOT_FILLING && state_q[slot_of(fr_pchunk, 2'd3)] != SLOT_FILLING), clk_i,
               rst_ni)
   `LFA_ASSERT(a_one_free, !(out_free_valid && fl_free), clk_i, rst_ni)
-  `LFA_ASSERT(a_commit_settled, !b_step || slot_done(b_state), clk_i, rst_ni)
   `LFA_ASSERT(a_flush_one_push, !(fl_push && b_push), clk_i, rst_ni)
-  `LFA_ASSERT(a_ready_settled, !b_step || ready_q[b_ctx_q], clk_i, rst_ni)
+  `LFA_ASSERT(a_ready_settled, !b_step || ready_q[b_ctx], clk_i, rst_ni)
+  `LFA_ASSERT(a_commit_expected, !b_step || expect_q[b_slot], clk_i, rst_ni)
+  `LFA_ASSERT(
+      a_commit_head,
+      !b_step || (ct_valid_q[b_pchunk] && ct_ctx_q[b_pchunk] == b_ctx && ct_chunk_q[b_pchunk] == b_e[SEQ_W-1:2] && b_slot == slot_of(
+      b_pchunk, b_e[1:0])), clk_i, rst_ni)
+  `LFA_ASSERT(a_alloc_head_clash,
+              !(alloc_valid_i && head_missing_q[alloc_i.ctx] && b_step && b_ctx == alloc_i.ctx),
+              clk_i, rst_ni)
+  `LFA_ASSERT(a_expect_set_free,
+              !(b_next_valid && fr_valid && b_next_slot[ROB_SLOT_W-1:2] == fr_pchunk), clk_i,
+              rst_ni)
 
 `ifndef SYNTHESIS
-  // The ready bit is kept by events only; the sweep's context is checked against its definition
-  logic sw_ready_now;
-  logic sw_head_current;
-  assign sw_head_current = list_q[sw_ctx] && ct_chunk_q[head_q[sw_ctx]] == sw_e[SEQ_W-1:2];
-  assign sw_ready_now = sw_head_current && slot_done(state_q[sw_slot]);
+  // Chunks of a context come in order: with its head granted, the chunk before
+  // a new grant is still held
+  logic alloc_before_hit;
+  logic alloc_same_hit;
+  assign alloc_before_hit = cam_hit(
+      ct_valid_q, ct_ctx_q, ct_chunk_q, alloc_i.ctx, alloc_i.chunk_no - chunk_no_t'(1)
+  );
+  assign alloc_same_hit = cam_hit(ct_valid_q, ct_ctx_q, ct_chunk_q, alloc_i.ctx, alloc_i.chunk_no);
+  `LFA_ASSERT(
+      a_alloc_in_order,
+      !alloc_valid_i || head_missing_q[alloc_i.ctx] || alloc_before_hit || (b_step && b_ctx == alloc_i.ctx && b_next_fresh),
+      clk_i, rst_ni)
+  `LFA_ASSERT(a_alloc_unique, !alloc_valid_i || !alloc_same_hit, clk_i, rst_ni)
+
+  // A context that holds no chunk is waiting for the grant of its head chunk
+  logic alloc_ctx_held;
+  always_comb begin
+    alloc_ctx_held = 1'b0;
+    for (int p = 0; p < ROB_CHUNKS; p++) begin
+      alloc_ctx_held = alloc_ctx_held || (ct_valid_q[p] && ct_ctx_q[p] == alloc_i.ctx);
+    end
+  end
+  `LFA_ASSERT(a_alloc_head_missing,
+              !alloc_valid_i || alloc_ctx_held || head_missing_q[alloc_i.ctx], clk_i, rst_ni)
+
+  // The ready bit is kept by events only; the sweep's visit checks it against
+  // its definition, except while the context is being committed
   `LFA_ASSERT(a_ready_exact,
-              !sw_visit || (b_valid_q && b_ctx_q == sw_ctx) || ready_q[sw_ctx] == sw_ready_now,
-              clk_i, rst_ni)
+              !sw_visit || (rel_busy && b_ctx == sw_ctx) || ready_q[sw_ctx] == slot_done(
+              state_q[sw_slot]), clk_i, rst_ni)
+
+  // A loss is marked no earlier than the loss timeout after the evidence for
+  // the expected cell appeared, taken from the submodules' reference copies
+  logic [31:0] now_q;
+  logic [NUM_CTX-1:0] evidence_q;
+  seq_t [NUM_CTX-1:0] e_seen_q;
+  logic [NUM_CTX-1:0][31:0] wait_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+      evidence_q <= '0;
+      e_seen_q <= '0;
+      wait_start_q <= '0;
+    end else begin
+      now_q <= now_q + 32'd1;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        logic evidence;
+        seq_t e;
+        e = u_check.e_model_q[c];
+        evidence = seq_lt(e, u_check.evidence_model_q[c]) || seq_lt(e, u_edge.sent_model_q[c]);
+        if (evidence && !(evidence_q[c] && e_seen_q[c] == e)) begin
+          wait_start_q[c] <= now_q;
+        end
+        evidence_q[c] <= evidence;
+        e_seen_q[c]   <= e;
+      end
+    end
+  end
+
+  `LFA_ASSERT(
+      a_loss_not_early,
+      !sw_mark || (evidence_q[sw_ctx] && now_q - wait_start_q[sw_ctx] >= 32'(cfg_i.loss_timeout)),
+      clk_i, rst_ni)
+  `LFA_ASSERT(a_expect_head, !sw_visit || !head_missing_q[sw_ctx], clk_i, rst_ni)
 `endif
 
   `LFA_ASSERT_KNOWN(a_out_known, {rxs_ready_o, free_valid_o, flush_done_o, owner_valid_o, evt_o,
                                   m_axis_tvalid_o}, clk_i, rst_ni)
   `LFA_COVER(c_late_same_cycle, h_late && sw_mark && sw_slot == h_slot, clk_i, rst_ni)
-  `LFA_COVER(c_return_in_packet, b_step && b_state == SLOT_RETURNED && b_own, clk_i, rst_ni)
-  `LFA_COVER(c_class_insert, a_valid && voq_class(a_ctx) == 2'd3 && |own_valid_q[2:0], clk_i,
-             rst_ni)
-  `LFA_COVER(c_owner_idle, b_valid_q && b_idle_q, clk_i, rst_ni)
+  `LFA_COVER(c_return_in_packet, b_step && b_state == SLOT_RETURNED && own_valid[voq_class(b_ctx)],
+             clk_i, rst_ni)
+  `LFA_COVER(c_next_granted_now, b_next_valid && b_next_fresh, clk_i, rst_ni)
+  `LFA_COVER(c_both_streams_done, &ws_complete, clk_i, rst_ni)
+  `LFA_COVER(c_owner_idle, b_owner_idle, clk_i, rst_ni)
 
 endmodule

@@ -34,8 +34,7 @@ module lfa_rob_arrive
     // cells being written and cells completed
     output logic      [WR_STREAMS-1:0]                 writing_o,
     output logic      [WR_STREAMS-1:0]                 done_o,
-    output ctx_t      [WR_STREAMS-1:0]                 ctx_o,
-    output seq_t      [WR_STREAMS-1:0]                 seq_o
+    output ctx_t      [WR_STREAMS-1:0]                 ctx_o
 );
 
   localparam int unsigned BYTE_IDX_W = $clog2(BEAT_BYTES);
@@ -45,7 +44,6 @@ module lfa_rob_arrive
   logic [WR_STREAMS-1:0][BEAT_IDX_W-1:0] beat_q;
   logic [WR_STREAMS-1:0][BEAT_IDX_W-1:0] final_q;
   ctx_t [WR_STREAMS-1:0] ctx_q;
-  seq_t [WR_STREAMS-1:0] seq_q;
   logic [WR_STREAMS-1:0] xfer;
   logic [WR_STREAMS-1:0] waiting;
   logic pick_stream;
@@ -103,7 +101,6 @@ module lfa_rob_arrive
   assign wr_slot_o = slot_q;
   assign wr_beat_o = beat_q;
   assign ctx_o = ctx_q;
-  assign seq_o = seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,7 +143,6 @@ module lfa_rob_arrive
         slot_q[w]  <= accept_slot_i;
         final_q[w] <= BEAT_IDX_W'(check_hdr_q.len_m1 >> BYTE_IDX_W);
         ctx_q[w]   <= voq_of(check_hdr_q.src, check_hdr_q.cls);
-        seq_q[w]   <= check_hdr_q.seq;
       end
     end
   end

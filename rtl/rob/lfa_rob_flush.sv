@@ -1,7 +1,7 @@
 // Restart flush of one source at a time. Egress is paused until every cell
 // already committed has left and the source's last cell in flight is written;
 // then its open packets are cut, its chunks freed slot by slot and its
-// context records cleared before flush_done.
+// context records cleared, one class per cycle, before flush_done.
 
 `include "lfa_assert.svh"
 
@@ -106,7 +106,10 @@ module lfa_rob_flush
           end
         end
         FL_RESET: begin
-          state_q <= FL_DONE;
+          cls_q <= cls_q + class_t'(1);
+          if (cls_q == class_t'(NUM_CLASSES - 1)) begin
+            state_q <= FL_DONE;
+          end
         end
         default: begin
           done_q  <= 1'b1;

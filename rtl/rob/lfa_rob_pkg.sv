@@ -68,11 +68,18 @@ package lfa_rob_pkg;
     pchunk_t pchunk;
   } cam_t;
 
-  // Loss sweep record per context: the expected number it waits on and since when
+  // Loss sweep record per chunk: the slot it waits on and since when
   typedef struct packed {
-    seq_t   wait_e;
-    timer_t since;
+    logic [1:0] wait_index;
+    timer_t     since;
   } stamp_t;
+
+  // Write of one entry of a per-context table
+  typedef struct packed {
+    logic valid;
+    ctx_t ctx;
+    seq_t value;
+  } ctx_write_t;
 
   // Egress beat on its way to the host port
   typedef struct packed {
@@ -91,6 +98,51 @@ package lfa_rob_pkg;
 
   function automatic logic slot_done(slot_state_e state);
     return state == SLOT_ARRIVED || state == SLOT_LOST || state == SLOT_RETURNED;
+  endfunction
+
+  function automatic rslot_t slot_of(pchunk_t pchunk, logic [1:0] index);
+    return {pchunk, index};
+  endfunction
+
+  function automatic seq_t seq_max(seq_t a, seq_t b);
+    return seq_lt(a, b) ? b : a;
+  endfunction
+
+  // Chunk table match; at most one entry can hold a (context, chunk number) pair
+  function automatic cam_t cam_lookup(logic [ROB_CHUNKS-1:0] valid, ctx_t [ROB_CHUNKS-1:0] ctxs,
+                                      chunk_no_t [ROB_CHUNKS-1:0] chunks, ctx_t ctx,
+                                      chunk_no_t chunk);
+    cam_t result;
+    result = '0;
+    for (int p = 0; p < ROB_CHUNKS; p++) begin
+      if (valid[p] && ctxs[p] == ctx && chunks[p] == chunk) begin
+        result.hit = 1'b1;
+        result.pchunk = result.pchunk | pchunk_t'(p);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic cam_hit(logic [ROB_CHUNKS-1:0] valid, ctx_t [ROB_CHUNKS-1:0] ctxs,
+                                   chunk_no_t [ROB_CHUNKS-1:0] chunks, ctx_t ctx, chunk_no_t chunk);
+    logic hit;
+    hit = 1'b0;
+    for (int p = 0; p < ROB_CHUNKS; p++) begin
+      hit = hit | (valid[p] && ctxs[p] == ctx && chunks[p] == chunk);
+    end
+    return hit;
+  endfunction
+
+  // Index of the expected slot in a chunk's four bits of the expected-slot map
+  function automatic logic [1:0] expect_index(logic [SLOTS_PER_CHUNK-1:0] bits);
+    logic [1:0] index;
+    index = '0;
+    for (int i = 0; i < SLOTS_PER_CHUNK; i++) begin
+      if (bits[i]) begin
+        index = index | 2'(i);
+      end
+    end
+    return index;
   endfunction
 
 endpackage

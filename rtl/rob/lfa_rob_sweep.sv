@@ -1,7 +1,7 @@
-// Loss sweep timer: visits one context per cycle and keeps, per context, the
-// cycle at which it was first seen waiting on the same expected cell.
-// lfa_rob decides whether a context is waiting; this module says whether it
-// has waited for the loss timeout.
+// Loss sweep: visits one physical chunk per cycle. In V0 it reads the chunk's
+// stamp and asks for the evidence of the context in the chunk table; in V1 the
+// chunk's bit in the expected-slot map gives E of that context, and the slot is
+// marked lost once the context has waited on evidence for the loss timeout.
 
 `include "lfa_assert.svh"
 
@@ -9,97 +9,129 @@ module lfa_rob_sweep
   import lfa_pkg::*;
   import lfa_rob_pkg::*;
 (
-    input  logic   clk_i,
+    input  logic                         clk_i,
     // The assertions' disable clause reads the reset synchronously
     // verilator lint_off SYNCASYNCNET
-    input  logic   rst_ni,
+    input  logic                         rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  timer_t loss_timeout_i,
-    // context under evaluation this cycle
-    output logic   visit_valid_o,
-    output ctx_t   visit_ctx_o,
-    input  seq_t   visit_e_i,
-    input  logic   visit_waiting_i,
-    input  logic   visit_marked_i,
-    output logic   expired_o,
-    // contexts whose record was cleared by a flush
-    input  logic   forget_valid_i,
-    input  node_t  forget_node_i
+    input  timer_t                       loss_timeout_i,
+    input  logic        [ROB_CHUNKS-1:0] ct_valid_i,
+    input  ctx_t        [ROB_CHUNKS-1:0] ct_ctx_i,
+    input  chunk_no_t   [ROB_CHUNKS-1:0] ct_chunk_i,
+    input  slot_state_e [ ROB_SLOTS-1:0] state_i,
+    input  logic        [ ROB_SLOTS-1:0] expect_i,
+    input  logic        [ NUM_NODES-1:0] pend_i,
+    input  logic                         alloc_valid_i,
+    input  pchunk_t                      alloc_pchunk_i,
+    // evidence of the context read in V0, valid in V1
+    output ctx_t                         read_ctx_o,
+    input  seq_t                         arrival_edge_i,
+    input  seq_t                         sent_edge_i,
+    // slots returned this cycle
+    input  logic        [           3:0] ret_i,
+    input  pchunk_t                      ret_pchunk_i,
+    // visit in V1
+    output logic                         visit_valid_o,
+    output ctx_t                         visit_ctx_o,
+    output seq_t                         visit_e_o,
+    output rslot_t                       visit_slot_o,
+    output logic                         mark_o
 );
-
 
   localparam int unsigned STAMP_W = $bits(stamp_t);
 
-  ctx_t ptr_q;
-  ctx_t visit_ctx_q;
-  logic visit_valid_q;
+  pchunk_t ptr_q;
+  pchunk_t v1_pchunk_q;
+  ctx_t v1_ctx_q;
+  logic v1_valid_q;
   timer_t now_q;
-  logic [NUM_CTX-1:0] stamped_q;
+  logic [ROB_CHUNKS-1:0] stamped_q;
   stamp_t stamp_rd;
   stamp_t stamp_wr;
   logic stamp_we;
+
+  logic [SLOTS_PER_CHUNK-1:0] bits;
+  logic [1:0] index;
+  logic live;
+  logic evidence;
+  logic waiting;
   logic same_wait;
-  logic [NUM_CTX-1:0] forget_mask;
+  logic expired;
+
+  // V0
+  assign read_ctx_o = ct_ctx_i[ptr_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ptr_q <= '0;
-      visit_ctx_q <= '0;
-      visit_valid_q <= 1'b0;
+      v1_pchunk_q <= '0;
+      v1_ctx_q <= '0;
+      v1_valid_q <= 1'b0;
       now_q <= '0;
     end else begin
-      ptr_q <= ptr_q + ctx_t'(1);
-      visit_ctx_q <= ptr_q;
-      visit_valid_q <= 1'b1;
+      ptr_q <= ptr_q + pchunk_t'(1);
+      v1_pchunk_q <= ptr_q;
+      v1_ctx_q <= ct_ctx_i[ptr_q];
+      v1_valid_q <= 1'b1;
       now_q <= now_q + timer_t'(1);
     end
   end
 
   lfa_ram_1r1w #(
-      .DEPTH(NUM_CTX),
+      .DEPTH(ROB_CHUNKS),
       .WIDTH(STAMP_W)
   ) u_stamp (
       .clk_i  (clk_i),
       .we_i   (stamp_we),
-      .waddr_i(visit_ctx_q),
+      .waddr_i(v1_pchunk_q),
       .wdata_i(stamp_wr),
       .re_i   (1'b1),
       .raddr_i(ptr_q),
       .rdata_o(stamp_rd)
   );
 
-  // Wait bookkeeping
-  assign visit_valid_o = visit_valid_q;
-  assign visit_ctx_o = visit_ctx_q;
-  assign same_wait = visit_valid_q && stamped_q[visit_ctx_q] && (stamp_rd.wait_e == visit_e_i);
-  assign expired_o = same_wait && ((now_q - stamp_rd.since) >= loss_timeout_i);
+  // V1: the context must still hold the chunk it was read for
+  assign bits = expect_i[slot_of(v1_pchunk_q, 2'd0)+:SLOTS_PER_CHUNK];
+  assign index = expect_index(bits);
+  assign live = v1_valid_q && ct_valid_i[v1_pchunk_q] && ct_ctx_i[v1_pchunk_q] == v1_ctx_q
+      && (|bits) && !pend_i[voq_node(
+      v1_ctx_q
+  )];
 
-  assign stamp_wr.wait_e = visit_e_i;
+  assign visit_valid_o = live;
+  assign visit_ctx_o = v1_ctx_q;
+  assign visit_e_o = {ct_chunk_i[v1_pchunk_q], index};
+  assign visit_slot_o = slot_of(v1_pchunk_q, index);
+
+  // Waiting on evidence: the expected slot is empty and a later cell was sent
+  assign evidence = seq_lt(visit_e_o, arrival_edge_i) || seq_lt(visit_e_o, sent_edge_i);
+  assign waiting = live && state_i[visit_slot_o] == SLOT_EMPTY && evidence;
+  assign same_wait = stamped_q[v1_pchunk_q] && (stamp_rd.wait_index == index);
+  assign expired = same_wait && ((now_q - stamp_rd.since) >= loss_timeout_i);
+
+  // A slot returned in the same cycle was never sent, so the return wins over the loss
+  assign mark_o = waiting && expired && !(ret_i[index] && ret_pchunk_i == v1_pchunk_q);
+
+  assign stamp_wr.wait_index = index;
   assign stamp_wr.since = now_q;
-  assign stamp_we = visit_valid_q && visit_waiting_i && !visit_marked_i && !same_wait;
+  assign stamp_we = waiting && !mark_o && !same_wait;
 
-  always_comb begin
-    forget_mask = '0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      forget_mask[voq_of(forget_node_i, class_t'(c))] = forget_valid_i;
-    end
-  end
-
-  // A stamp is only trusted after this sweep wrote it, so the RAM needs no initial sweep.
+  // A stamp is only trusted after this sweep wrote it, and a grant forgets it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stamped_q <= '0;
     end else begin
-      for (int k = 0; k < NUM_CTX; k++) begin
-        if (forget_mask[k]) begin
-          stamped_q[k] <= 1'b0;
-        end else if (visit_valid_q && visit_ctx_q == ctx_t'(k)) begin
-          stamped_q[k] <= visit_waiting_i && !visit_marked_i;
-        end
+      if (v1_valid_q) begin
+        stamped_q[v1_pchunk_q] <= waiting && !mark_o;
+      end
+      if (alloc_valid_i) begin
+        stamped_q[alloc_pchunk_i] <= 1'b0;
       end
     end
   end
 
-  `LFA_ASSERT_KNOWN(a_expired_known, expired_o, clk_i, rst_ni)
+  `LFA_ASSERT(a_one_expected, $onehot0(bits), clk_i, rst_ni)
+  `LFA_ASSERT(a_stamp_ports, !v1_valid_q || ptr_q != v1_pchunk_q, clk_i, rst_ni)
+  `LFA_ASSERT_KNOWN(a_mark_known, mark_o, clk_i, rst_ni)
 
 endmodule

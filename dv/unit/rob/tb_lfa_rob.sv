@@ -272,6 +272,16 @@ module tb_lfa_rob;
   node_t pending_flush_src;
   int flush_done_seen;
 
+  // hazard probes: how often a case met the design's pipeline at the exact cycle
+  int hit_streams_writing;
+  int hit_complete_next;
+  int hit_next_granted;
+  int hit_realloc;
+  int hit_edge_release;
+  int hit_late_same;
+  int last_free_pchunk;
+  int last_free_ctx;
+
   // ---------------------------------------------------------------------------
   // Release walk: what egress must show for each context
   // ---------------------------------------------------------------------------
@@ -438,11 +448,13 @@ module tb_lfa_rob;
   endfunction
 
   // Egress grant model: one allocation per cycle from a shuffled free pool
-  function automatic chunk_alloc_t take_chunk(int ctx);
+  // A chunk from the free pool: a random one, or the given one when it is free
+  function automatic chunk_alloc_t take_chunk(int ctx, int want_pchunk = -1);
     chunk_alloc_t msg;
     int index;
     int pchunk;
-    index  = rnd() % free_pool.size();
+    index = rnd() % free_pool.size();
+    foreach (free_pool[i]) if (free_pool[i] == want_pchunk) index = i;
     pchunk = free_pool[index];
     free_pool.delete(index);
     chunk_used[pchunk] = 1'b1;
@@ -643,7 +655,30 @@ module tb_lfa_rob;
     end
   endfunction
 
+  // Coverage of the hazards only; every expected value comes from the model above
+  function automatic void probe_hazards();
+    if (u_dut.b_step && u_dut.ws_writing == '1 && u_dut.ws_ctx[0] == u_dut.b_ctx
+        && u_dut.ws_ctx[1] == u_dut.b_ctx) begin
+      hit_streams_writing++;
+    end
+    for (int w = 0; w < WR_STREAMS; w++) begin
+      if (u_dut.b_step && u_dut.b_next_valid && u_dut.ws_complete[w]
+          && u_dut.ws_slot[w] == u_dut.b_next_slot) begin
+        hit_complete_next++;
+      end
+    end
+    if (u_dut.b_step && u_dut.b_next_fresh) hit_next_granted++;
+    if (alloc_valid && last_free_pchunk == int'(alloc.pchunk) && last_free_ctx == int'(alloc.ctx)) begin
+      hit_realloc++;
+    end
+    last_free_pchunk = free_valid ? int'(free_msg.pchunk) : -1;
+    last_free_ctx = free_valid ? int'(free_msg.ctx) : -1;
+    if (u_dut.b_step && u_dut.e2_ret != '0 && u_dut.e2_ctx == u_dut.b_ctx) hit_edge_release++;
+    if (u_dut.h_late && u_dut.sw_mark && u_dut.sw_slot == u_dut.h_slot) hit_late_same++;
+  endfunction
+
   function automatic void sample ();
+    probe_hazards();
     count_events();
     check_free();
     if (flush_done) flush_done_seen++;
@@ -818,6 +853,8 @@ module tb_lfa_rob;
     long_stall = 0;
     pending_flush = 1'b0;
     flush_done_seen = 0;
+    last_free_pchunk = -1;
+    last_free_ctx = -1;
   endfunction
 
   task automatic dut_reset();
@@ -1002,7 +1039,8 @@ module tb_lfa_rob;
     dut_reset();
     base = cycle;
     add_context(ctx);
-    alloc_queue.push_back(take_chunk(ctx));
+    // The sweep visits chunks in turn, so every run must use the same chunk
+    alloc_queue.push_back(take_chunk(ctx, 3));
     for (int i = 0; i < 4; i++) cells[i] = fixed_cell(ctx, i, (i == 3) ? 100 : 256, i == 0, i == 3);
     next_seq[ctx] = 4;
     run(5);
@@ -1045,7 +1083,11 @@ module tb_lfa_rob;
     longint unused;
     race_run(1000, race_loss_at);
     $display("race: loss marked at cycle %0d", race_loss_at);
+    hit_late_same = 0;
     for (int offset = -4; offset <= 4; offset++) race_run(offset, unused);
+    if (hit_late_same != 1)
+      fail($sformatf(
+           "race: loss met its cell in the same cycle %0d times, expected once", hit_late_same));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1341,6 +1383,266 @@ module tb_lfa_rob;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Scenario 7: pipeline hazards, each swept over a few cycles of skew
+  // ---------------------------------------------------------------------------
+
+  // Single-cell packets of one context alternate between the two streams, the
+  // second stream skewed by a few cycles, so cells complete while the commit
+  // stage releases the context's head cell and moves its expected slot, also
+  // across a chunk boundary.
+  task automatic hazard_streams(int skew, int beats);
+    int ctx;
+    set_config(20000, (1 << TIMER_W) - 1);
+    dut_reset();
+    ctx = int'(voq_of(node_t'(4), 2'd1));
+    add_context(ctx);
+    for (int k = 0; k < 3; k++) alloc_queue.push_back(take_chunk(ctx));
+    next_seq[ctx] = 12;
+    run(4);
+    for (int i = 0; i < 12; i++) begin
+      tb_cell item;
+      item = fixed_cell(ctx, i, (beats - 1) * BB + 1 + (i % BB), 1'b1, 1'b1);
+      walk_cell(item);
+      sent_cell(item, i % 2);
+    end
+    stream_gap[1] = skew;
+    drain(20000);
+    check_counts($sformatf("streams skew %0d beats %0d", skew, beats), 1'b1);
+  endtask
+
+  // One chunk serves a context: each free is granted back to the same context
+  // in the next cycle, so the expected slot comes back on a chunk the sweep and
+  // the header check saw freed one cycle before.
+  task automatic hazard_realloc(int packets);
+    int ctx;
+    int spare[$];
+    set_config(20000, (1 << TIMER_W) - 1);
+    dut_reset();
+    ctx = int'(voq_of(node_t'(2), 2'd0));
+    add_context(ctx);
+    while (free_pool.size() > 1) spare.push_back(free_pool.pop_back());
+    send_per_mille = 1000;
+    for (int i = 0; i < packets; i++) begin
+      voq[ctx].push_back(fixed_cell(ctx, 0, 256, 1'b1, 1'b0));
+      voq[ctx].push_back(fixed_cell(ctx, 0, 1 + (i * 37) % 256, 1'b0, 1'b1));
+    end
+    drain(40000);
+    foreach (spare[i]) free_pool.push_back(spare[i]);
+    check_counts("realloc", 1'b1);
+  endtask
+
+  // The next chunk of a context is granted at a chosen skew around the commit
+  // of the last cell of its head chunk.
+  task automatic hazard_next_grant(int skew);
+    int ctx;
+    tb_cell cells[8];
+    set_config(20000, (1 << TIMER_W) - 1);
+    dut_reset();
+    ctx = int'(voq_of(node_t'(8), 2'd3));
+    add_context(ctx);
+    alloc_queue.push_back(take_chunk(ctx));
+    next_seq[ctx] = 8;
+    for (int i = 0; i < 8; i++) begin
+      cells[i] = fixed_cell(ctx, i, 40, 1'b1, 1'b1);
+      walk_cell(cells[i]);
+    end
+    run(4);
+    for (int i = 0; i < 4; i++) sent_cell(cells[i], 0);
+    run(skew);
+    alloc_queue.push_back(take_chunk(ctx));
+    run(3);
+    for (int i = 4; i < 8; i++) sent_cell(cells[i], 1);
+    drain(20000);
+    check_counts($sformatf("next grant skew %0d", skew), 1'b1);
+  endtask
+
+  // A VOQ_STATE returns the rest of the head chunk at a chosen skew around the
+  // commit of the cell before it; the packet goes on in the next chunk.
+  task automatic hazard_edge(int skew);
+    int ctx;
+    tb_cell cells[4];
+    rob_edge_t msg;
+    set_config(20000, (1 << TIMER_W) - 1);
+    dut_reset();
+    ctx = int'(voq_of(node_t'(3), 2'd2));
+    add_context(ctx);
+    alloc_queue.push_back(take_chunk(ctx));
+    alloc_queue.push_back(take_chunk(ctx));
+    cells[0] = fixed_cell(ctx, 0, 256, 1'b1, 1'b0);
+    cells[1] = fixed_cell(ctx, 1, 256, 1'b0, 1'b0);
+    cells[2] = fixed_cell(ctx, 4, 256, 1'b0, 1'b0);
+    cells[3] = fixed_cell(ctx, 5, 60, 1'b0, 1'b1);
+    foreach (cells[i]) walk_cell(cells[i]);
+    next_seq[ctx] = 6;
+    run(4);
+    sent_cell(cells[0], 0);
+    sent_cell(cells[1], 1);
+    run(skew);
+    msg.ctx = ctx_t'(ctx);
+    msg.skip = seq_t'(2);
+    msg.sent = seq_t'(4);
+    edge_valid = 1'b1;
+    edge_msg = msg;
+    step();
+    sent_cell(cells[2], 0);
+    sent_cell(cells[3], 0);
+    drain(20000);
+    check_counts($sformatf("edge skew %0d", skew), 1'b1);
+  endtask
+
+  // A restart flush of a source whose packet is open, with a later cell of the
+  // packet arriving at a chosen skew around the request. That cell is either
+  // taken and then discarded by the flush, or dropped as arriving during the
+  // restart; the egress packet is cut either way.
+  task automatic hazard_flush(int skew, inout int taken, inout int refused);
+    int ctx;
+    int key;
+    int restart_before;
+    tb_cell cells[3];
+    set_config(20000, (1 << TIMER_W) - 1);
+    dut_reset();
+    ctx = int'(voq_of(node_t'(FLUSH_NODE), 2'd2));
+    add_context(ctx);
+    alloc_queue.push_back(take_chunk(ctx));
+    next_seq[ctx] = 4;
+    cells[0] = fixed_cell(ctx, 0, 256, 1'b1, 1'b0);
+    cells[1] = fixed_cell(ctx, 1, 256, 1'b0, 1'b0);
+    cells[2] = fixed_cell(ctx, 3, 256, 1'b0, 1'b0);
+    walk_cell(cells[0]);
+    walk_cell(cells[1]);
+    run(4);
+    sent_cell(cells[0], 0);
+    sent_cell(cells[1], 0);
+    run(80);
+    if (skew < 0) begin
+      sent_cell(cells[2], 1);
+      run(-skew);
+    end
+    pending_flush = 1'b1;
+    pending_flush_src = node_t'(FLUSH_NODE);
+    walk_cut(ctx, 1'b0);
+    if (skew >= 0) begin
+      run(skew);
+      sent_cell(cells[2], 1);
+    end
+    key = ctx * CHUNK_MOD;
+    restart_before = seen.restart_drop;
+    while (flush_done_seen == 0 && cycle < 100_000_000) begin
+      step();
+      if (seen.restart_drop != restart_before && want.restart_drop == 0) begin
+        want.restart_drop++;
+        used_bytes[key] -= cells[2].len;
+      end
+    end
+    if (flush_done_seen != 1) fail("flush: flush_done not seen once");
+    if (want.restart_drop == 0) begin
+      want.flush_drop++;
+      taken++;
+    end else begin
+      refused++;
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      grant_edge[voq_of(node_t'(FLUSH_NODE), class_t'(c))] = 0;
+      next_seq[voq_of(node_t'(FLUSH_NODE), class_t'(c))]   = 0;
+    end
+    drain(2000);
+    check_counts($sformatf("flush skew %0d", skew), 1'b1);
+  endtask
+
+  // Two waits in one chunk: the first ends well inside the loss timeout, and
+  // the second starts long after, so a stamp left from the first must not
+  // count for the second.
+  task automatic hazard_two_waits();
+    int ctx;
+    tb_cell cells[4];
+    set_config(600, (1 << TIMER_W) - 1);
+    dut_reset();
+    ctx = int'(voq_of(node_t'(9), 2'd0));
+    add_context(ctx);
+    alloc_queue.push_back(take_chunk(ctx));
+    next_seq[ctx] = 4;
+    for (int i = 0; i < 4; i++) begin
+      cells[i] = fixed_cell(ctx, i, 256, i == 0, i == 3);
+      walk_cell(cells[i]);
+    end
+    run(4);
+    sent_cell(cells[1], 0);
+    run(300);
+    sent_cell(cells[0], 1);
+    run(1200);
+    sent_cell(cells[3], 0);
+    run(400);
+    sent_cell(cells[2], 1);
+    drain(20000);
+    check_counts("two waits", 1'b1);
+  endtask
+
+  // Single-cell packets of two beats from four sources of one class, held at
+  // the egress until they have all arrived; the class then takes a decision
+  // every other cycle, which fills the egress port.
+  task automatic hazard_short_cells();
+    int  contexts[4];
+    real busy;
+    set_config(20000, (1 << TIMER_W) - 1);
+    dut_reset();
+    contexts = '{
+        int'(voq_of(node_t'(1), 2'd1)),
+        int'(voq_of(node_t'(3), 2'd1)),
+        int'(voq_of(node_t'(7), 2'd1)),
+        int'(voq_of(node_t'(12), 2'd1))
+    };
+    foreach (contexts[i]) begin
+      add_context(contexts[i]);
+      for (int k = 0; k < 4 * MAX_HOLD; k++) begin
+        voq[contexts[i]].push_back(fixed_cell(contexts[i], 0, 2 * BB, 1'b1, 1'b1));
+      end
+    end
+    send_per_mille = 1000;
+    long_stall = 800;
+    drain(20000);
+    check_counts("short cells", 1'b1);
+    busy = real'(beats_seen) / real'(last_beat_cycle - first_beat_cycle + 1);
+    $display("short cells: %0d beats in %0d cycles, egress busy %0.1f%%", beats_seen,
+             last_beat_cycle - first_beat_cycle + 1, 100.0 * busy);
+    if (beats_seen != 2 * 4 * 4 * MAX_HOLD) fail("short cells: beats missing");
+    if (busy < 0.97) fail("short cells: egress busy below 97%");
+  endtask
+
+  task automatic scenario_hazards();
+    int taken;
+    int refused;
+    hit_streams_writing = 0;
+    hit_complete_next = 0;
+    hit_next_granted = 0;
+    hit_realloc = 0;
+    hit_edge_release = 0;
+    for (int skew = 0; skew < 8; skew++) begin
+      hazard_streams(skew, 1);
+      hazard_streams(skew, 2);
+    end
+    hazard_realloc(12);
+    hazard_two_waits();
+    hazard_short_cells();
+    for (int skew = 0; skew < 24; skew++) hazard_next_grant(skew);
+    for (int skew = 0; skew < 24; skew++) hazard_edge(skew);
+    taken   = 0;
+    refused = 0;
+    for (int skew = -4; skew <= 4; skew++) hazard_flush(skew, taken, refused);
+    $display(
+        "hazards: streams writing %0d, completion into the next slot %0d, next chunk granted at commit %0d, free then grant %0d, return at commit %0d, flush race taken %0d refused %0d",
+        hit_streams_writing, hit_complete_next, hit_next_granted, hit_realloc, hit_edge_release,
+        taken, refused);
+    if (hit_streams_writing == 0)
+      fail("hazards: both streams never wrote the context under release");
+    if (hit_complete_next == 0)
+      fail("hazards: no cell completed into the slot the commit moved to");
+    if (hit_next_granted == 0) fail("hazards: no chunk was granted in the cycle of the commit");
+    if (hit_realloc == 0) fail("hazards: no chunk was granted again in the cycle after its free");
+    if (hit_edge_release == 0) fail("hazards: no return met a commit of its context");
+    if (taken == 0 || refused == 0) fail("hazards: the flush race did not span both outcomes");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -1364,6 +1666,7 @@ module tb_lfa_rob;
     scenario_priority();
     scenario_stream();
     scenario_reset();
+    scenario_hazards();
     scenario_random(cycles, wrap_chunks);
     if (errors == 0) begin
       $display("TEST PASSED");
