@@ -618,11 +618,58 @@ register shows which links are ``UP``.
 Link parking
 ~~~~~~~~~~~~
 
-The adapter parks links it does not need, to save power. It aims at a number
-of active links from a long running average of link words, with separate
-park and unpark thresholds, and never goes below two. All surplus links are
-parked together. A link is unparked at once when cells in credit wait for
-link capacity.
+The adapter parks links it does not need, to save power. Parking is off
+after reset, so every link is used until software sets ``PARK_CTRL.auto``.
+The park controller then aims at a target number of active links ``T`` from
+a long running average of link words, with separate park and unpark
+thresholds, and never below ``MIN_LINKS`` (at least two). All surplus links
+are asked to park in the same cycle, so their drains run in parallel. Every
+link is unparked at once when cells in credit have waited for link capacity
+for ``UNPARK_WAIT`` cycles.
+
+The load sample of a cycle is the larger of the number of links that moved a
+word out (``link_tx_valid_o`` and ``link_tx_ready_i``) and the number that
+moved a word in (``link_rx_valid_i`` and ``link_rx_ready_o``). With
+``k = LOAD_SHIFT``, a 32-bit accumulator ``acc`` (reset 0) and the average
+``A`` (``LOAD_AVG``, 12 bits, reset 0), every clock edge does::
+
+    acc = acc + (sample << 8) - (acc >> k)
+    A   = min(acc >> k, 4095)
+
+so ``A`` counts in 1/256 of one link's words per cycle and settles on
+``256 x sample`` with a time constant of about ``2^k`` cycles. For example,
+a large-build adapter at 10% of host line rate moves about 0.43 link words
+per cycle in each direction, so ``A`` settles near 110. The sample of a
+cycle enters ``acc`` at the second clock edge after it, and ``A`` at the
+third.
+
+From ``A`` two link counts follow, with ``P = PARK_LOAD``,
+``U = UNPARK_LOAD`` and ``M = MIN_LINKS``. ``n_up`` is the smallest ``n``
+from 1 to ``NUM_LINKS`` with ``A <= n x U`` (``NUM_LINKS`` if there is none),
+raised to ``M`` if it is smaller, and ``n_down`` is the same with ``P``. Both
+are registered, one edge after ``A``. The controller also counts how many
+cycles ``cell_wait`` (a cell in credit waiting for link capacity, see the
+unit connections) has kept its value, from 1 in the first cycle of a new
+value up to ``UNPARK_WAIT``, and this count and the registered ``cell_wait``
+are updated at every edge. ``T`` resets to ``NUM_LINKS`` and at every edge
+takes the first of these that applies, using the values before the edge:
+
+1. ``NUM_LINKS`` while ``PARK_CTRL.auto`` is 0, or when ``cell_wait`` has
+   been high for ``UNPARK_WAIT`` cycles;
+2. ``n_up`` when ``T`` is below it;
+3. ``n_down`` when ``T`` is above it and ``cell_wait`` has been low for
+   ``UNPARK_WAIT`` cycles;
+4. ``T`` unchanged.
+
+Links that are down count as parked. The available links have ``link_up_i``
+set and their ``PARK_MASK`` bit clear, and the ``T`` lowest-numbered
+available links are kept. At every edge the park request of link ``l``
+becomes ``link_up_i[l]`` and not kept, from ``T`` and the inputs before the
+edge. ``PARK_MASK`` parks a link whatever the load and whatever
+``PARK_CTRL.auto``, and it may take the number of active links below
+``MIN_LINKS``. For example, with eight links up, no traffic and reset
+values, setting ``PARK_CTRL.auto`` requests links 2 to 7 in one cycle,
+``UNPARK_WAIT`` cycles after ``cell_wait`` last fell.
 
 To park a link, the adapter stops choosing it for new cells, waits until the
 far end has returned the credit of every class (``limit[c] - sent[c]`` is
@@ -636,6 +683,9 @@ answers a repeat again. The adapter initiates every park and unpark, and it
 ignores ``PARK`` and ``UNPARK`` it receives. A link that loses ``link_up``
 is unusable at once, and after initialisation it starts unparked.
 ``LINK_SYNC`` and ``LINK_CREDIT`` are not sent on a parked link.
+``PARK_STATUS`` shows the parked, usable and requested links and ``T``, and
+the ``PARK_DONE``, ``UNPARK_DONE`` and ``PARK_RETRY`` counters count the
+handshakes.
 
 End-to-end credit
 -----------------
@@ -1123,6 +1173,54 @@ Software changes ``NODE_ID``, ``LINK_ALLOC`` and the pools only while
      - RW
      - 3:0, one bit per cause
      - 0
+   * - 0x0B0
+     - ``PARK_CTRL``
+     - RW
+     - 0 ``auto``, automatic parking from the load average
+     - 0
+   * - 0x0B4
+     - ``MIN_LINKS``
+     - RW
+     - 3:0 fewest active links left by automatic parking. A write below 2
+       stores 2 and a write above ``NUM_LINKS`` stores ``NUM_LINKS``.
+     - 2
+   * - 0x0B8
+     - ``PARK_LOAD``
+     - RW
+     - 7:0 park threshold ``P``, 1/256 of one link's words per cycle
+     - 128
+   * - 0x0BC
+     - ``UNPARK_LOAD``
+     - RW
+     - 7:0 unpark threshold ``U``, same unit
+     - 192
+   * - 0x0C0
+     - ``LOAD_SHIFT``
+     - RW
+     - 4:0 ``k``, the average runs over about ``2^k`` cycles. A write above
+       20 stores 20.
+     - 15
+   * - 0x0C4
+     - ``UNPARK_WAIT``
+     - RW
+     - 19:0 cycles
+     - 8192
+   * - 0x0C8
+     - ``PARK_MASK``
+     - RW
+     - bit ``l`` parks link ``l`` (7:0 [3:0])
+     - 0
+   * - 0x0CC
+     - ``PARK_STATUS``
+     - RO
+     - 7:0 parked, 15:8 usable, 23:16 park requested, one bit per link,
+       and 27:24 ``T``
+     - 0x08000000 [0x04000000] (follows the links)
+   * - 0x0D0
+     - ``LOAD_AVG``
+     - RO
+     - 11:0 ``A``
+     - 0
    * - 0x100
      - ``LINK_STATUS``
      - RO
@@ -1139,7 +1237,7 @@ Software changes ``NODE_ID``, ``LINK_ALLOC`` and the pools only while
      - one bit per peer: synchronised as a source of data to us
      - 0
    * - 0x200 + 4i
-     - ``COUNTER[i]``, i = 0..51
+     - ``COUNTER[i]``, i = 0..54
      - RO, clear on write
      - 31:0 count
      - 0
@@ -1264,13 +1362,26 @@ two links failing a CRC in one cycle add 2.
      - ``CELL_DELIVERED0`` + c
      - cells released on egress in class ``c``
      - none
+   * - 52
+     - ``PARK_DONE``
+     - parks finished (``PARK_ACK`` received), all links
+     - none
+   * - 53
+     - ``UNPARK_DONE``
+     - unparks finished (``UNPARK_ACK`` received), all links
+     - none
+   * - 54
+     - ``PARK_RETRY``
+     - ``PARK`` or ``UNPARK`` sent again after a time-out, all links
+     - none
 
 Interrupt
 ~~~~~~~~~
 
 An event sets its cause bit in ``INT_STATUS`` in the cycle after it
 happens, whatever ``INT_ENABLE`` holds. The ``LINK`` cause is set when any
-link enters or leaves ``UP`` (a change in ``LINK_STATUS`` bits 15:8). Writing 1 to a bit clears it, and
+link enters or leaves ``UP`` (a change in ``LINK_STATUS`` bits 15:8) and when
+any link is parked or unparked (a change in ``PARK_STATUS`` bits 7:0). Writing 1 to a bit clears it, and
 writing 0 leaves it. ``irq_o`` is high while ``INT_STATUS & INT_ENABLE`` is
 not zero, and it is a level.
 
@@ -1335,6 +1446,8 @@ The block relies on software for these rules, and does not check them.
   trip, and ``LOSS_TIMEOUT`` is longer than a fabric round trip.
 * A peer, or the whole block, stays disabled for at least ``GUARD_TIME``
   cycles before it is enabled again.
+* ``PARK_LOAD`` is not above ``UNPARK_LOAD``. The gap between them is the
+  hysteresis, and without it ``T`` can move at every change of ``A``.
 
 Rules settled by the protocol models
 ------------------------------------

@@ -42,5 +42,8 @@ ${LFA_ROOT}/rtl/egrant/lfa_egrant_pool.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_queue.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_restart.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_rr.sv
+${LFA_ROOT}/rtl/pwr_csr/lfa_pwr_cnt.sv
+${LFA_ROOT}/rtl/pwr_csr/lfa_pwr_load.sv
+${LFA_ROOT}/rtl/pwr_csr/lfa_pwr_park.sv
 ${LFA_ROOT}/rtl/pwr_csr/lfa_pwr_csr.sv
 ${LFA_ROOT}/rtl/top/lfa_top.sv

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Yosys elaboration check of one build: no latch, no loop, no undriven or multiply
-# driven net. The clock-gate wrapper is the only intended latch and is not yet
-# instantiated, so any latch fails.
+# driven net. The only intended latch is the enable latch of the clock-gate
+# wrapper (read_slang flattens, so it is found as the driver of en_latched), and
+# any other latch fails.
 export LFA_ROOT=${LFA_ROOT:-$PWD}
 set -euo pipefail
 build=$1
@@ -18,7 +19,7 @@ hierarchy -check -top lfa_top
 proc
 opt_clean
 check -assert
-select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u w:*gate.en_latched %ci1 %d
 stat
 YS
 export TMPDIR=/tmp

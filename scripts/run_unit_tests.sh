@@ -9,12 +9,13 @@ cores=${LFA_JOBS:-$(nproc)}
 fail=0
 
 build_one() {
-  local unit=$1 build=$2 dir=$build_root/unit-$1-$2 defs=""
-  [ "$build" = small ] && defs="+define+LFA_SMALL"
+  local unit=$1 build=$2 dir=$build_root/unit-$1-$2 defs="" cdefs="-I$LFA_ROOT/sw"
+  [ "$build" = small ] && defs="+define+LFA_SMALL" && cdefs="$cdefs -DLFA_SMALL"
   mkdir -p "$dir"
+  # C sources next to a testbench (DPI) are compiled with the register header
   verilator --binary --timing --assert -Wno-fatal -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" -O2 -j 2 $defs \
-    --x-assign unique --x-initial unique -Mdir "$dir/obj" -o Vtb \
-    -f rtl/lfa.f -f rtl/macros.f dv/unit/"$unit"/*.sv \
+    --x-assign unique --x-initial unique -Mdir "$dir/obj" -o Vtb -CFLAGS "$cdefs" \
+    -f rtl/lfa.f -f rtl/macros.f dv/unit/"$unit"/*.sv $(ls dv/unit/"$unit"/*.c 2>/dev/null) \
     --top-module tb_lfa_"$unit" > "$dir/build.log" 2>&1
 }
 

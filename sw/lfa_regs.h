@@ -48,6 +48,15 @@
 #define LFA_REG_LINK_INIT_TIMEOUT 0x098u
 #define LFA_REG_INT_STATUS 0x0A0u
 #define LFA_REG_INT_ENABLE 0x0A4u
+#define LFA_REG_PARK_CTRL 0x0B0u
+#define LFA_REG_MIN_LINKS 0x0B4u
+#define LFA_REG_PARK_LOAD 0x0B8u
+#define LFA_REG_UNPARK_LOAD 0x0BCu
+#define LFA_REG_LOAD_SHIFT 0x0C0u
+#define LFA_REG_UNPARK_WAIT 0x0C4u
+#define LFA_REG_PARK_MASK 0x0C8u
+#define LFA_REG_PARK_STATUS 0x0CCu
+#define LFA_REG_LOAD_AVG 0x0D0u
 #define LFA_REG_LINK_STATUS 0x100u
 #define LFA_REG_TX_SYNC_LO 0x108u
 #define LFA_REG_TX_SYNC_HI 0x10Cu
@@ -105,8 +114,28 @@
 #define LFA_INT_DROP 0x1u
 #define LFA_INT_LOSS 0x2u
 #define LFA_INT_RESTART 0x4u
-#define LFA_INT_LINK 0x8u
+#define LFA_INT_LINK 0x8u /* link up or down, parked or unparked */
 #define LFA_INT_MASK 0xFu
+
+/* Park control */
+#define LFA_PARK_CTRL_AUTO 0x1u
+#define LFA_MIN_LINKS_MASK 0x0000000Fu
+#define LFA_MIN_LINKS_FLOOR 2u
+#define LFA_LOAD_MASK 0x000000FFu
+#define LFA_LOAD_ONE_LINK 256u
+#define LFA_LOAD_SHIFT_MASK 0x0000001Fu
+#define LFA_LOAD_SHIFT_MAX 20u
+#define LFA_PARK_MASK_MASK ((1u << LFA_NUM_LINKS) - 1u)
+
+/* PARK_STATUS */
+#define LFA_PARK_STATUS_PARKED_SHIFT 0u
+#define LFA_PARK_STATUS_USABLE_SHIFT 8u
+#define LFA_PARK_STATUS_REQUEST_SHIFT 16u
+#define LFA_PARK_STATUS_TARGET_SHIFT 24u
+#define LFA_PARK_STATUS_TARGET_MASK 0x0F000000u
+
+/* LOAD_AVG: 1/256 of one link's words per cycle */
+#define LFA_LOAD_AVG_MASK 0x00000FFFu
 
 /* LINK_STATUS: one bit per link in each byte */
 #define LFA_LINK_STATUS_UP_SHIFT 0u
@@ -145,9 +174,18 @@
 #define LFA_RST_LINK_INIT_TIMEOUT 1024u
 #define LFA_RST_INT_STATUS 0x00000000u
 #define LFA_RST_INT_ENABLE 0x00000000u
+#define LFA_RST_PARK_CTRL 0x00000000u
+#define LFA_RST_MIN_LINKS 2u
+#define LFA_RST_PARK_LOAD 128u
+#define LFA_RST_UNPARK_LOAD 192u
+#define LFA_RST_LOAD_SHIFT 15u
+#define LFA_RST_UNPARK_WAIT 8192u
+#define LFA_RST_PARK_MASK 0x00000000u
+#define LFA_RST_PARK_STATUS (LFA_NUM_LINKS << 24)
+#define LFA_RST_LOAD_AVG 0x00000000u
 
 /* Event counters: 32-bit, saturating, a write clears; 29 to 31 are not mapped */
-#define LFA_NUM_COUNTERS 52u
+#define LFA_NUM_COUNTERS 55u
 #define LFA_CNT_ADMIT_DROP 0u
 #define LFA_CNT_CEILING_ABORT 1u
 #define LFA_CNT_BAD_KEEP 2u
@@ -182,5 +220,8 @@
 #define LFA_CNT_CELL_OUT(c) (40u + (c))
 #define LFA_CNT_PKT_DELIVERED(c) (44u + (c))
 #define LFA_CNT_CELL_DELIVERED(c) (48u + (c))
+#define LFA_CNT_PARK_DONE 52u
+#define LFA_CNT_UNPARK_DONE 53u
+#define LFA_CNT_PARK_RETRY 54u
 
 #endif

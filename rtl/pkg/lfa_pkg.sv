@@ -345,27 +345,27 @@ package lfa_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                                 enable;
-    node_t                                node_id;
-    logic [NUM_NODES-1:0]                 peer_mask;
-    logic [NUM_CLASSES-1:0][IBUF_CNT_W-1:0] admit_thresh;
-    logic [NUM_CLASSES-1:0][IBUF_CNT_W-1:0] ceiling;
-    logic [2:0][QUANTUM_W-1:0]            dwrr_quantum;
-    logic [2:0][WEIGHT_W-1:0]             egress_weight;
-    timer_t                               resync_period;
-    timer_t                               loss_timeout;
-    timer_t                               drain_time;
-    timer_t                               guard_time;
-    timer_t                               idle_time;
-    timer_t                               owner_idle_timeout;
-    logic [RATE_W-1:0]                    pacer_rate;
-    timer_t                               source_cap;
-    logic [2:0]                           standing_credit;
-    logic [PCHUNK_CNT_W-1:0]              owner_reserve;
+    logic                                     enable;
+    node_t                                    node_id;
+    logic [NUM_NODES-1:0]                     peer_mask;
+    logic [NUM_CLASSES-1:0][IBUF_CNT_W-1:0]   admit_thresh;
+    logic [NUM_CLASSES-1:0][IBUF_CNT_W-1:0]   ceiling;
+    logic [2:0][QUANTUM_W-1:0]                dwrr_quantum;
+    logic [2:0][WEIGHT_W-1:0]                 egress_weight;
+    timer_t                                   resync_period;
+    timer_t                                   loss_timeout;
+    timer_t                                   drain_time;
+    timer_t                                   guard_time;
+    timer_t                                   idle_time;
+    timer_t                                   owner_idle_timeout;
+    logic [RATE_W-1:0]                        pacer_rate;
+    timer_t                                   source_cap;
+    logic [2:0]                               standing_credit;
+    logic [PCHUNK_CNT_W-1:0]                  owner_reserve;
     logic [NUM_CLASSES-1:0][PCHUNK_CNT_W-1:0] class_pool;
-    logic [NUM_CLASSES-1:0][7:0]          link_alloc;
-    timer_t                               link_sync_period;
-    timer_t                               link_init_timeout;
+    logic [NUM_CLASSES-1:0][7:0]              link_alloc;
+    timer_t                                   link_sync_period;
+    timer_t                                   link_init_timeout;
   } cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -401,6 +401,15 @@ package lfa_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LINK_INIT_TIMEOUT = 12'h098;
   localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h0A0;
   localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] REG_PARK_CTRL = 12'h0B0;
+  localparam logic [APB_ADDR_W-1:0] REG_MIN_LINKS = 12'h0B4;
+  localparam logic [APB_ADDR_W-1:0] REG_PARK_LOAD = 12'h0B8;
+  localparam logic [APB_ADDR_W-1:0] REG_UNPARK_LOAD = 12'h0BC;
+  localparam logic [APB_ADDR_W-1:0] REG_LOAD_SHIFT = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] REG_UNPARK_WAIT = 12'h0C4;
+  localparam logic [APB_ADDR_W-1:0] REG_PARK_MASK = 12'h0C8;
+  localparam logic [APB_ADDR_W-1:0] REG_PARK_STATUS = 12'h0CC;
+  localparam logic [APB_ADDR_W-1:0] REG_LOAD_AVG = 12'h0D0;
   localparam logic [APB_ADDR_W-1:0] REG_LINK_STATUS = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_TX_SYNC_LO = 12'h108;
   localparam logic [APB_ADDR_W-1:0] REG_TX_SYNC_HI = 12'h10C;
@@ -415,7 +424,7 @@ package lfa_pkg;
 
   // Event counters, 32-bit saturating, at REG_COUNTER0 + 4 * index; a write clears
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER0 = 12'h200;
-  localparam int unsigned NUM_COUNTERS = 52;
+  localparam int unsigned NUM_COUNTERS = 55;
 
   typedef enum logic [5:0] {
     CNT_ADMIT_DROP      = 6'd0,
@@ -451,8 +460,31 @@ package lfa_pkg;
     CNT_CELL_IN0        = 6'd36,
     CNT_CELL_OUT0       = 6'd40,
     CNT_PKT_DELIVERED0  = 6'd44,
-    CNT_CELL_DELIVERED0 = 6'd48
+    CNT_CELL_DELIVERED0 = 6'd48,
+    CNT_PARK_DONE       = 6'd52,
+    CNT_UNPARK_DONE     = 6'd53,
+    CNT_PARK_RETRY      = 6'd54
   } counter_e;
+
+  // Park controller settings
+  localparam int unsigned LINK_LOAD_W = 12;
+  localparam int unsigned LOAD_ACC_W = 32;
+  localparam int unsigned LOAD_SHIFT_W = 5;
+  localparam int unsigned LOAD_SHIFT_MAX = 20;
+  localparam int unsigned LINK_CNT_W = $clog2(NUM_LINKS + 1);
+  localparam int unsigned MIN_LINKS_FLOOR = 2;
+
+  typedef logic [LINK_CNT_W-1:0] link_cnt_t;
+
+  typedef struct packed {
+    logic                    auto_park;
+    link_cnt_t               min_links;
+    logic [7:0]              park_load;
+    logic [7:0]              unpark_load;
+    logic [LOAD_SHIFT_W-1:0] load_shift;
+    timer_t                  unpark_wait;
+    logic [NUM_LINKS-1:0]    park_mask;
+  } park_cfg_t;
 
   // ---------------------------------------------------------------------------
   // Event pulses for the counters in lfa_pwr_csr

@@ -1,8 +1,8 @@
 // The register block answers APB4 without wait states. The address is decoded
 // in the setup phase and the read data and error are registered for the access
-// phase, where writes take effect. Configuration fields sit in one cfg_t
-// register, and the event counters are flops so that every unit can count in
-// the same cycle.
+// phase, where writes take effect. Configuration and counters sit behind clock
+// gates that open only when they change, and the park controller (load monitor
+// and target link count) runs in its own submodules.
 
 `include "lfa_assert.svh"
 
@@ -38,14 +38,12 @@ module lfa_pwr_csr
     input  rob_evt_t                     rob_evt_i,
     input  egrant_evt_t                  egrant_evt_i,
     // link load and park control
-    // verilator lint_off UNUSEDSIGNAL
     input  logic        [ NUM_LINKS-1:0] link_tx_word_i,
     input  logic        [ NUM_LINKS-1:0] link_rx_word_i,
     input  logic                         cell_wait_i,
     input  logic        [ NUM_LINKS-1:0] link_parked_i,
     input  logic        [ NUM_LINKS-1:0] link_usable_i,
     input  ltx_evt_t                     ltx_evt_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic        [ NUM_LINKS-1:0] park_req_o
 );
 
@@ -53,6 +51,7 @@ module lfa_pwr_csr
   localparam int unsigned INC_W = $clog2(NUM_LINKS) + 1;
   localparam int unsigned CNT_IDX_W = $clog2(NUM_COUNTERS);
   localparam logic [NUM_COUNTERS-1:0] COUNTER_MAPPED = ~(NUM_COUNTERS'(7) << 29);
+  localparam logic [3:0] MIN_LINKS_RESET = 4'(MIN_LINKS_FLOOR);
   localparam logic [APB_ADDR_W-1:0] COUNTER_END = REG_COUNTER0 + APB_ADDR_W'(4 * NUM_COUNTERS);
 
   typedef logic [INC_W-1:0] inc_t;
@@ -96,38 +95,63 @@ module lfa_pwr_csr
       link_init_timeout: timer_t'(1024)
   };
 
+  localparam park_cfg_t PARK_CFG_RESET = '{
+      auto_park: 1'b0,
+      min_links: link_cnt_t'(MIN_LINKS_FLOOR),
+      park_load: 8'd128,
+      unpark_load: 8'd192,
+      load_shift: LOAD_SHIFT_W'(15),
+      unpark_wait: timer_t'(8192),
+      park_mask: '0
+  };
+
   // APB
-  logic                              setup;
-  logic                              access;
-  logic                              captured_q;
-  logic                              decode_err;
-  logic                              access_err;
-  logic                              write;
-  logic     [            31:0]       wmerge;
-  logic     [            31:0]       rdata;
-  logic                              mapped;
-  logic                              read_only;
-  logic     [            31:0]       rdata_q;
-  logic                              err_q;
+  logic                               setup;
+  logic                               access;
+  logic                               captured_q;
+  logic                               decode_err;
+  logic                               access_err;
+  logic                               write;
+  logic      [            31:0]       wmerge;
+  logic      [            31:0]       rdata;
+  logic                               mapped;
+  logic                               read_only;
+  logic      [            31:0]       rdata_q;
+  logic                               err_q;
+  logic                               apb_clk;
 
   // Registers
-  cfg_t                              cfg_q;
-  logic     [            63:0]       peer_mask_wide;
-  logic     [            63:0]       tx_sync_wide;
-  logic     [            63:0]       rx_sync_wide;
-  logic     [    NUM_INTS-1:0]       int_status_q;
-  logic     [    NUM_INTS-1:0]       int_enable_q;
-  logic     [    NUM_INTS-1:0]       int_set;
-  logic     [   NUM_LINKS-1:0]       link_ready_q;
+  cfg_t                               cfg_q;
+  park_cfg_t                          park_cfg_q;
+  logic                               cfg_clk;
+  logic      [             3:0]       min_links_wr;
+  logic      [LOAD_SHIFT_W-1:0]       load_shift_wr;
+  logic      [            63:0]       peer_mask_wide;
+  logic      [            63:0]       tx_sync_wide;
+  logic      [            63:0]       rx_sync_wide;
+  logic      [    NUM_INTS-1:0]       int_status_q;
+  logic      [    NUM_INTS-1:0]       int_enable_q;
+  logic      [    NUM_INTS-1:0]       int_set;
+  logic      [   NUM_LINKS-1:0]       link_ready_q;
+  logic      [   NUM_LINKS-1:0]       link_parked_q;
+  logic                               int_en;
+  logic                               int_clk;
+
+  // Park controller
+  logic      [ LINK_LOAD_W-1:0]       load;
+  link_cnt_t                          links_up;
+  link_cnt_t                          links_down;
+  link_cnt_t                          target;
 
   // Counters
-  logic                              cnt_hit;
-  cnt_idx_t                          cnt_idx;
-  logic     [NUM_COUNTERS-1:0][31:0] cnt_q;
-  inc_t     [NUM_COUNTERS-1:0]       cnt_inc;
+  logic                               cnt_hit;
+  cnt_idx_t                           cnt_idx;
+  logic      [NUM_COUNTERS-1:0][31:0] cnt_q;
+  inc_t      [NUM_COUNTERS-1:0]       cnt_inc;
+  logic      [NUM_COUNTERS-1:0]       cnt_clear;
 
   // pprot carries no meaning for this block
-  logic                              unused_pprot;
+  logic                               unused_pprot;
   assign unused_pprot = ^pprot_i;
 
   // APB phases
@@ -186,6 +210,21 @@ module lfa_pwr_csr
       REG_LINK_INIT_TIMEOUT: rdata = 32'(cfg_q.link_init_timeout);
       REG_INT_STATUS: rdata = 32'(int_status_q);
       REG_INT_ENABLE: rdata = 32'(int_enable_q);
+      REG_PARK_CTRL: rdata = 32'(park_cfg_q.auto_park);
+      REG_MIN_LINKS: rdata = 32'(park_cfg_q.min_links);
+      REG_PARK_LOAD: rdata = 32'(park_cfg_q.park_load);
+      REG_UNPARK_LOAD: rdata = 32'(park_cfg_q.unpark_load);
+      REG_LOAD_SHIFT: rdata = 32'(park_cfg_q.load_shift);
+      REG_UNPARK_WAIT: rdata = 32'(park_cfg_q.unpark_wait);
+      REG_PARK_MASK: rdata = 32'(park_cfg_q.park_mask);
+      REG_PARK_STATUS: begin
+        rdata = {4'd0, 4'(target), 8'(park_req_o), 8'(link_usable_i), 8'(link_parked_i)};
+        read_only = 1'b1;
+      end
+      REG_LOAD_AVG: begin
+        rdata = 32'(load);
+        read_only = 1'b1;
+      end
       REG_LINK_STATUS: begin
         rdata = {16'd0, 8'(link_ready_i), 8'(link_up_i)};
         read_only = 1'b1;
@@ -239,7 +278,16 @@ module lfa_pwr_csr
   // Setup phase: register the answer for the access phase. An access whose
   // setup phase fell in reset was not captured, so it is answered from the
   // decode directly in its first cycle out of reset.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Gates stay open in reset so that flops behind them reset even when rst_ni
+  // never falls, as at the start of a simulation
+  lfa_clk_gate u_apb_gate (
+      .clk_i    (clk_i),
+      .en_i     (psel_i || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (apb_clk)
+  );
+
+  always_ff @(posedge apb_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       rdata_q    <= '0;
       err_q      <= 1'b0;
@@ -262,11 +310,33 @@ module lfa_pwr_csr
   // Configuration writes
   assign wmerge = merge(rdata);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Out-of-range park settings are stored clamped, so a read shows what is used
+  always_comb begin
+    min_links_wr = wmerge[3:0];
+    if (min_links_wr < MIN_LINKS_RESET) begin
+      min_links_wr = MIN_LINKS_RESET;
+    end else if (min_links_wr > 4'(NUM_LINKS)) begin
+      min_links_wr = 4'(NUM_LINKS);
+    end
+    load_shift_wr = wmerge[LOAD_SHIFT_W-1:0];
+    if (load_shift_wr > LOAD_SHIFT_W'(LOAD_SHIFT_MAX)) begin
+      load_shift_wr = LOAD_SHIFT_W'(LOAD_SHIFT_MAX);
+    end
+  end
+
+  lfa_clk_gate u_cfg_gate (
+      .clk_i    (clk_i),
+      .en_i     (write || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (cfg_clk)
+  );
+
+  always_ff @(posedge cfg_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= CFG_RESET;
+      park_cfg_q <= PARK_CFG_RESET;
       int_enable_q <= '0;
-    end else if (write) begin
+    end else begin
       unique case (paddr_i)
         REG_CTRL: cfg_q.enable <= wmerge[0];
         REG_NODE_ID: cfg_q.node_id <= node_t'(wmerge);
@@ -287,6 +357,13 @@ module lfa_pwr_csr
         REG_LINK_SYNC_PERIOD: cfg_q.link_sync_period <= timer_t'(wmerge);
         REG_LINK_INIT_TIMEOUT: cfg_q.link_init_timeout <= timer_t'(wmerge);
         REG_INT_ENABLE: int_enable_q <= wmerge[NUM_INTS-1:0];
+        REG_PARK_CTRL: park_cfg_q.auto_park <= wmerge[0];
+        REG_MIN_LINKS: park_cfg_q.min_links <= link_cnt_t'(min_links_wr);
+        REG_PARK_LOAD: park_cfg_q.park_load <= wmerge[7:0];
+        REG_UNPARK_LOAD: park_cfg_q.unpark_load <= wmerge[7:0];
+        REG_LOAD_SHIFT: park_cfg_q.load_shift <= load_shift_wr;
+        REG_UNPARK_WAIT: park_cfg_q.unpark_wait <= timer_t'(wmerge);
+        REG_PARK_MASK: park_cfg_q.park_mask <= wmerge[NUM_LINKS-1:0];
         default: ;
       endcase
       for (int idx = 0; idx < NUM_CLASSES; idx++) begin
@@ -322,16 +399,28 @@ module lfa_pwr_csr
                           rob_evt_i.flush_drop, rob_evt_i.orphan_drop};
     int_set[INT_LOSS] = rob_evt_i.lost_cell || rob_evt_i.cut_short;
     int_set[INT_RESTART] = egrant_evt_i.restart_done;
-    int_set[INT_LINK] = link_ready_i != link_ready_q;
+    int_set[INT_LINK] = (link_ready_i != link_ready_q) || (link_parked_i != link_parked_q);
   end
 
+  // The link flags change only together with a LINK cause
+  assign int_en = write || (int_set != '0) || !rst_ni;
+
+  lfa_clk_gate u_int_gate (
+      .clk_i    (clk_i),
+      .en_i     (int_en),
+      .test_en_i(1'b0),
+      .gclk_o   (int_clk)
+  );
+
   // A cause that fires in the cycle of its W1C stays set
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge int_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      int_status_q <= '0;
-      link_ready_q <= '0;
+      int_status_q  <= '0;
+      link_ready_q  <= '0;
+      link_parked_q <= '0;
     end else begin
-      link_ready_q <= link_ready_i;
+      link_ready_q  <= link_ready_i;
+      link_parked_q <= link_parked_i;
       if (write && (paddr_i == REG_INT_STATUS) && pstrb_i[0]) begin
         int_status_q <= (int_status_q & ~pwdata_i[NUM_INTS-1:0]) | int_set;
       end else begin
@@ -374,6 +463,9 @@ module lfa_pwr_csr
     cnt_inc[CNT_RESTART_DONE] = inc_t'(egrant_evt_i.restart_done);
     cnt_inc[CNT_RESTART_REPEAT] = inc_t'(egrant_evt_i.restart_repeat);
     cnt_inc[CNT_STALE_VS] = inc_t'(egrant_evt_i.stale_vs);
+    cnt_inc[CNT_PARK_DONE] = inc_t'($countones(ltx_evt_i.park_done));
+    cnt_inc[CNT_UNPARK_DONE] = inc_t'($countones(ltx_evt_i.unpark_done));
+    cnt_inc[CNT_PARK_RETRY] = inc_t'($countones(ltx_evt_i.park_retry));
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       cnt_inc[int'(CNT_PKT_IN0)+cls] = inc_t'(seg_evt_i.pkt_in[cls]);
       cnt_inc[int'(CNT_CELL_IN0)+cls] = inc_t'(seg_evt_i.cell_in[cls]);
@@ -383,29 +475,52 @@ module lfa_pwr_csr
     end
   end
 
-  // Saturating counters; a write clears and wins over an event in the same cycle
-  for (genvar idx = 0; idx < NUM_COUNTERS; idx++) begin : g_cnt
-    if (COUNTER_MAPPED[idx]) begin : g_mapped
-      logic        clear;
-      logic [32:0] sum;
-
-      assign clear = access && pwrite_i && cnt_hit && (cnt_idx == cnt_idx_t'(idx));
-      assign sum   = {1'b0, cnt_q[idx]} + 33'(cnt_inc[idx]);
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          cnt_q[idx] <= '0;
-        end else if (clear) begin
-          cnt_q[idx] <= '0;
-        end else if (cnt_inc[idx] != '0) begin
-          cnt_q[idx] <= sum[32] ? '1 : sum[31:0];
-        end
-      end
-    end else begin : g_hole
-      assign cnt_q[idx] = '0;
-      `LFA_ASSERT(no_event, cnt_inc[idx] == '0, clk_i, rst_ni)
+  // Counters; a write of any value clears
+  always_comb begin
+    for (int idx = 0; idx < NUM_COUNTERS; idx++) begin
+      cnt_clear[idx] = access && pwrite_i && cnt_hit && (cnt_idx == cnt_idx_t'(idx));
     end
   end
+
+  lfa_pwr_cnt #(
+      .INC_W         (INC_W),
+      .COUNTER_MAPPED(COUNTER_MAPPED)
+  ) u_cnt (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .inc_i  (cnt_inc),
+      .clear_i(cnt_clear),
+      .count_o(cnt_q)
+  );
+
+  // Load monitor and park controller
+  lfa_pwr_load u_load (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .link_tx_word_i(link_tx_word_i),
+      .link_rx_word_i(link_rx_word_i),
+      .load_shift_i  (park_cfg_q.load_shift),
+      .park_load_i   (park_cfg_q.park_load),
+      .unpark_load_i (park_cfg_q.unpark_load),
+      .min_links_i   (park_cfg_q.min_links),
+      .load_o        (load),
+      .links_up_o    (links_up),
+      .links_down_o  (links_down)
+  );
+
+  lfa_pwr_park u_park (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .auto_park_i  (park_cfg_q.auto_park),
+      .unpark_wait_i(park_cfg_q.unpark_wait),
+      .park_mask_i  (park_cfg_q.park_mask),
+      .links_up_i   (links_up),
+      .links_down_i (links_down),
+      .cell_wait_i  (cell_wait_i),
+      .link_up_i    (link_up_i),
+      .target_o     (target),
+      .park_req_o   (park_req_o)
+  );
 
   // Assertions
   `LFA_ASSERT(enable_follows_setup, access |-> $past(psel_i), clk_i, rst_ni)
@@ -414,11 +529,12 @@ module lfa_pwr_csr
   `LFA_ASSERT(no_error_on_id, access && !pwrite_i && paddr_i == REG_ID |-> !pslverr_o, clk_i,
               rst_ni)
   `LFA_ASSERT_KNOWN(apb_out_known, {prdata_o, pslverr_o, irq_o}, clk_i, rst_ni)
-  `LFA_ASSERT_KNOWN(cfg_known, cfg_o, clk_i, rst_ni)
+  `LFA_ASSERT_KNOWN(cfg_known, {cfg_o, park_cfg_q}, clk_i, rst_ni)
+  `LFA_ASSERT(
+      min_links_floor,
+      park_cfg_q.min_links >= link_cnt_t'(MIN_LINKS_FLOOR) && park_cfg_q.min_links <= link_cnt_t'(NUM_LINKS),
+      clk_i, rst_ni)
   `LFA_COVER(write_error, access && pwrite_i && err_q, clk_i, rst_ni)
   `LFA_COVER(irq_raised, irq_o, clk_i, rst_ni)
-
-  // No link is parked until the park controller is built
-  assign park_req_o = '0;
 
 endmodule

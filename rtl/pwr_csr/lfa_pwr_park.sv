@@ -1,0 +1,120 @@
+// Park controller. It holds the target link count T and asks ltx to park
+// every link beyond the T lowest-numbered available ones, all in the same
+// cycle so that their drains run in parallel. T rises to the unpark count at
+// once, falls to the park count only after cell_wait has been quiet for the
+// unpark wait, and jumps to every link when cell_wait has been high that long.
+
+`include "lfa_assert.svh"
+
+module lfa_pwr_park
+  import lfa_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      auto_park_i,
+    input  timer_t                    unpark_wait_i,
+    input  logic      [NUM_LINKS-1:0] park_mask_i,
+    input  link_cnt_t                 links_up_i,
+    input  link_cnt_t                 links_down_i,
+    input  logic                      cell_wait_i,
+    input  logic      [NUM_LINKS-1:0] link_up_i,
+    output link_cnt_t                 target_o,
+    output logic      [NUM_LINKS-1:0] park_req_o
+);
+
+  localparam link_cnt_t ALL_LINKS = link_cnt_t'(NUM_LINKS);
+
+  logic                      wait_q;
+  timer_t                    run_d;
+  timer_t                    run_q;
+  logic                      run_done;
+  logic                      run_en;
+  logic                      run_clk;
+  logic                      wait_long;
+  logic                      calm_long;
+  link_cnt_t                 target_d;
+  link_cnt_t                 target_q;
+  logic      [NUM_LINKS-1:0] available;
+  logic      [NUM_LINKS-1:0] kept;
+  logic      [NUM_LINKS-1:0] park_req_q;
+
+  // How long cell_wait has held its value
+  assign run_done = run_q >= unpark_wait_i;
+  assign run_d = (cell_wait_i != wait_q) ? timer_t'(1) : (run_done ? run_q : run_q + 1'b1);
+  assign run_en = (cell_wait_i != wait_q) || !run_done || !rst_ni;
+
+  // Gates stay open in reset so that flops behind them reset even when rst_ni
+  // never falls, as at the start of a simulation
+  lfa_clk_gate u_run_gate (
+      .clk_i    (clk_i),
+      .en_i     (run_en),
+      .test_en_i(1'b0),
+      .gclk_o   (run_clk)
+  );
+
+  always_ff @(posedge run_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= 1'b0;
+      run_q  <= '0;
+    end else begin
+      wait_q <= cell_wait_i;
+      run_q  <= run_d;
+    end
+  end
+
+  assign wait_long = wait_q && run_done;
+  assign calm_long = !wait_q && run_done;
+
+  // Target link count
+  always_comb begin
+    target_d = target_q;
+    if (!auto_park_i || wait_long) begin
+      target_d = ALL_LINKS;
+    end else if (target_q < links_up_i) begin
+      target_d = links_up_i;
+    end else if (target_q > links_down_i && calm_long) begin
+      target_d = links_down_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_q <= ALL_LINKS;
+    end else begin
+      target_q <= target_d;
+    end
+  end
+
+  // Keep the T lowest-numbered available links; links that are down count as parked
+  assign available = link_up_i & ~park_mask_i;
+
+  always_comb begin
+    link_cnt_t rank;
+    rank = '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      kept[link] = available[link] && (rank < target_q);
+      rank = rank + link_cnt_t'(available[link]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_req_q <= '0;
+    end else begin
+      park_req_q <= link_up_i & ~kept;
+    end
+  end
+
+  assign target_o   = target_q;
+  assign park_req_o = park_req_q;
+
+  `LFA_ASSERT(target_in_range, target_q <= ALL_LINKS && target_q >= link_cnt_t'(MIN_LINKS_FLOOR),
+              clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(manual_keeps_all, !auto_park_i, target_q == ALL_LINKS, clk_i, rst_ni)
+  `LFA_ASSERT(park_only_up_links, (park_req_q & ~$past(link_up_i)) == '0, clk_i, rst_ni)
+  `LFA_ASSERT(auto_keeps_minimum, park_mask_i == '0 && $countones(link_up_i)
+                                  >= MIN_LINKS_FLOOR |-> $countones(kept) >= MIN_LINKS_FLOOR,
+              clk_i, rst_ni)
+  `LFA_COVER(all_surplus_at_once, $countones(park_req_q & ~$past(park_req_q)) > 1, clk_i, rst_ni)
+
+endmodule
