@@ -10,7 +10,7 @@ RTL_F := -f rtl/lfa.f
 MACRO_F := -f rtl/macros.f
 UNITS_WITH_TB := icred rob egrant regs
 
-.PHONY: all lint elab test test-unit test-top test-long model mutants clean
+.PHONY: all lint elab test test-unit test-top test-long power-idle model mutants clean
 
 all: lint test elab
 
@@ -46,6 +46,10 @@ test-top:
 # Longer runs of the same tests, outside CI
 test-long:
 	@scripts/run_top_tests.sh $(BUILD) dv/tests_long.list dv/known_issues.list
+
+# Share of flop bits with an open clock per idle cycle, large build, outside CI
+power-idle:
+	@scripts/power_idle.sh large $(BUILD)/power-large
 
 include model/model.mk
 include syn/syn.mk

@@ -67,9 +67,10 @@ make lint test elab mutants
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds; waivers with reasons in `rtl/lint_waivers.vlt` and next to the code |
-| `make test` | unit testbenches of lfa_icred, lfa_rob and lfa_egrant, and the two-adapter tests of `dv/tests.list`, on fixed seeds, assertions on, random initial state |
+| `make test` | unit testbenches of lfa_icred, lfa_rob, lfa_egrant and lfa_pwr_csr (registers against `sw/lfa_regs.h`), and the two-adapter tests of `dv/tests.list`, on fixed seeds, assertions on, random initial state |
 | `make elab` | Yosys elaboration of both builds: no latch, no combinational loop, no undriven or multiply driven net |
 | `make mutants` | the deliberate test bugs of `mutants/table.tsv` for lfa_icred, lfa_rob and lfa_egrant |
+| `make power-idle` | share of flop bits with a running clock per idle cycle, large build, counted as `doc/power.rst` describes, outside CI |
 | `make test-long` | longer runs of the top-level tests (`dv/tests_long.list`), outside CI |
 | `make model` | the Murphi models in `model/` (needs the rumur package), outside CI |
 | `make formal`, `make formal-sim` | SymbiYosys proofs of lfa_rob and lfa_egrant on the proof-size build, and the same properties in simulation, outside CI |
@@ -90,9 +91,16 @@ model of fixed latency 16 cycles.
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.3% of line rate | `make test-top` (`case_class3_rate`) |
 | class 3 at 48% of line rate against two class-0 flows: delivered, rise of its p99 latency | all of it delivered; the requirements' bound of 80 cycles applies to class 0 with 4,114-byte packets at 95% of line rate, which this test does not run | 47.6% delivered, p99 rises by 42 cycles | `make test-top` (`review_r8_class3_vs_class0`) |
 
-The throughput, loss, parking and idle-power targets of the requirements need
-the four-adapter and multi-link tests, which are not written yet, so no figure
-is claimed for them.
+The idle enable figure comes from two adapters connected link to link, with
+no traffic, after synchronisation.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| flop bits with a running clock per idle cycle, large build | under 5% | 98.2% (only lfa_pwr_csr gates its flops) | `make power-idle` |
+
+The throughput, loss and parking targets of the requirements need the
+four-adapter and multi-link tests, which are not written yet, so no figure is
+claimed for them.
 
 ## Known issues
 
@@ -100,7 +108,11 @@ Each line names the issue and its reason.
 
 - A test that fails and stays in the suite is listed with its reason in
   `dv/known_issues.list`, and `make test-top` reports it as KNOWN without
-  failing. The list is empty at present.
+  failing. At present it holds only the idle enable figure.
+- The idle enable target is missed: 98.2% of flop bits run their clock in an
+  idle cycle against the 5% target (`make power-idle`), because only
+  lfa_pwr_csr has clock gates so far. `doc/power.rst` lists the largest
+  ungated groups per unit.
 - `make synth` does not finish. The large build holds about 129,000 flop bits
   (per-context tables of lfa_icred, lfa_rob, lfa_egrant and the ibuf VOQ table
   sit in flops, and each ltx link's transmit buffer maps to flops), and the
