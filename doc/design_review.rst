@@ -134,7 +134,10 @@ means no test shows the case yet.
      - medium
      - Target link count from a long average, all surplus links parked
        together with parallel drains, unpark on backlog in credit.
-     - planned (parking is not built yet)
+     - park controller decisions against a model of the average, and all
+       surplus links requested in one cycle (``tb_lfa_regs``,
+       ``make test-unit``). The 10% load run over eight links is not
+       written yet.
    * - R13
      - After a header check failure the hunt locks onto payload. The false
        cell fails CRC, its credit goes back to a garbage class, the
