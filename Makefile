@@ -14,7 +14,7 @@ UNITS_WITH_TB := icred rob egrant
 
 all: lint test elab
 
-# Lint: Verilator -Wall and slang, both builds
+# Lint: Verilator -Wall and slang on both builds, Verible formatting of every source
 lint:
 	@set -e; for build in large small; do \
 	  defs=; sdefs=; \
@@ -24,6 +24,15 @@ lint:
 	  echo "lint: slang $$build"; \
 	  $(SLANG) -q $$sdefs $(RTL_F) $(MACRO_F) --top lfa_top; \
 	done
+	@echo "lint: verible-verilog-format"; \
+	command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format is not installed"; exit 1; }; \
+	status=0; \
+	for file in $$(find rtl dv formal -name '*.sv' -o -name '*.svh' | sort); do \
+	  errors=$$(verible-verilog-format --flagfile=.verible-format --verify $$file 2>&1 > /dev/null) || \
+	    { echo "lint: $$file is not formatted"; status=1; continue; }; \
+	  if [ -n "$$errors" ]; then echo "$$errors"; echo "lint: $$file does not parse"; status=1; fi; \
+	done; \
+	exit $$status
 	@echo "lint: PASSED"
 
 # Elaboration check in Yosys: latches, loops, undriven and multiply driven nets

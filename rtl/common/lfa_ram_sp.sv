@@ -48,7 +48,7 @@ module lfa_ram_sp #(
     logic [ROW_W-1:0] row_sel_q;
     logic [MACRO_AW-1:0] macro_addr;
 
-    assign wdata_pad = (COLS * MACRO_WIDTH)'(wdata_i);
+    assign wdata_pad  = (COLS * MACRO_WIDTH)'(wdata_i);
     assign macro_addr = MACRO_AW'(addr_i);
 
     if (ROWS > 1) begin : g_row_sel
