@@ -1,8 +1,7 @@
 # Planted one-line faults (deliberate test bugs), each applied to a copy of the tree
 
-# Units whose share of the table runs in CI: those whose own tests pass and whose
-# judging test builds within the CI budget
-MUTANT_UNITS ?= icred rob egrant
+# Units whose share of the table runs: every unit, as the tests of each pass
+MUTANT_UNITS ?= seg ibuf icred ltx lrx rob egrant pwr_csr
 
 .PHONY: mutants mutants-draw
 

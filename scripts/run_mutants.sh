@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
-# Apply each mutant of the given units to a copy of the tree and run its test.
-# A mutant is killed only when its test fails on its own checks or cycle watchdog;
-# a build error or a wall-clock time-out is no kill.
+# Deliberate test bugs of the mutant table, each built and run in its own copy of the tree
 export LFA_ROOT=${LFA_ROOT:-$PWD}
 set -uo pipefail
 table=$1
@@ -10,19 +8,98 @@ build_root=$3
 shift 3
 units=" $* "
 cores=${LFA_JOBS:-$(nproc)}
+parallel=$((cores / 2 > 0 ? cores / 2 : 1))
+
+command -v ccache > /dev/null || { echo "FAIL: ccache is not installed"; exit 1; }
+command -v verilator > /dev/null || { echo "FAIL: verilator is not installed"; exit 1; }
+
+# Compiler cache
+# Every copy is built with paths relative to itself, so the generated C++ of a copy
+# differs from the reference only where its fault changed it and the rest comes from
+# the cache. The reference builds warm the cache, because CI starts from a clean clone.
+export CCACHE_DIR=$build_root/mutants/ccache
+export CCACHE_MAXSIZE=8G
+export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+
+# Build one copy of the tree for a judging test (unit:<tb>:<seed>:<build> or
+# top:<test>:<seed>:<build>), then run that test in it
+build_copy() {
+  local dir=$1 test=$2
+  local kind_of name seed build
+  IFS=: read -r kind_of name seed build <<< "$test"
+  local defs="" sources="" opt=""
+  [ "$build" = small ] && defs="+define+LFA_SMALL"
+  if [ "$kind_of" = unit ]; then
+    sources="$(cd "$dir" && ls dv/unit/"$name"/*.sv) --top-module tb_lfa_$name"
+    opt=-O2
+  else
+    sources="-f dv/dv.f"
+  fi
+  (cd "$dir" && LFA_ROOT=. verilator --binary --timing --assert -Wno-fatal $opt -j 2 \
+    -MAKEFLAGS "OBJCACHE=ccache OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
+    $defs --x-assign unique --x-initial unique -Mdir obj -o Vtb \
+    -f rtl/lfa.f -f rtl/macros.f $sources) > "$dir/build.log" 2>&1
+}
+
+run_copy() {
+  local dir=$1 test=$2
+  local kind_of name seed build
+  IFS=: read -r kind_of name seed build <<< "$test"
+  (cd "$dir" && timeout 600 ./obj/Vtb +test="$name" +seed="$seed" +verilator+rand+reset+2 \
+    +verilator+seed+"$seed") > "$dir/run.log" 2>&1
+  local rc=$?
+  if [ $rc -eq 124 ]; then
+    echo timeout
+  elif [ $rc -eq 0 ] && tail -20 "$dir/run.log" | grep -q "TEST PASSED"; then
+    echo passed
+  else
+    echo failed
+  fi
+}
+
+fresh_copy() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  cp -r rtl dv "$1/"
+}
+
+# Reference build and run of one judging test, unmutated
+reference() {
+  local test=$1 dir=$build_root/mutants/ref-${1//:/-} start=$SECONDS
+  fresh_copy "$dir"
+  if ! build_copy "$dir" "$test"; then
+    echo "FAIL reference $test: build error (see $dir/build.log)"
+    return 1
+  fi
+  local result
+  result=$(run_copy "$dir" "$test")
+  if [ "$result" != passed ]; then
+    echo "FAIL reference $test: the test $result on the unmutated tree, so its rows cannot be judged"
+    return 1
+  fi
+  touch "$dir/passed"
+  echo "reference $test: passed ($((SECONDS - start)) s)"
+}
 
 run_mutant() {
   local id=$1 unit=$2 file=$3 line=$4 kind=$5 old=$6 new=$7 test=$8
-  local dir=$build_root/mutants/$id
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  cp -r rtl dv scripts "$dir/"
+  local dir=$build_root/mutants/$id start=$SECONDS
+  if [ ! -f "$build_root/mutants/ref-${test//:/-}/passed" ]; then
+    echo "FAIL $id ($unit): no passing reference run of $test"
+    return 1
+  fi
+
+  # The drawn line must still read as in the table
   local current
   current=$(sed -n "${line}p" "$file" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
   if [ "$current" != "$old" ]; then
-    echo "FAIL $id: $file:$line no longer reads as in the table"
+    local moved
+    moved=$(grep -nF -- "$old" "$file" | cut -d: -f1 | tr '\n' ' ')
+    echo "FAIL $id: $file:$line no longer reads as in the table (the text is now on lines: ${moved:-none})"
     return 1
   fi
+
+  fresh_copy "$dir"
   python3 -c '
 import sys
 path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
@@ -31,52 +108,58 @@ text = lines[number - 1]
 lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
 open(path, "w").write("\n".join(lines))
 ' "$dir/$file" "$line" "$new"
-  local kind_of name seed build
-  IFS=: read -r kind_of name seed build <<< "$test"
-  local defs="" srcs="" top="" extra=""
-  [ "${build:-large}" = small ] && defs="+define+LFA_SMALL"
-  if [ "$kind_of" = unit ]; then
-    srcs=$(ls "$dir"/dv/unit/"$name"/*.sv)
-    top="--top-module tb_lfa_$name"
-  else
-    extra="-f $dir/dv/dv.f"
-  fi
-  if ! (cd "$dir" && LFA_ROOT=$PWD verilator --binary --timing --assert -Wno-fatal -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" -j 2 \
-        $defs --x-assign unique --x-initial unique -Mdir obj -o Vtb \
-        -f rtl/lfa.f -f rtl/macros.f $extra $srcs $top) > "$dir/build.log" 2>&1; then
-    echo "FAIL $id ($unit): build error, which is no kill"
+  if cmp -s "$file" "$dir/$file"; then
+    echo "FAIL $id: the fault leaves $file unchanged"
     return 1
   fi
-  (cd "$dir" && timeout 600 ./obj/Vtb +test="$name" +seed="$seed" +verilator+rand+reset+2 \
-      +verilator+seed+"$seed") > "$dir/run.log" 2>&1
-  local rc=$? verdict
-  if [ $rc -eq 124 ]; then
-    verdict="SURVIVED (wall-clock time-out, no kill)"
-  elif [ $rc -ne 0 ] || ! tail -20 "$dir/run.log" | grep -q "TEST PASSED"; then
-    verdict="KILLED"
-  else
-    verdict="SURVIVED"
+
+  if ! build_copy "$dir" "$test"; then
+    echo "FAIL $id ($unit): build error, which is no kill (see $dir/build.log)"
+    return 1
   fi
+  # Killed only by a failing check or the cycle watchdog of the test
+  local result verdict
+  result=$(run_copy "$dir" "$test")
+  case $result in
+    failed) verdict=KILLED ;;
+    timeout) verdict="SURVIVED (wall-clock time-out, no kill)" ;;
+    *) verdict=SURVIVED ;;
+  esac
+
   local status=0
   if [ "$verdict" != KILLED ]; then
     local reason
-    reason=$(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$waivers" 2>/dev/null)
+    reason=$(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$waivers")
     if [ -n "$reason" ]; then
       verdict="$verdict, waived: $reason"
     else
       status=1
     fi
   fi
-  echo "$id $unit $kind $test: $verdict"
+  echo "$id $unit $kind $test: $verdict ($((SECONDS - start)) s)"
   return $status
 }
-export -f run_mutant
+export -f build_copy run_copy fresh_copy reference run_mutant
 export build_root waivers
 
-rows=$(awk -F'\t' -v u="$units" 'NR > 1 && index(u, " " $2 " ")' "$table")
+# Rows of the requested units, top-level ones first because they build longest
+[ -f "$table" ] || { echo "FAIL: $table is missing"; exit 1; }
+[ -f "$waivers" ] || { echo "FAIL: $waivers is missing"; exit 1; }
+rows=$(awk -F'\t' -v u="$units" '/^M/ && index(u, " " $2 " ")' "$table" | sort -t$'\t' -k8,8 -k1,1)
 [ -n "$rows" ] || { echo "FAIL: no mutant in the table for units:$units"; exit 1; }
-waived=$(grep -vc '^#' "$waivers" 2>/dev/null || true)
-[ "${waived:-0}" -le 2 ] || { echo "FAIL: more than two waivers"; exit 1; }
+for unit in $units; do
+  awk -F'\t' -v u="$unit" '/^M/ && $2 == u {found = 1} END {exit !found}' "$table" ||
+    { echo "FAIL: no mutant in the table for unit $unit"; exit 1; }
+done
+waived=$(grep -c '^M' "$waivers")
+[ "$waived" -le 2 ] || { echo "FAIL: more than two waivers"; exit 1; }
+
+mkdir -p "$build_root/mutants"
+status=0
+printf '%s\n' "$rows" | cut -f8 | sort -u |
+  xargs -P "$parallel" -I{} bash -c 'reference "$1"' _ {} || status=1
 printf '%s\n' "$rows" | tr '\t' '\037' |
-  xargs -P $(( cores / 2 > 0 ? cores / 2 : 1 )) -d '\n' -I{} \
-    bash -c 'IFS=$'"'"'\037'"'"' read -r -a f <<< "$1"; run_mutant "${f[@]}"' _ {}
+  xargs -P "$parallel" -d '\n' -I{} \
+    bash -c 'IFS=$'"'"'\037'"'"' read -r -a f <<< "$1"; run_mutant "${f[@]}"' _ {} || status=1
+ccache --show-stats | grep -E '^ *(Hits|Misses)' || true
+exit $status
