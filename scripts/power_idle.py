@@ -134,6 +134,10 @@ def main():
         groups = sorted((g for g in ungated.items() if unit_of(g[0]) == unit), key=lambda g: -g[1])
         for path, bits in groups[:5]:
             out.append(f"  {bits:>6}  {path}")
+    out.append("")
+    out.append("clock gates (flop bits, share of idle cycles open):")
+    for path in sorted(gate_names):
+        out.append(f"  {gated.get(path, 0):>6}  {shares[path]:>7.4f}  {path}")
     text = "\n".join(out)
     open(report, "w").write(text + "\n")
     print(text)
