@@ -108,7 +108,7 @@ stands, with gating only in ``lfa_pwr_csr``.
      - measured
    * - flop bits with a running clock per idle cycle, large build
      - under 5%
-     - 98.2% (123,770 of 126,077 bits)
+     - 98.2% (128,647 of 130,954 bits)
    * - flop bits behind clock gates
      -
      - 2,339 behind 58 gates, all in ``lfa_pwr_csr``
@@ -125,8 +125,8 @@ how many of them run every idle cycle, were:
      - ungated
      - largest ungated groups (bits)
    * - ``lfa_ltx``
-     - 40,359
-     - 40,359
+     - 45,236
+     - 45,236
      - transmit buffers and frame rows of each link (256 per read port)
    * - ``lfa_icred``
      - 22,568
