@@ -19,7 +19,7 @@ hierarchy -check -top lfa_top
 proc
 opt_clean
 check -assert
-select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u w:*gate.en_latched %ci1 %d
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u w:*.en_latched %ci1 %d
 stat
 YS
 export TMPDIR=/tmp

@@ -41,7 +41,7 @@ def flop_groups(json_path):
     root = set(top["netnames"]["clk_i"]["bits"])
     gates = {}
     for name, net in top["netnames"].items():
-        match = re.fullmatch(r"(.*gate)\.gclk_o", name)
+        match = re.fullmatch(r"(.+)\.gclk_o", name)
         if match:
             gates[net["bits"][0]] = match.group(1)
     gated = defaultdict(int)
