@@ -216,3 +216,220 @@ static for the units unless the interface specification says a change takes
 effect at once. Each unit reports one-cycle event pulses in its ``*_evt_t``
 struct; a vector field (one bit per link) may have several bits set in one
 cycle.
+
+Ingress credit table pipeline
+-----------------------------
+
+lfa_icred keeps every per-VOQ counter and edge in ``lfa_ram_1r1w`` register
+files. Each table has one owning stage, which is its only writer. A stage that
+reads another stage's table gets its own copy, written by the owner through the
+same write port, so every macro sees one read and one write a cycle at most.
+The scheduler never reads a RAM. It works from per-VOQ bitmaps in flops that
+the owning stages keep exact.
+
+Sequence numbers are assigned when a pick reaches the pick stage (P2 below),
+not when the cell is handed to ltx. The number waits in a two-entry queue and
+joins the descriptor when ibuf answers, which is one cycle after P2 as long as
+``IBUF_DEQ_LAT`` is at least 2. The sent edge of a VOQ_STATE therefore counts
+cells already picked, of which at most four per output queue can be waiting
+for ltx. A cell dropped after its pick (its destination lost sync or was
+disabled) leaves a hole in the numbers, but only in a flow whose counters are
+zeroed by the restart or disable that follows before anything else is sent.
+
+Tables
+~~~~~~
+
+``NUM_VOQ`` is 256 in the large build and 64 in the small one. The wrapper
+puts each 256-entry copy on two ``fakeregfile_128x64`` macros and each
+64-entry copy on one ``fakeregfile_64x64``. The eight-entry tables of the
+formal build stay in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - fields (bits)
+     - owner
+     - copies read by
+   * - enqueue total
+     - cells enqueued, modulo 2^11 (``IBUF_CNT_W``)
+     - enqueue stage E (``lfa_icred_enq``)
+     - E, P, R
+   * - pick word
+     - next sequence number ``dseq`` (16), cells dequeued modulo 2^11
+     - pick stage P (``lfa_icred_pick``)
+     - P, G, R
+   * - grant edge
+     - grant edge in chunks (14)
+     - grant stage G (``lfa_icred_grant``)
+     - G, P
+   * - report word
+     - last reported demand (16), idle stamp (13 large, 11 small)
+     - report stage R (``lfa_icred_report``)
+     - R
+
+The cells of a VOQ still in ibuf are the enqueue total minus the dequeue
+total, and its demand edge is ``dseq`` plus that count. Nine copies give 18
+macros in the large build.
+
+Flop bitmaps, one entry per VOQ:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bitmap
+     - meaning
+     - written by
+   * - ``avail`` (2 bits)
+     - cells in ibuf not yet through P2, saturating at 3
+     - P2 (exact), enqueue (plus one)
+   * - ``cred`` (2 bits)
+     - cells of credit left after the last P2, saturating at 3
+     - P2, G, restart, adopt and disable
+   * - ``open``, ``drop``
+     - packet open at the commit, rest of a cut packet to drop
+     - commit, restart, adopt and disable
+   * - ``vs_pend``, ``chk``
+     - report due, demand edge to be checked
+     - P2, G, enqueue, R
+   * - zero flags
+     - the entry reads as zero: enqueue total, pick word, ``dseq`` alone,
+       grant edge, reported demand
+     - reset and destination-wide changes set them, the owner's write clears
+       its own
+
+Per destination we keep the peer enable, ``sync``, the epoch, the restart
+request, the guard time and its stamp, and a count of cells between pick and
+commit (``lfa_icred_dest``).
+
+Stages
+~~~~~~
+
+Every read is issued one cycle before its data is used. The macro returns the
+contents from before any write in the read cycle, so the table wrapper
+(``lfa_icred_table``) forwards the owner's write of the read cycle, and each
+reader then applies, in this order of precedence, the owner's write in the use
+cycle, the zero flag and the RAM data.
+
+Enqueue stage E. ``enq_valid_i`` reads the enqueue total, and the next cycle
+writes it plus one. Back-to-back enqueues of one VOQ see each other through
+the wrapper's forwarding. The enqueue also adds one to ``avail`` and sets
+``chk``.
+
+Pick stage P. It runs one operation a cycle, in order: a pick from the
+scheduler, a credit return from R, or a flush. P1 is the registered pick that
+drives ``deq_valid_o``. It reads the pick word and the copies of the enqueue
+total and the grant edge. P2 writes ``dseq + 1`` (not for a pick in drop
+mode) and the dequeue total plus one, and rewrites ``avail`` and ``cred`` of
+the VOQ exactly. It counts E's write of the same cycle and an enqueue of the
+VOQ in the same cycle, and uses G's new edge when G writes the VOQ in the same
+cycle. It sets ``vs_pend`` when the pick empties the queue or moves ``dseq``
+to the start of the last granted chunk with cells left.
+
+A credit return is also a P operation. R asks for it, the scheduler holds for
+one cycle and the return enters P1. In P2 it moves ``dseq`` to the next chunk
+boundary, rewrites ``cred`` and pushes the VOQ_STATE (``skip`` at the old
+``dseq``). It is dropped if ``dseq`` is no longer the value R saw, which only
+happens when a restart zeroed it. A flush enters P1 when ibuf takes it, with
+picks held while ``flush_valid_o`` is high, and sets the dequeue total to the
+enqueue total.
+
+Scheduler. A VOQ is eligible when ``avail`` and ``cred`` both exceed the
+number of its picks in P1 and P2, so one VOQ is picked in every cycle while it
+has three cells and three cells of credit ahead. A VOQ with a return or flush
+in P1 or P2 is not eligible, because that operation is about to rewrite its
+bitmaps. A VOQ in drop mode needs no credit and is picked only while its
+destination has nothing between pick and commit. ``nonempty_i`` from ibuf is
+also required.
+
+Grant stage G. The GRANT register reads the grant edge and the pick-word copy
+in the cycle it loads, and again in every cycle it waits. A normal grant is
+decided in the next cycle, as before, writes the edge and rewrites ``cred``
+from the forwarded ``dseq``. When P2 works on the same VOQ in that cycle, P2's
+``cred`` write wins because it has already seen G's edge. G sets ``vs_pend``
+when the new edge makes ``dseq``'s chunk the last granted one while cells are
+queued.
+
+Restart, adopt and disable touch four VOQs at once. They set the zero flags of
+the pick word's ``dseq``, the grant edge and the reported demand instead of
+writing four entries, and clear ``cred`` of the four VOQs in the same cycle.
+An adopt writes the class-3 edge through G's own port and sets class 3's
+``cred`` from it. They apply only when the destination has nothing between
+pick and commit, nothing in P1 or P2, and no credit return in flight.
+
+Report stage R. Each cycle R selects one VOQ: a RESTART request, otherwise a
+VOQ with ``vs_pend`` or ``chk`` by round robin, with the sweep taking at least
+every second cycle. Two cycles later, with the report word and the copies of
+the enqueue total and the pick word read and forwarded, it builds the
+VOQ_STATE that is due, writes the reported demand and, with an empty queue,
+the idle stamp. A report is due on ``vs_pend``, when the demand moved a chunk
+past the last report, and on the sweep's resync lap for an active VOQ. When
+the output is busy R sets ``vs_pend`` again. A report waits while a credit
+return is between R and the output, so it never overtakes the return. For an
+idle class 0 to 2 VOQ inside a chunk, the sweep asks P for a credit return,
+never while P1 or P2 hold that VOQ or its last emptying report is still
+pending (the stamp is written by that report). A separate walker steps every
+cycle for RESTART repeats and the end of each guard time, which need no table.
+
+Hazards
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - resolution
+     - check
+   * - one VOQ picked in consecutive cycles while its GRANT arrives
+     - P2 forwards its own write and G's edge, eligibility counts picks in P1
+       and P2
+     - ``a_pick_in_credit``, unit case "back-to-back dequeues meeting a GRANT"
+   * - enqueue and pick of one VOQ in one cycle, one cell queued
+     - P2 counts E's write and the raw enqueue, ``avail`` written once
+     - ``a_avail_exact``, ``a_pick_has_cell``, unit case "enqueue and
+       dequeue of one cell in one cycle"
+   * - VOQ_STATE built for the VOQ that P2 numbers in the same cycle
+     - R forwards P2's write of the use cycle
+     - ``a_report_sent_edge``, unit check that a report counts every cell
+       dequeued two cycles before it shows
+   * - GRANT then restart, or adopt then GRANT, of one destination in
+       consecutive cycles
+     - the restart waits for the drain; zero flags and ``cred`` are set in
+       the apply cycle, and G's write clears only its own entry's flag
+     - ``a_zero_no_write``, ``a_cred_zero_edge``, unit case "GRANT then
+       restart"
+   * - credit return meets an enqueue and a pick of its VOQ
+     - R does not ask while P1 or P2 hold the VOQ, the scheduler holds a
+       cycle, the VOQ is not eligible while the return is in P1 or P2, and
+       reports wait until the return is out
+     - ``a_return_matches``, ``a_return_first``, unit case "credit returns
+       meeting an enqueue"
+   * - resync sweep meets a pick of the VOQ
+     - R forwards P2's write, as for any report
+     - unit case "resync laps meeting back-to-back dequeues"
+   * - RAM contents after reset
+     - reset sets every zero flag
+     - unit tests start from random RAM contents
+   * - flush meets a pick
+     - picks held while ``flush_valid_o`` is high
+     - ``a_flush_not_deq``
+
+Throughput and latency
+~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler still decides once a cycle and P takes one operation a cycle.
+Only credit returns and flushes cost a pick cycle, and a return happens at most
+once per idle period of a VOQ. The class-3 path is unchanged: an enqueue sets
+``avail`` at once, so the first pick and the dequeue fall in the same cycles as
+before, and the number is ready in P2 before ibuf answers. A GRANT is still
+decided in the cycle after it loads.
+
+Split and flops
+~~~~~~~~~~~~~~~
+
+``lfa_icred`` holds the ports, the scheduler's eligibility and the per-VOQ
+flags. The stages are ``lfa_icred_enq``, ``lfa_icred_pick``,
+``lfa_icred_grant`` and ``lfa_icred_report`` with the walker
+``lfa_icred_walk``. ``lfa_icred_dest`` holds the per-destination state and
+the flush, ``lfa_icred_commit`` the output queues, and ``lfa_icred_sched``,
+``lfa_icred_fifo`` and ``lfa_icred_rr`` are unchanged.

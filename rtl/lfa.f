@@ -11,11 +11,18 @@ ${LFA_ROOT}/rtl/seg/lfa_seg.sv
 ${LFA_ROOT}/rtl/ibuf/lfa_ibuf.sv
 ${LFA_ROOT}/rtl/ibuf/lfa_ibuf_free.sv
 ${LFA_ROOT}/rtl/ibuf/lfa_ibuf_voq.sv
+${LFA_ROOT}/rtl/icred/lfa_icred_pkg.sv
 ${LFA_ROOT}/rtl/icred/lfa_icred.sv
 ${LFA_ROOT}/rtl/icred/lfa_icred_fifo.sv
 ${LFA_ROOT}/rtl/icred/lfa_icred_rr.sv
 ${LFA_ROOT}/rtl/icred/lfa_icred_sched.sv
-${LFA_ROOT}/rtl/icred/lfa_icred_vs.sv
+${LFA_ROOT}/rtl/icred/lfa_icred_commit.sv
+${LFA_ROOT}/rtl/icred/lfa_icred_dest.sv
+${LFA_ROOT}/rtl/icred/lfa_icred_enq.sv
+${LFA_ROOT}/rtl/icred/lfa_icred_grant.sv
+${LFA_ROOT}/rtl/icred/lfa_icred_pick.sv
+${LFA_ROOT}/rtl/icred/lfa_icred_report.sv
+${LFA_ROOT}/rtl/icred/lfa_icred_table.sv
 ${LFA_ROOT}/rtl/icred/lfa_icred_walk.sv
 ${LFA_ROOT}/rtl/ltx/lfa_ltx.sv
 ${LFA_ROOT}/rtl/ltx/lfa_ltx_dispatch.sv

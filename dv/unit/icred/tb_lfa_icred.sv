@@ -9,6 +9,7 @@ module tb_lfa_icred;
   localparam int CUT_WINDOW = 2;
   localparam int SETTLE = 4;
   localparam int HIST = 8;
+  localparam int REPORT_LAG = 2;
   localparam int LIVE_LIMIT = 800;
   localparam int STALL_LIMIT = 1000;
   localparam int FLUSH_LIMIT = 200;
@@ -20,6 +21,8 @@ module tb_lfa_icred;
     cell_desc_t desc;
     longint     enq_t;
     longint     deq_t;
+    bit         numbered;
+    int         gen;
   } cell_t;
 
   typedef struct {
@@ -48,14 +51,12 @@ module tb_lfa_icred;
   endfunction
 
   function automatic void dump_voq(int v);
-    $display(
-        "dut: icnt %0d pend %0d seq %0d G %0d cred %0d%0d drop %0d open %0d vs_pend %0d sync %0d",
-        u_dut.icnt_q[v], u_dut.pend_q[v], u_dut.seq_q[v], u_dut.gedge_q[v], u_dut.cred2_q[v],
-        u_dut.cred1_q[v], u_dut.drop_q[v], u_dut.open_q[v], u_dut.vs_pend_q[v],
-        u_dut.sync_q[voq_node(voq_t'(v))]);
-    $display("dest: G %0d demand %0d expected %0d running %0d cap %0d ldem %0d", dest.gedge[v],
+    $display("dut: avail %0d cred %0d drop %0d open %0d vs_pend %0d sync %0d", u_dut.avail[v],
+             u_dut.cred[v], u_dut.drop_q[v], u_dut.open_q[v], u_dut.vs_pend_q[v],
+             u_dut.sync_q[voq_node(voq_t'(v))]);
+    $display("dest: G %0d demand %0d expected %0d running %0d cap %0d", dest.gedge[v],
              dest.demand[v], dest.expected[v], dest.running[voq_node(voq_t'(v))],
-             dest.cap[voq_node(voq_t'(v))], u_dut.ldem_q[v]);
+             dest.cap[voq_node(voq_t'(v))]);
   endfunction
 
   function automatic bit chance(int percent);
@@ -88,6 +89,7 @@ module tb_lfa_icred;
     int restart_vs_count;
     int restart_vs_n[NUM_NODES];
     int sync_mismatch[NUM_NODES];
+    int gen[NUM_NODES];
 
     // per VOQ
     seq_t seq[NUM_VOQ];
@@ -102,6 +104,7 @@ module tb_lfa_icred;
     cell_t flight[NUM_VOQ][$];
     longint empty_t[NUM_VOQ];
     longint empty_span[NUM_VOQ];
+    longint wait_empty_t[NUM_VOQ];
     longint last_out_t[NUM_VOQ];
     longint drop_deq_t[NUM_VOQ];
     bit deq_open[NUM_VOQ];
@@ -111,6 +114,10 @@ module tb_lfa_icred;
     bit ret_pend[NUM_VOQ];
     seq_t ret_old[NUM_VOQ];
     seq_t hist_sent[NUM_VOQ][HIST];
+    seq_t hist_numbered[NUM_VOQ][HIST];
+    bit jump_pend[NUM_VOQ];
+    seq_t jump_at[NUM_VOQ];
+    seq_t jump_to[NUM_VOQ];
     seq_t hist_demand[NUM_VOQ][HIST];
     seq_t hist_demand_alt[NUM_VOQ][HIST];
 
@@ -166,6 +173,7 @@ module tb_lfa_icred;
         restart_base_t[d] = t;
         restart_vs_n[d] = 0;
         sync_mismatch[d] = 0;
+        gen[d] = 0;
       end
       for (int v = 0; v < NUM_VOQ; v++) begin
         seq[v] = '0;
@@ -180,6 +188,7 @@ module tb_lfa_icred;
         flight[v].delete();
         empty_t[v] = t;
         empty_span[v] = 0;
+        wait_empty_t[v] = t;
         last_out_t[v] = t;
         drop_deq_t[v] = -1000;
         deq_open[v] = 1'b0;
@@ -188,8 +197,10 @@ module tb_lfa_icred;
         lag_empty_t[v] = -1;
         ret_pend[v] = 1'b0;
         ret_old[v] = '0;
+        jump_pend[v] = 1'b0;
         for (int k = 0; k < HIST; k++) begin
           hist_sent[v][k] = '0;
+          hist_numbered[v][k] = '0;
           hist_demand[v][k] = '0;
           hist_demand_alt[v][k] = '0;
         end
@@ -206,12 +217,24 @@ module tb_lfa_icred;
     endfunction
 
     function seq_t demand(int v);
-      return seq[v] + seq_t'(queued(v));
+      return numbered(v) + seq_t'(waiting[v].size());
+    endfunction
+
+    // Next number the source will use: cells in flight are numbered at their dequeue
+    function seq_t numbered(int v);
+      seq_t count;
+      count = '0;
+      foreach (flight[v][k]) begin
+        if (flight[v][k].numbered && (flight[v][k].gen == gen[voq_node(voq_t'(v))])) count++;
+      end
+      return (jump_pend[v] && (count >= jump_at[v] - seq[v])) ?
+          jump_to[v] + count - (jump_at[v] - seq[v]) : seq[v] + count;
     endfunction
 
     // Numbering towards d is cut: cells committed just before keep the old numbers
     function void cut(int d, longint t);
       cut_t[d] = t;
+      gen[d]++;
       old_epoch[d] = epoch[d];
       restart_base_t[d] = t;
       restart_vs_t[d] = t;
@@ -228,6 +251,7 @@ module tb_lfa_icred;
         last_chunk_t[v] = -1;
         reported[v] = '0;
         ret_pend[v] = 1'b0;
+        jump_pend[v] = 1'b0;
         lag_chunk_t[v] = -1;
         lag_empty_t[v] = -1;
       end
@@ -265,16 +289,32 @@ module tb_lfa_icred;
       if (waiting[v].size() == 0) fail($sformatf("dequeue of empty VOQ %0d", v));
       item = waiting[v].pop_front();
       item.deq_t = t;
+      if (waiting[v].size() == 0) wait_empty_t[v] = t;
       // A cell of a packet cut by a restart is dropped, and the design waits for its
       // descriptor before it picks the VOQ again
-      if (!item.desc.first && !deq_open[v]) drop_deq_t[v] = t;
+      item.numbered = item.desc.first || deq_open[v];
+      item.gen = gen[voq_node(voq_t'(v))];
+      if (!item.numbered) drop_deq_t[v] = t;
       deq_open[v] = !item.desc.last && (item.desc.first || deq_open[v]);
       flight[v].push_back(item);
+      // the numbered edge stepped into the last granted chunk with cells behind it
+      if (sync[voq_node(
+              voq_t'(v)
+          )] && (drop_deq_t[v] != t) && (numbered(
+              v
+          ) [1:0] == 2'd0) && (chunk_no_t'(numbered(
+              v
+          ) >> 2) == gedge[v] - 1'b1) && (waiting[v].size() >= 2) && (t > gedge_t[v] + SETTLE) &&
+              (last_chunk_t[v] < 0)) begin
+        last_chunk_t[v]   = t;
+        last_chunk_seq[v] = numbered(v);
+      end
     endfunction
 
     function void on_flush(int v, longint t);
       if (enabled[voq_node(voq_t'(v))]) fail($sformatf("flush of enabled VOQ %0d", v));
       waiting[v].delete();
+      wait_empty_t[v] = t;
       if (flight[v].size() == 0) empty_t[v] = t;
     endfunction
 
@@ -320,10 +360,13 @@ module tb_lfa_icred;
         gedge[v]   = g.grant_edge;
         gedge_t[v] = t;
         // the sent edge already waits at the start of the new last chunk
-        if ((seq[v][1:0] == 2'd0) && (chunk_no_t'(seq[v] >> 2) == gedge[v] - 1'b1) &&
-            (waiting[v].size() >= 2) && (last_chunk_t[v] < 0)) begin
+        if ((numbered(
+                v
+            ) [1:0] == 2'd0) && (chunk_no_t'(numbered(
+                v
+            ) >> 2) == gedge[v] - 1'b1) && (waiting[v].size() >= 2) && (last_chunk_t[v] < 0)) begin
           last_chunk_t[v]   = t;
-          last_chunk_seq[v] = seq[v];
+          last_chunk_seq[v] = numbered(v);
         end
       end
     endfunction
@@ -361,6 +404,10 @@ module tb_lfa_icred;
       end
 
       if (!sync[d]) fail($sformatf("cell to unsynchronised %0d", d));
+      if (jump_pend[v] && (seq[v] == jump_at[v])) begin
+        seq[v] = jump_to[v];
+        jump_pend[v] = 1'b0;
+      end
       if (c.epoch != epoch[d])
         fail($sformatf("VOQ %0d epoch %0d, expected %0d", v, c.epoch, epoch[d]));
       if (c.seq != seq[v]) begin
@@ -381,12 +428,9 @@ module tb_lfa_icred;
       if (c.first == open[v]) fail($sformatf("VOQ %0d packet broken (first %0d)", v, c.first));
       seq[v]  = seq[v] + 1'b1;
       open[v] = !c.last;
-      // sent edge entered the last granted chunk with cells behind it
-      if ((seq[v][1:0] == 2'd0) && (chunk_no_t'(seq[v] >> 2) == gedge[v] - 1'b1) && (queued(
-              v
-          ) >= 2) && (t > gedge_t[v] + SETTLE) && (last_chunk_t[v] < 0)) begin
-        last_chunk_t[v]   = t;
-        last_chunk_seq[v] = seq[v];
+      if (jump_pend[v] && (seq[v] == jump_at[v])) begin
+        seq[v] = jump_to[v];
+        jump_pend[v] = 1'b0;
       end
       cell_bytes[c.cls] += longint'(c.len_m1) + 1;
       cells_sent++;
@@ -412,10 +456,18 @@ module tb_lfa_icred;
       cells_dropped++;
     endfunction
 
-    function bit hist_has(int v, seq_t value, bit want_demand);
+    // The sent edge lies between the cells sent and the cells numbered, and the
+    // demand belongs to the same cycle
+    function bit hist_has(int v, seq_t sent, seq_t demand_edge);
       for (int k = 0; k < HIST; k++) begin
-        if (want_demand && (hist_demand_alt[v][k] == value)) return 1'b1;
-        if ((want_demand ? hist_demand[v][k] : hist_sent[v][k]) == value) return 1'b1;
+        if (!seq_lt(
+                sent, hist_sent[v][k]
+            ) && !seq_lt(
+                hist_numbered[v][k], sent
+            ) && ((hist_demand[v][k] == demand_edge) ||
+                  (hist_demand_alt[v][k] == demand_edge))) begin
+          return 1'b1;
+        end
       end
       return 1'b0;
     endfunction
@@ -455,11 +507,21 @@ module tb_lfa_icred;
         end
         if (ret_pend[v] && (ret_old[v] == m.skip)) begin
           ret_pend[v] = 1'b0;
-        end else if ((m.skip == seq[v]) && (flight[v].size() == 0) && ((queued(
+        end else if (!jump_pend[v] && (m.skip == numbered(
+                v
+            )) && ((queued(
                 v
             ) == 0) ? (t - empty_t[v] + SETTLE >= longint'(cfg.idle_time)) :
-                (empty_span[v] + SETTLE >= longint'(cfg.idle_time)))) begin
-          seq[v] = m.sent;
+                ((waiting[v].size() == 0) ? (t - wait_empty_t[v] + SETTLE >= longint'(cfg.idle_time)
+                 ) : (empty_span[v] + SETTLE >= longint'(cfg.idle_time))))) begin
+          // cells still in flight carry the numbers below the skip start
+          if (flight[v].size() == 0) begin
+            seq[v] = m.sent;
+          end else begin
+            jump_pend[v] = 1'b1;
+            jump_at[v]   = m.skip;
+            jump_to[v]   = m.sent;
+          end
         end else begin
           fail($sformatf("VOQ %0d unexpected return skip %0d (seq %0d)", v, m.skip, seq[v]));
         end
@@ -467,10 +529,32 @@ module tb_lfa_icred;
         reported[v] = m.demand;
         return;
       end
-      if (!hist_has(v, m.sent, 1'b0))
-        fail($sformatf("VOQ %0d sent edge %0d, model %0d", v, m.sent, seq[v]));
-      if (!hist_has(v, m.demand, 1'b1)) begin
-        fail($sformatf("VOQ %0d demand edge %0d, model %0d", v, m.demand, demand(v)));
+      if (!hist_has(v, m.sent, m.demand)) begin
+        fail($sformatf(
+             "VOQ %0d sent edge %0d demand %0d, model sent %0d to %0d demand %0d",
+             v,
+             m.sent,
+             m.demand,
+             seq[v],
+             numbered(
+                 v
+             ),
+             demand(
+                 v
+             )
+             ));
+      end
+      // A report counts every cell dequeued two or more cycles before it shows
+      if ((t - cut_t[d] > HIST) && (t - sync_t[d] > HIST) && seq_lt(
+              m.sent, hist_numbered[v][(t-REPORT_LAG)%HIST]
+          )) begin
+        fail($sformatf(
+             "VOQ %0d sent edge %0d misses cells numbered by %0d (%0d)",
+             v,
+             m.sent,
+             t - REPORT_LAG,
+             hist_numbered[v][(t-REPORT_LAG)%HIST]
+             ));
       end
       if (seq_lt(reported[v], m.demand)) reported[v] = m.demand;
       if (queued(v) == 0) reported[v] = m.demand;
@@ -483,6 +567,7 @@ module tb_lfa_icred;
     function void tick(longint t, logic [NUM_NODES-1:0] peer_sync, bit enq_now, voq_t enq_voq);
       for (int v = 0; v < NUM_VOQ; v++) begin
         hist_sent[v][t%HIST] = seq[v];
+        hist_numbered[v][t%HIST] = numbered(v);
         hist_demand[v][t%HIST] = demand(v);
         hist_demand_alt[v][t%HIST] = demand(v) - seq_t'(enq_now && (enq_voq == voq_t'(v)));
       end
@@ -830,8 +915,54 @@ module tb_lfa_icred;
   int evt_drops;
   longint flush_seen_t[NUM_VOQ];
 
+  // Directed hazard cases: enqueue pattern and hits seen at the ports
+  int force_voq;
+  int force_period;
+  int force_limit;
+  int force_cells;
+  int trickle_voqs[$];
+  longint plan_t[NUM_VOQ];
+  bit react_on;
+  int hz_b2b_grant;
+  int hz_enq_deq_one;
+  int hz_vs_numbered;
+  int hz_grant_restart;
+  int hz_ack_grant;
+  int hz_return_deq;
+  int hz_resync_deq;
+  int hz_max_wait;
+  bit hz_track_wait;
+  bit prev_grant_taken;
+  grant_msg_t prev_grant;
+  logic prev_deq_valid;
+  voq_t prev_deq_voq;
+  int deq_hist[HIST];
+  longint last_enq_t[NUM_VOQ];
+  longint return_t[NUM_VOQ];
+
   function automatic void free_slot(islot_t slot);
     free_slots.push_back(slot);
+  endfunction
+
+  // One cell for a given VOQ, in packets of up to max_cells cells
+  function automatic bit make_cell_for(int v, int max_cells, output cell_t item);
+    if (free_slots.size() == 0) return 1'b0;
+    if (open_cells[v] == 0) begin
+      open_cells[v]   = 1 + $urandom % max_cells;
+      item.desc.first = 1'b1;
+    end else begin
+      item.desc.first = 1'b0;
+    end
+    open_cells[v]--;
+    item.desc.last = (open_cells[v] == 0);
+    item.desc.aborted = 1'b0;
+    item.desc.len_m1 = item.desc.last ? LEN_W'($urandom) : '1;
+    item.desc.slot = free_slots.pop_front();
+    item.id = next_id++;
+    item.voq = voq_t'(v);
+    item.enq_t = cyc;
+    item.deq_t = -1;
+    return 1'b1;
   endfunction
 
   // One cell for a random VOQ of the traffic set; packets stay whole per VOQ
@@ -986,10 +1117,12 @@ module tb_lfa_icred;
           dump_voq(int'(voq_of(node_t'(d), 2'd3)));
         end
       end
-      $display("res_hi %0d class_ok %b", u_dut.res_hi_q, u_dut.class_ok_q);
+      $display("res_hi %0d class_ok %b", u_dut.u_commit.res_hi_q, u_dut.class_ok_q);
       $fatal(1, "[%0d] class %0d dequeued ahead of an eligible class 3 VOQ", cyc, voq_class(
              deq_req_voq));
     end
+
+    hazard_watch();
 
     // ibuf: dequeue, its response, flush
     for (int k = IBUF_DEQ_LAT - 1; k > 0; k--) rsp_pipe[k] = rsp_pipe[k-1];
@@ -1023,7 +1156,11 @@ module tb_lfa_icred;
     // Next cycle
     for (int v = 0; v < NUM_VOQ; v++) nonempty_next[v] = (ref_model.waiting[v].size() != 0);
     nonempty <= nonempty_next;
-    if (traffic_on && cfg.enable && chance(enq_percent) && make_cell(item)) begin
+    if (directed_enq(item)) begin
+      enq_valid <= 1'b1;
+      enq_voq   <= item.voq;
+      ref_model.on_enq(item, cyc + 1);
+    end else if (traffic_on && cfg.enable && chance(enq_percent) && make_cell(item)) begin
       enq_valid <= 1'b1;
       enq_voq   <= item.voq;
       ref_model.on_enq(item, cyc + 1);
@@ -1045,6 +1182,121 @@ module tb_lfa_icred;
         grant_valid <= 1'b0;
       end
     end
+  endtask
+
+  // Directed enqueues: one VOQ every force_period cycles up to force_limit cells
+  // waiting, or single-cell packets planned for given cycles
+  function automatic bit directed_enq(output cell_t item);
+    if (!cfg.enable) return 1'b0;
+    if ((force_voq >= 0) && ((cyc % force_period) == 0) &&
+        (ref_model.waiting[force_voq].size() < force_limit)) begin
+      return make_cell_for(force_voq, force_cells, item);
+    end
+    foreach (trickle_voqs[k]) begin
+      int v;
+      v = trickle_voqs[k];
+      if ((plan_t[v] >= 0) && (plan_t[v] <= cyc)) begin
+        plan_t[v] = -1;
+        if ((ref_model.waiting[v].size() == 0) && (open_cells[v] == 0)) begin
+          return make_cell_for(v, 1, item);
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // With no other report work the sweep visits one VOQ a cycle, and a return
+  // shows about five cycles after its decision. The next VOQ of the set that holds
+  // part of a chunk is therefore decided about (distance - 5) cycles after we see
+  // this return, and its enqueue is aimed at that cycle, give or take two.
+  function automatic void plan_next(int u);
+    int best;
+    best = -1;
+    foreach (trickle_voqs[k]) begin
+      int w;
+      w = trickle_voqs[k];
+      if ((w > u + 5) && (return_t[w] < cyc - 2 * VOQS) && (ref_model.numbered(
+              w
+          ) [1:0] != 2'd0) && ((best < 0) || (w < best))) begin
+        best = w;
+      end
+    end
+    if (best >= 0) begin
+      int gap;
+      gap = best - u;
+      plan_t[best] = cyc + longint'(gap + int'($urandom % 5)) - 7;
+      if (plan_t[best] <= cyc) plan_t[best] = cyc + 1;
+    end
+  endfunction
+
+  // Hazards as seen at the ports, counted so that each directed case shows it ran
+  task automatic hazard_watch();
+    bit grant_taken;
+    int v;
+    grant_taken = grant_valid && grant_ready;
+    v = int'(deq_req_voq);
+
+    // one VOQ dequeued in consecutive cycles while its GRANT is taken
+    if (deq_req_valid && prev_deq_valid && (deq_req_voq == prev_deq_voq) &&
+        ((grant_taken && !grant.restart && !grant.restart_ack &&
+          (voq_of(
+            grant.peer, grant.cls
+        ) == deq_req_voq)) ||
+            (prev_grant_taken && !prev_grant.restart && !prev_grant.restart_ack && (voq_of(
+            prev_grant.peer, prev_grant.cls
+        ) == deq_req_voq)))) begin
+      hz_b2b_grant++;
+    end
+
+    // one VOQ enqueued and dequeued in the same cycle with one cell queued; the model
+    // already holds the new cell
+    if (deq_req_valid && enq_valid && (enq_voq == deq_req_voq) &&
+        (ref_model.waiting[v].size() == 2)) begin
+      hz_enq_deq_one++;
+    end
+    if (deq_req_valid && hz_track_wait && (ref_model.waiting[v].size() != 0)) begin
+      int waited;
+      waited = int'(cyc - ref_model.waiting[v][0].enq_t);
+      if (waited > hz_max_wait) hz_max_wait = waited;
+    end
+
+    // a report built in the cycle its VOQ is numbered
+    if (vs_valid && !shown_vs && !vs.restart && (vs.skip == vs.sent) &&
+        (deq_hist[(cyc-REPORT_LAG)%HIST] == int'(voq_of(
+            vs.peer, vs.cls
+        )))) begin
+      hz_vs_numbered++;
+    end
+
+    // a GRANT and a restart, or an adopt and a GRANT, for one destination back to back
+    if (grant_taken && prev_grant_taken && (grant.peer == prev_grant.peer)) begin
+      if (grant.restart && !grant.restart_ack && !prev_grant.restart && !prev_grant.restart_ack) begin
+        hz_grant_restart++;
+      end
+      if (!grant.restart && !grant.restart_ack && prev_grant.restart_ack) hz_ack_grant++;
+    end
+
+    // a credit return whose VOQ is enqueued while the return is on its way: the cell
+    // is picked from the returned edge, once credit allows
+    if (enq_valid) last_enq_t[int'(enq_voq)] = cyc;
+    if (vs_valid && !shown_vs && !vs.restart && (vs.skip != vs.sent)) begin
+      int u;
+      u = int'(voq_of(vs.peer, vs.cls));
+      return_t[u] = cyc;
+      if (cyc - last_enq_t[u] <= 8) hz_return_deq++;
+      if (react_on) plan_next(u);
+    end
+
+    // a resync lap of the sweep while one VOQ is dequeued in every cycle
+    if (deq_req_valid && prev_deq_valid && (deq_req_voq == prev_deq_voq) && u_dut.sweep_lap) begin
+      hz_resync_deq++;
+    end
+
+    deq_hist[cyc%HIST] = deq_req_valid ? v : -1;
+    prev_deq_valid = deq_req_valid;
+    prev_deq_voq = deq_req_voq;
+    prev_grant_taken = grant_taken;
+    prev_grant = grant;
   endtask
 
   // Model view of class-3 VOQs that could be dequeued, each with the cycle it became so
@@ -1161,6 +1413,26 @@ module tb_lfa_icred;
     cells_taken = 0;
     deq_count = '{default: 0};
     for (int v = 0; v < NUM_VOQ; v++) flush_seen_t[v] = -1;
+    for (int v = 0; v < NUM_VOQ; v++) last_enq_t[v] = -1000;
+    for (int v = 0; v < NUM_VOQ; v++) return_t[v] = -1000;
+    for (int k = 0; k < HIST; k++) deq_hist[k] = -1;
+    force_voq = -1;
+    force_period = 1;
+    force_limit = 0;
+    force_cells = 1;
+    for (int v = 0; v < NUM_VOQ; v++) plan_t[v] = -1;
+    react_on = 1'b0;
+    hz_b2b_grant = 0;
+    hz_enq_deq_one = 0;
+    hz_vs_numbered = 0;
+    hz_grant_restart = 0;
+    hz_ack_grant = 0;
+    hz_return_deq = 0;
+    hz_resync_deq = 0;
+    hz_max_wait = 0;
+    hz_track_wait = 1'b0;
+    prev_grant_taken = 1'b0;
+    prev_deq_valid = 1'b0;
     enable_off_t = -100;
     class_weight = '{30, 20, 20, 10};
     enq_percent = 40;
@@ -1417,6 +1689,8 @@ module tb_lfa_icred;
     ref_model.arm_stall(cyc);
     run(3000);
 
+    hazard_cases();
+
     // Everything queued leaves
     drain(20000);
     run(int'(cfg.idle_time) + 3 * VOQS + 1000);
@@ -1464,6 +1738,137 @@ module tb_lfa_icred;
     msg.restart = 1'b1;
     return msg;
   endfunction
+
+  // Directed cases for the table pipelines; the reference model checks every cell and
+  // report, and each case must show at the ports that its hazard happened
+  task automatic hazard_cases();
+    int d;
+    int v;
+    traffic_on = 1'b0;
+    class_ok_percent = 100;
+    class_ok <= '1;
+    ready_percent = 100;
+    vs_ready_percent = 80;
+    d = traffic_nodes[0];
+    for (int n = 0; n < NUM_NODES; n++) dest.cap[n] = 4;
+    dest.lose_ack_percent = 0;
+    drain(20000);
+    ref_model.arm_stall(cyc);
+
+    // Back-to-back dequeues of one VOQ while its GRANTs arrive, across two resync laps
+    v = int'(voq_of(node_t'(d), 2'd0));
+    force_voq = v;
+    force_period = 1;
+    force_limit = 12;
+    force_cells = 6;
+    run(2 * int'(cfg.resync_period) + 4 * VOQS);
+    force_voq = -1;
+    drain(20000);
+    $display("back-to-back dequeues meeting a GRANT: %0d, reports meeting a numbering: %0d",
+             hz_b2b_grant, hz_vs_numbered);
+    $display("resync laps meeting back-to-back dequeues: %0d", hz_resync_deq);
+    if (hz_b2b_grant == 0) $fatal(1, "no back-to-back dequeue met a GRANT");
+    if (hz_resync_deq == 0) $fatal(1, "no resync lap met back-to-back dequeues");
+
+    // Enqueue and dequeue of one VOQ in one cycle with one cell queued: with credit
+    // granted far ahead, every cell leaves at the first chance
+    v = int'(voq_of(node_t'(d), 2'd1));
+    dest.gedge[v] = dest.gedge[v] + chunk_no_t'(160);
+    dest.post(cyc, dest.grant_of(v));
+    force_voq = v;
+    force_period = 2;
+    force_limit = 2;
+    force_cells = 1;
+    run(400);
+    hz_max_wait   = 0;
+    hz_track_wait = 1'b1;
+    run(600);
+    hz_track_wait = 1'b0;
+    force_voq = -1;
+    drain(20000);
+    $display("enqueue and dequeue of one cell in one cycle: %0d, longest wait %0d cycles",
+             hz_enq_deq_one, hz_max_wait);
+    if (hz_enq_deq_one == 0) $fatal(1, "no enqueue met a dequeue of the last cell");
+    // Two cycles from enqueue to dequeue, plus a cycle for each credit return of an
+    // idle VOQ elsewhere that holds the scheduler. A count lost in the hazard leaves
+    // the last cell of the stream behind, which the drain below finds.
+    if (hz_max_wait > 6)
+      $fatal(1, "a cell waited %0d cycles in an otherwise idle VOQ", hz_max_wait);
+    if (hz_vs_numbered == 0) $fatal(1, "no report was built while its VOQ was numbered");
+
+    // A GRANT and then a restart of one destination in consecutive cycles, then the
+    // adopt and a GRANT in consecutive cycles
+    force_voq = int'(voq_of(node_t'(d), 2'd0));
+    force_period = 3;
+    force_limit = 8;
+    force_cells = 4;
+    run(200);
+    begin
+      grant_msg_t more;
+      v = int'(voq_of(node_t'(d), 2'd0));
+      dest.gedge[v] = dest.gedge[v] + chunk_no_t'(1);
+      more = dest.grant_of(v);
+      dest.post(cyc + 2, more);
+      dest.dest_reset(d, cyc + 2);
+    end
+    wait_restart_ack_posted(d);
+    wait_adopt(d);
+    run(2000);
+    force_voq = -1;
+    drain(20000);
+    $display("GRANT then restart: %0d, adopt then GRANT: %0d", hz_grant_restart, hz_ack_grant);
+    if (hz_grant_restart == 0) $fatal(1, "no GRANT met a restart of its destination");
+    if (hz_ack_grant == 0) $fatal(1, "no adopt met a GRANT of its destination");
+
+    // Credit returns meeting enqueues and dequeues of their VOQs: every VOQ of the
+    // set is left idle inside a chunk, and as the sweep returns them one by one an
+    // enqueue is aimed at the next one's return
+    trickle_voqs.delete();
+    foreach (traffic_nodes[k]) begin
+      for (int c = 0; c < 3; c++) begin
+        trickle_voqs.push_back(int'(voq_of(node_t'(traffic_nodes[k]), class_t'(c))));
+      end
+    end
+    trickle_voqs.sort();
+    for (int round = 0; (round < 30) && (hz_return_deq == 0); round++) begin
+      react_on = 1'b0;
+      foreach (trickle_voqs[k]) plan_t[trickle_voqs[k]] = cyc + k;
+      run(trickle_voqs.size() + 50);
+      drain(20000);
+      react_on = 1'b1;
+      run(int'(cfg.idle_time) + 6 * VOQS);
+    end
+    react_on = 1'b0;
+    trickle_voqs.delete();
+    drain(20000);
+    $display("credit returns meeting an enqueue of their VOQ: %0d", hz_return_deq);
+    if (hz_return_deq == 0) $fatal(1, "no credit return met an enqueue of its VOQ");
+
+    dest.lose_ack_percent = 20;
+    ready_percent = 60;
+    vs_ready_percent = 60;
+    class_ok_percent = 90;
+    for (int n = 0; n < NUM_NODES; n++) dest.cap[n] = 2 + $urandom % 6;
+  endtask
+
+  // The destination has seen our RESTART and queued its answer; a GRANT of the new
+  // epoch is queued right behind it
+  task automatic wait_restart_ack_posted(int d);
+    for (int k = 0; k < 20000; k++) begin
+      @(negedge clk);
+      foreach (dest.queue[j]) begin
+        if (dest.queue[j].msg.restart_ack && (dest.queue[j].msg.peer == node_t'(d)) &&
+            (dest.queue[j].msg.epoch == dest.epoch[d])) begin
+          int v;
+          v = int'(voq_of(node_t'(d), 2'd0));
+          dest.gedge[v] = chunk_no_t'(2);
+          dest.post(dest.queue[j].due, dest.grant_of(v));
+          return;
+        end
+      end
+    end
+    $fatal(1, "no RESTART_ACK queued for %0d", d);
+  endtask
 
   task automatic wait_adopt(int d);
     for (int k = 0; k < 20000; k++) begin

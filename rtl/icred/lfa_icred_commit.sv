@@ -1,0 +1,215 @@
+// Commit. Descriptors come back from ibuf in pick order and meet their numbers
+// from the pick stage; class 3 and the rest queue separately, and the head cell
+// is handed to ltx or, for a destination that is restarting or disabled, released.
+
+`include "lfa_assert.svh"
+
+module lfa_icred_commit
+  import lfa_pkg::*;
+  import lfa_icred_pkg::*;
+#(
+    parameter  int unsigned OUT_DEPTH = 4,
+    localparam int unsigned RES_W     = $clog2(OUT_DEPTH + 1)
+) (
+    input  logic                       clk_i,
+    // The assertions' disable clause reads the reset synchronously
+    // verilator lint_off SYNCASYNCNET
+    input  logic                       rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                       enable_i,
+    input  logic       [NUM_NODES-1:0] peer_en_i,
+    input  logic       [NUM_NODES-1:0] sync_i,
+    input  epoch_t     [NUM_NODES-1:0] epoch_i,
+    input  logic       [  NUM_VOQ-1:0] drop_i,
+    // reservations taken by the scheduler
+    input  logic                       take_hi_i,
+    input  logic                       take_lo_i,
+    output logic                       hi_room_o,
+    output logic                       lo_room_o,
+    // numbers from P2 and descriptors from ibuf
+    input  logic                       num_valid_i,
+    input  seq_t                       num_seq_i,
+    input  logic                       deq_valid_i,
+    input  voq_t                       deq_voq_i,
+    input  cell_desc_t                 deq_desc_i,
+    // commit of the head cell
+    output logic                       cm_valid_o,
+    output logic                       cm_send_o,
+    output logic                       cm_drop_o,
+    output voq_t                       cm_voq_o,
+    output logic                       cm_last_o,
+    // ltx and ibuf
+    output logic                       cell_valid_o,
+    input  logic                       cell_ready_i,
+    output tx_cell_t                   cell_o,
+    output logic                       rel_valid_o,
+    output islot_t                     rel_slot_o,
+    output class_t                     rel_class_o
+);
+
+  localparam int unsigned NUM_DEPTH = 2;
+
+  typedef struct packed {
+    voq_t       voq;
+    seq_t       seq;
+    cell_desc_t desc;
+  } out_entry_t;
+
+  // Numbers waiting for their descriptors
+  logic num_head_valid;
+  seq_t num_head;
+  logic [$clog2(NUM_DEPTH+1)-1:0] num_count;
+
+  lfa_icred_fifo #(
+      .DEPTH(NUM_DEPTH),
+      .WIDTH(SEQ_W)
+  ) u_num_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (num_valid_i),
+      .data_i (num_seq_i),
+      .pop_i  (deq_valid_i),
+      .valid_o(num_head_valid),
+      .data_o (num_head),
+      .count_o(num_count)
+  );
+
+  // Output queues
+  logic hi_push;
+  logic lo_push;
+  logic hi_pop;
+  logic lo_pop;
+  logic hi_valid;
+  logic lo_valid;
+  out_entry_t hi_head;
+  out_entry_t lo_head;
+  out_entry_t deq_entry;
+  logic [RES_W-1:0] hi_count;
+  logic [RES_W-1:0] lo_count;
+  logic [RES_W-1:0] res_hi_q;
+  logic [RES_W-1:0] res_lo_q;
+
+  assign deq_entry = '{voq: deq_voq_i, seq: num_head, desc: deq_desc_i};
+  assign hi_push   = deq_valid_i && (voq_class(deq_voq_i) == 2'd3);
+  assign lo_push   = deq_valid_i && (voq_class(deq_voq_i) != 2'd3);
+  assign hi_room_o = res_hi_q < RES_W'(OUT_DEPTH);
+  assign lo_room_o = res_lo_q < RES_W'(OUT_DEPTH);
+
+  lfa_icred_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH($bits(out_entry_t))
+  ) u_hi_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (hi_push),
+      .data_i (deq_entry),
+      .pop_i  (hi_pop),
+      .valid_o(hi_valid),
+      .data_o (hi_head),
+      .count_o(hi_count)
+  );
+
+  lfa_icred_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH($bits(out_entry_t))
+  ) u_lo_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (lo_push),
+      .data_i (deq_entry),
+      .pop_i  (lo_pop),
+      .valid_o(lo_valid),
+      .data_o (lo_head),
+      .count_o(lo_count)
+  );
+
+  // The head cell is sent with its number, or released to ibuf
+  out_entry_t cm_entry;
+  voq_t cm_voq;
+  node_t cm_node;
+  logic cm_have;
+  logic cm_drop_reason;
+  logic cm_valid;
+  logic cm_send;
+  logic cm_drop;
+  logic cell_valid_q;
+  tx_cell_t cell_q;
+  logic out_free;
+
+  assign cm_have = hi_valid || lo_valid;
+  assign cm_entry = hi_valid ? hi_head : lo_head;
+  assign cm_voq = cm_entry.voq;
+  assign cm_node = voq_node(cm_voq);
+  assign cm_drop_reason = !peer_en_i[cm_node] || !sync_i[cm_node] || drop_i[cm_voq];
+  assign out_free = !cell_valid_q || cell_ready_i;
+  assign cm_valid = enable_i && cm_have && (cm_drop_reason || out_free);
+  assign cm_send = cm_valid && !cm_drop_reason;
+  assign cm_drop = cm_valid && cm_drop_reason;
+  assign hi_pop = cm_valid && hi_valid;
+  assign lo_pop = cm_valid && !hi_valid;
+
+  assign cm_valid_o = cm_valid;
+  assign cm_send_o = cm_send;
+  assign cm_drop_o = cm_drop;
+  assign cm_voq_o = cm_voq;
+  assign cm_last_o = cm_entry.desc.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_valid_q <= 1'b0;
+      cell_q       <= '0;
+      res_hi_q     <= '0;
+      res_lo_q     <= '0;
+    end else begin
+      if (cm_send) begin
+        cell_valid_q <= 1'b1;
+        cell_q <= '{
+            slot: cm_entry.desc.slot,
+            dst: cm_node,
+            cls: voq_class(cm_voq),
+            epoch: epoch_i[cm_node],
+            seq: cm_entry.seq,
+            len_m1: cm_entry.desc.len_m1,
+            first: cm_entry.desc.first,
+            last: cm_entry.desc.last,
+            aborted: cm_entry.desc.aborted
+        };
+      end else if (cell_ready_i) begin
+        cell_valid_q <= 1'b0;
+      end
+      res_hi_q <= res_hi_q + RES_W'(take_hi_i) - RES_W'(hi_pop);
+      res_lo_q <= res_lo_q + RES_W'(take_lo_i) - RES_W'(lo_pop);
+    end
+  end
+
+  assign cell_valid_o = cell_valid_q;
+  assign cell_o = cell_q;
+
+  // Released slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_valid_o <= 1'b0;
+      rel_slot_o  <= '0;
+      rel_class_o <= '0;
+    end else begin
+      rel_valid_o <= cm_drop;
+      if (cm_drop) begin
+        rel_slot_o  <= cm_entry.desc.slot;
+        rel_class_o <= voq_class(cm_voq);
+      end
+    end
+  end
+
+  `LFA_ASSERT_HANDSHAKE(a_cell_hs, cell_valid_o, cell_ready_i, cell_o, clk_i, rst_ni)
+  `LFA_ASSERT_KNOWN(a_cell_known, cell_valid_o, clk_i, rst_ni)
+  `LFA_ASSERT_KNOWN(a_rel_known, rel_valid_o, clk_i, rst_ni)
+  // Every descriptor finds its number, which P2 made a cycle before ibuf answers
+  `LFA_ASSERT(a_deq_response, deq_valid_i |-> num_head_valid, clk_i, rst_ni)
+  `LFA_ASSERT(a_num_fifo_room, num_valid_i |-> (num_count < 2'(NUM_DEPTH)) || deq_valid_i, clk_i,
+              rst_ni)
+  `LFA_ASSERT(a_reserve_bound, (res_hi_q <= RES_W'(OUT_DEPTH)) && (res_lo_q <= RES_W'(OUT_DEPTH)),
+              clk_i, rst_ni)
+  `LFA_ASSERT(a_reserve_covers, (hi_count <= res_hi_q) && (lo_count <= res_lo_q), clk_i, rst_ni)
+  `LFA_ASSERT(a_nothing_when_off, !enable_i |-> !cm_valid, clk_i, rst_ni)
+
+endmodule
