@@ -7,7 +7,7 @@ core: depth 20
 timeout 300
 
 [engines]
-core: smtbmc bitwuzla
+core: smtbmc yices
 
 [script]
 read_slang -D LFA_TINY -D SYNTHESIS -D FORMAL -I . --top lfa_egrant lfa_pkg.sv lfa_ram_1r1w.sv lfa_egrant_account.sv lfa_egrant_owner.sv lfa_egrant_pacer.sv lfa_egrant_pool.sv lfa_egrant_queue.sv lfa_egrant_restart.sv lfa_egrant_rr.sv lfa_egrant_vs.sv lfa_egrant.sv lfa_egrant_props.sv lfa_egrant_bind.sv
