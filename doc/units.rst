@@ -233,10 +233,11 @@ Two stages write context tables:
 * The account stage (``lfa_egrant_account``) is the old commit stage. In one
   cycle it applies one event to the record ``{G, H}`` of one context: a grant
   commit (``G + 1``, ``H + 1``) or a chunk free (``H - 1``). It also keeps the
-  class totals, the class 3 extra count and the per-node class 3 flags.
+  ``grant_known`` bitmap and the per-node ``held3`` counts, and hands the old
+  ``H`` to the class totals in ``lfa_egrant``.
 * The VOQ_STATE stage (``lfa_egrant_vs``, the second stage of the VOQ_STATE
-  pipeline) writes the record ``{sent, D}`` of one context when it accepts a
-  report.
+  pipeline) writes the record ``{sent, D}`` of one context when it takes a
+  report of the current epoch.
 
 Tables
 ~~~~~~
@@ -372,8 +373,8 @@ at 7 (3 bits). The account stage writes it with every change of a class 3
 STANDING`` equals ``H < STANDING`` for any value of the register, also right
 after software changes it.
 
-``class_held[c]`` and the class 3 extra count are updated by the account
-stage from the old ``H`` of the record it applies, as before. Because a free
+``class_held[c]`` and the class 3 extra count are updated in the account
+cycle from the old ``H`` of the record, as before. Because a free
 and a commit never share the stage, the old rule for a free and a commit of
 one context in one cycle is gone.
 
