@@ -415,6 +415,21 @@ the buffer and the read in flight hold two between them, so a take always
 finds a chunk in the buffer. Chunks are interchangeable, so the order in
 which they come back does not matter.
 
+Source cap
+~~~~~~~~~~
+
+A grant to a source sets its capped bit, which the pick reads for every
+node, and queues the node with the time its cap ends, ``SOURCE_CAP - 2``
+cycles later (the commit cycle itself is masked in the pick, as before). All
+grants hold for the same time and come at most one per cycle, so the caps
+end in queue order and only the head of the queue is compared with the
+clock. The queue sits in ``u_cap_ram`` (``NUM_NODES`` entries of node and
+end time) behind a two-entry head buffer refilled one read ahead, like the
+free chunk list, and a node has at most one entry because a capped node is
+not granted. The clock runs only while a cap is pending. If software lowers
+``SOURCE_CAP`` while caps are pending, a later cap can end behind an earlier
+one, which only delays that source.
+
 Hazards
 ~~~~~~~
 
@@ -467,6 +482,10 @@ RAM read and the forwarding together.
      - the fetch is dropped and issued again
      - ``a_owner_fresh_ctx``: a fresh entry equals the last count written
        for the current owner
+   * - a cap ending while its entry is still in the register file
+     - the read ahead keeps the head in the buffer whenever the queue holds
+       entries
+     - ``a_cap_head_visible``
    * - a take while the freed chunks are still in the register file
      - the read ahead keeps two chunks in the buffer and in flight
      - ``a_pool_read_ahead``, ``a_pool_buffer_ready``
@@ -497,6 +516,8 @@ Submodules
      - GRANT queue, ``u_queue_edge_ram``, skid register
    * - ``lfa_egrant_pool``
      - free chunk list, ``u_list_ram``
+   * - ``lfa_egrant_cap``
+     - source cap, ``u_cap_ram``
    * - ``lfa_egrant_restart``, ``_pacer``, ``_rr``
      - unchanged
 
@@ -504,19 +525,19 @@ Flop bits
 ~~~~~~~~~
 
 In the large build the per-context flop arrays held 9,728 bits (``G``
-3,584, ``D`` 4,096, ``H`` 2,048), and the free chunk list another 896. All of
-them now sit in register files. From the widths above we expect about 5,400
-flop bits to stay in the unit: the hungry, ``sent_known`` and ``grant_known``
-bitmaps (768), ``held3`` (192), the per-node source cap timers (1,280), the
-restart state (about 2,100, of which 1,280 are the per-node answer times),
-the GRANT queue's pending bits (384) and about 600 bits of pipeline
-registers. The source cap timers and the answer times are per-node timers
-that every cycle compares for all nodes, and they stay in flops.
+3,584, ``D`` 4,096, ``H`` 2,048), the free chunk list another 896 and the
+per-node source cap timers 1,280. All of them now sit in register files. From
+the widths above we expect about 4,200 flop bits to stay in the unit: the
+hungry, ``sent_known`` and ``grant_known`` bitmaps (768), ``held3`` (192),
+the capped bits (64), the restart state (about 2,100, of which 1,280 are the
+per-node answer times), the GRANT queue's pending bits (384) and about 700
+bits of pipeline registers. The answer times of the restart guard are the one
+per-node table left in flops.
 
 Tests
 ~~~~~
 
-The unit testbench runs four directed phases after its random ones. Each is
+The unit testbench runs five directed phases after its random ones. Each is
 checked by the testbench's reference model (grant reasons, pools, chunk
 numbers, edges to rob, GRANT edges never going back and never beyond the
 placed edge) and by an end condition of its own.
@@ -546,3 +567,8 @@ placed edge) and by an end condition of its own.
        GRANT in half of the cycles
      - after one more resync per context every source holds the placed
        ``G``
+   * - ``source_cap``
+     - one source with far more demand than its cap of 9 cycles allows, its
+       chunks freed at once
+     - grants at least 9 cycles apart (checked by the model), and 98 to 101
+       of them in 900 cycles

@@ -38,6 +38,7 @@ ${LFA_ROOT}/rtl/rob/lfa_rob_out.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_sweep.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_account.sv
+${LFA_ROOT}/rtl/egrant/lfa_egrant_cap.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_pacer.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_pool.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_queue.sv

@@ -73,7 +73,7 @@ module lfa_egrant
   logic [NUM_NODES-1:0] node_wait;
   logic [NUM_NODES-1:0] node_ok;
   logic [NUM_NODES-1:0] standing;
-  timer_t [NUM_NODES-1:0] cap_q;
+  logic [NUM_NODES-1:0] capped;
   logic cap_active;
 
   // VOQ_STATE pipeline
@@ -352,27 +352,20 @@ module lfa_egrant
   // Source cap
   // ---------------------------------------------------------------------------
 
-  // A commit loads cap - 2, because the commit cycle itself is masked below and the counter
-  // reaches zero in the cycle of the earliest allowed pick.
   assign cap_active = (cfg_i.source_cap >= timer_t'(2));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cap_q <= '0;
-    end else begin
-      for (int n = 0; n < NUM_NODES; n++) begin
-        if (commit_valid_q && !commit_inject_q && commit_node == node_t'(n)) begin
-          cap_q[n] <= cap_active ? cfg_i.source_cap - timer_t'(2) : '0;
-        end else if (cap_q[n] != '0) begin
-          cap_q[n] <= cap_q[n] - 1'b1;
-        end
-      end
-    end
-  end
+  lfa_egrant_cap u_cap (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .source_cap_i (cfg_i.source_cap),
+      .commit_i     (commit_valid_q && !commit_inject_q),
+      .commit_node_i(commit_node),
+      .capped_o     (capped)
+  );
 
   always_comb begin
     for (int n = 0; n < NUM_NODES; n++) begin
-      node_ok[n] = node_live[n] && cap_q[n] == '0 &&
+      node_ok[n] = node_live[n] && !capped[n] &&
           !(cap_active && commit_valid_q && commit_node == node_t'(n));
       standing[n] = held3[n] < cfg_i.standing_credit;
     end

@@ -1049,6 +1049,37 @@ module tb_lfa_egrant;
     finish_directed();
   endtask
 
+  // One source wants far more than its cap allows while chunks come back at once, so grants
+  // to it must come exactly SOURCE_CAP cycles apart: the model checks the minimum and the
+  // count over a window checks that the cap ends on time.
+  task automatic case_source_cap();
+    cfg_t c;
+    ctx_t x;
+    int   cap = 9;
+    int   window = 900;
+    int   allocs_start;
+    int   granted;
+    c = directed_cfg();
+    c.source_cap = timer_t'(cap);
+    c.class_pool[0] = PCHUNK_CNT_W'(ROB_CHUNKS / 4);
+    start_directed("source_cap", 1, c);
+    x = voq_of(node_t'(active_nodes[0]), 2'd0);
+    set_demand(x, 4 * 4000);
+    ctrl_step(50);
+    allocs_start = model.n_alloc;
+    for (int t = 0; t < window; t++) begin
+      if (rob_chunks[x].size() > 1 && free_plan.size() == 0) free_plan.push_back(x);
+      ctrl_step(1);
+    end
+    granted = model.n_alloc - allocs_start;
+    $display("    %0d grants in %0d cycles at a cap of %0d", granted, window, cap);
+    if (granted < window / cap - 2 || granted > window / cap + 1) begin
+      model.error($sformatf("source_cap: %0d grants in %0d cycles, cap %0d", granted, window, cap));
+    end
+    free_all(x, 2);
+    finish_directed();
+  endtask
+
   // GRANTs are lost while resyncs of the same contexts race new grants and ltx holds the
   // queue. Once losses stop, one resync per context must bring every source to the G placed.
   task automatic case_grant_loss();
@@ -1303,6 +1334,7 @@ module tb_lfa_egrant;
     case_free_realloc();
     case_clear_race();
     case_grant_loss();
+    case_source_cap();
 
     if (total_errors == 0) begin
       $display("TEST PASSED");
