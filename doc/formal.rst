@@ -186,11 +186,12 @@ whole task on one core.
    * - ``p_eg_pick_bound``
      - a class 0 to 2 context that asks for a grant with a free chunk, tokens
        and pool room, while no class-3 or owner request is pending, is granted
-       within 18 cycles
+       within 18 cycles, not counting cycles in which a chunk free takes the
+       record port
      - BMC 20, harness
    * - ``p_eg_top_pick_bound``
      - a class-3 request is granted within 6 cycles unless a restart places
-       standing credit
+       standing credit, not counting cycles of a chunk free
      - BMC 20, harness
 
 .. list-table:: Task run times
@@ -209,9 +210,9 @@ whole task on one core.
      - PASS (proof)
      - 77 s
    * - ``lfa_egrant`` ``core``
-     - smtbmc bitwuzla, depth 20
+     - smtbmc yices, depth 20
      - PASS
-     - 144 s
+     - 187 s
 
 Unbounded proofs of the other groups did not close. With abc pdr, the rob
 table group and the egrant groups for reorder space, GRANT edges and class
