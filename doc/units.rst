@@ -245,7 +245,8 @@ Two stages write context tables:
 * The account stage (``lfa_egrant_account``) is the old commit stage. In one
   cycle it applies one event to the record ``{G, H}`` of one context: a grant
   commit (``G + 1``, ``H + 1``) or a chunk free (``H - 1``). It also keeps the
-  class totals, the class 3 extra count and the per-node class 3 flags.
+  ``grant_known`` bitmap and the per-node ``held3`` counts, and hands the old
+  ``H`` to the class totals in ``lfa_egrant``.
 * The VOQ_STATE stage (``lfa_egrant_vs``, the second stage of the VOQ_STATE
   pipeline) writes the record ``{sent, D}`` of one context when it accepts a
   report.
@@ -286,6 +287,8 @@ cells already picked, of which at most four per output queue can be waiting
 for ltx. A cell dropped after its pick (its destination lost sync or was
 disabled) leaves a hole in the numbers, but only in a flow whose counters are
 zeroed by the restart or disable that follows before anything else is sent.
+  pipeline) writes the record ``{sent, D}`` of one context when it takes a
+  report of the current epoch.
 
 Tables
 ~~~~~~
@@ -717,8 +720,8 @@ at 7 (3 bits). The account stage writes it with every change of a class 3
 STANDING`` equals ``H < STANDING`` for any value of the register, also right
 after software changes it.
 
-``class_held[c]`` and the class 3 extra count are updated by the account
-stage from the old ``H`` of the record it applies, as before. Because a free
+``class_held[c]`` and the class 3 extra count are updated in the account
+cycle from the old ``H`` of the record, as before. Because a free
 and a commit never share the stage, the old rule for a free and a commit of
 one context in one cycle is gone.
 
@@ -996,6 +999,21 @@ never while P1 or P2 hold that VOQ or its last emptying report is still
 pending (the stamp is written by that report). A separate walker steps every
 cycle for RESTART repeats and the end of each guard time, which need no table.
 
+Source cap
+~~~~~~~~~~
+
+A grant to a source sets its capped bit, which the pick reads for every
+node, and queues the node with the time its cap ends, ``SOURCE_CAP - 2``
+cycles later (the commit cycle itself is masked in the pick, as before). All
+grants hold for the same time and come at most one per cycle, so the caps
+end in queue order and only the head of the queue is compared with the
+clock. The queue sits in ``u_cap_ram`` (``NUM_NODES`` entries of node and
+end time) behind a two-entry head buffer refilled one read ahead, like the
+free chunk list, and a node has at most one entry because a capped node is
+not granted. The clock runs only while a cap is pending. If software lowers
+``SOURCE_CAP`` while caps are pending, a later cap can end behind an earlier
+one, which only delays that source.
+
 Hazards
 ~~~~~~~
 
@@ -1048,6 +1066,10 @@ RAM read and the forwarding together.
      - the fetch is dropped and issued again
      - ``a_owner_fresh_ctx``: a fresh entry equals the last count written
        for the current owner
+   * - a cap ending while its entry is still in the register file
+     - the read ahead keeps the head in the buffer whenever the queue holds
+       entries
+     - ``a_cap_head_visible``
    * - a take while the freed chunks are still in the register file
      - the read ahead keeps two chunks in the buffer and in flight
      - ``a_pool_read_ahead``, ``a_pool_buffer_ready``
@@ -1078,6 +1100,8 @@ Submodules
      - GRANT queue, ``u_queue_edge_ram``, skid register
    * - ``lfa_egrant_pool``
      - free chunk list, ``u_list_ram``
+   * - ``lfa_egrant_cap``
+     - source cap, ``u_cap_ram``
    * - ``lfa_egrant_restart``, ``_pacer``, ``_rr``
      - unchanged
 
@@ -1085,19 +1109,19 @@ Flop bits
 ~~~~~~~~~
 
 In the large build the per-context flop arrays held 9,728 bits (``G``
-3,584, ``D`` 4,096, ``H`` 2,048), and the free chunk list another 896. All of
-them now sit in register files. From the widths above we expect about 5,400
-flop bits to stay in the unit: the hungry, ``sent_known`` and ``grant_known``
-bitmaps (768), ``held3`` (192), the per-node source cap timers (1,280), the
-restart state (about 2,100, of which 1,280 are the per-node answer times),
-the GRANT queue's pending bits (384) and about 600 bits of pipeline
-registers. The source cap timers and the answer times are per-node timers
-that every cycle compares for all nodes, and they stay in flops.
+3,584, ``D`` 4,096, ``H`` 2,048), the free chunk list another 896 and the
+per-node source cap timers 1,280. All of them now sit in register files. From
+the widths above we expect about 4,200 flop bits to stay in the unit: the
+hungry, ``sent_known`` and ``grant_known`` bitmaps (768), ``held3`` (192),
+the capped bits (64), the restart state (about 2,100, of which 1,280 are the
+per-node answer times), the GRANT queue's pending bits (384) and about 700
+bits of pipeline registers. The answer times of the restart guard are the one
+per-node table left in flops.
 
 Tests
 ~~~~~
 
-The unit testbench runs four directed phases after its random ones. Each is
+The unit testbench runs five directed phases after its random ones. Each is
 checked by the testbench's reference model (grant reasons, pools, chunk
 numbers, edges to rob, GRANT edges never going back and never beyond the
 placed edge) and by an end condition of its own.
@@ -1217,3 +1241,8 @@ flags. The stages are ``lfa_icred_enq``, ``lfa_icred_pick``,
 ``lfa_icred_walk``. ``lfa_icred_dest`` holds the per-destination state and
 the flush, ``lfa_icred_commit`` the output queues, and ``lfa_icred_sched``,
 ``lfa_icred_fifo`` and ``lfa_icred_rr`` are unchanged.
+   * - ``source_cap``
+     - one source with far more demand than its cap of 9 cycles allows, its
+       chunks freed at once
+     - grants at least 9 cycles apart (checked by the model), and 98 to 101
+       of them in 900 cycles

@@ -48,6 +48,7 @@ ${LFA_ROOT}/rtl/rob/lfa_rob_release.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_sweep.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_account.sv
+${LFA_ROOT}/rtl/egrant/lfa_egrant_cap.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_pacer.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_pool.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_queue.sv
