@@ -8,7 +8,7 @@ YOSYS ?= yosys
 
 RTL_F := -f rtl/lfa.f
 MACRO_F := -f rtl/macros.f
-UNITS_WITH_TB := icred rob egrant
+UNITS_WITH_TB := icred rob egrant link
 
 .PHONY: all lint elab test test-unit test-top test-long model mutants clean
 

@@ -637,6 +637,46 @@ ignores ``PARK`` and ``UNPARK`` it receives. A link that loses ``link_up``
 is unusable at once, and after initialisation it starts unparked.
 ``LINK_SYNC`` and ``LINK_CREDIT`` are not sent on a parked link.
 
+The allocation seen at initialisation is the limit carried by the first
+``LINK_CREDIT`` that arrives after the link was cleared. No cell can be sent
+before it, so ``sent[c]`` is 0 at that point.
+
+The handshake follows these rules, which the park model checks:
+
+* From sending ``PARK`` until ``UNPARK_ACK`` arrives, the adapter sends only
+  ``PARK``, ``UNPARK`` and link initialisation cells on the link. In
+  particular it sends no ``LINK_CREDIT`` or ``LINK_SYNC``, and after
+  ``UNPARK_ACK`` it sends ``LINK_CREDIT`` before any data.
+* A repeat is sent when no answer has come for between ``LINK_INIT_TIMEOUT``
+  and twice ``LINK_INIT_TIMEOUT`` cycles, and is repeated in the same way
+  until answered. The far end answers every ``PARK`` and ``UNPARK`` it
+  receives, in the order received, and parks or unparks again each time. In
+  ``INIT`` it discards them.
+* The adapter takes ``PARK_ACK`` only while it waits for one, and
+  ``UNPARK_ACK`` only while it waits for one. Any other answer is a repeat
+  of an older one and is ignored. Because each direction delivers in order,
+  an answer that the adapter takes always answers a cell sent in its current
+  wait.
+* The adapter changes its mind only at a settled point. A park request
+  withdrawn while ``PARK`` waits for its answer is followed by ``UNPARK``
+  once ``PARK_ACK`` has come. A park request that returns while ``UNPARK``
+  waits for its answer starts a new drain once ``UNPARK_ACK`` has come. A
+  request withdrawn during the drain, before ``PARK`` was sent, ends the
+  drain at once and nothing is sent.
+* Once ``UNPARK`` has been sent, the adapter receives every cell on the link
+  normally, even before ``UNPARK_ACK``. The far end is unparked as soon as
+  ``UNPARK`` arrives, and its ``UNPARK_ACK`` may be lost, so its cells can
+  arrive first. Between ``PARK_ACK`` and sending ``UNPARK`` no cell arrives.
+* Clearing the link, at either end, ends parking at that end. A
+  ``LINK_INIT`` received on a parked link is answered like any other, and the
+  adapter then drains and parks the link again if parking is still asked.
+
+For example, the adapter sends ``PARK`` and then, after a timeout, a second
+``PARK``. The answer to the first parks the link. The park request is then
+withdrawn, so the adapter sends ``UNPARK``. The answer to the second ``PARK``
+arrives next and is ignored, and the link is usable again when
+``UNPARK_ACK`` arrives.
+
 End-to-end credit
 -----------------
 

@@ -1,14 +1,15 @@
 Protocol models
 ===============
 
-Two Murphi models check the protocols that the adapter depends on most
+Three Murphi models check the protocols that the adapter depends on most
 before their RTL is written. ``model/lfa_restart.m`` is the message protocol
 between one source and one destination, with credit, restart, epochs, the
 guard time and the hold-offs. ``model/lfa_rob_pipe.m`` is the reorder buffer
 pipeline of ``lfa_rob``, cycle by cycle, where arrivals, release, the loss
-sweep and chunk allocation meet on the same tables. Both are checked with
-rumur (``make model``). Every rule they led to is written into the interface
-specification.
+sweep and chunk allocation meet on the same tables. ``model/lfa_park.m`` is
+the link parking handshake between the adapter and the switch element at the
+two ends of one link. All three are checked with rumur (``make model``).
+Every rule they led to is written into the interface specification.
 
 Restart model
 -------------
@@ -212,3 +213,105 @@ sweep's mark of the same cycle and drops the cell.
 Released slots. The pipeline model keeps a released slot taken until its
 chunk is freed. Clearing it to empty at release makes no difference, since
 the lookup also checks the window, so either choice is safe in the RTL.
+
+Link parking model
+------------------
+
+The park model has the adapter end and the switch end of one link, each with
+the link state of the interface specification (``INIT`` and ``UP``,
+``LINK_INIT`` numbers and their echo, link credit with ``LINK_CREDIT`` and
+``LINK_SYNC``) and a receive buffer of one cell. The adapter also has the
+park states of ``lfa_ltx`` (active, draining, waiting for ``PARK_ACK``,
+parked, waiting for ``UNPARK_ACK``) and learns the allocation from the first
+``LINK_CREDIT`` after a clear. The switch end parks on ``PARK``, unparks on
+``UNPARK`` and answers each at once, behind the cells it has already
+started. One class stands for all four, because the drain waits on each
+class alone and the park cells carry no class.
+
+Each direction is an ordered channel of up to ``CAP`` cells, as a link
+delivers. A fault rule loses any cell, or duplicates a link-local cell right
+behind its original. A duplicate stands for a repeat sent by a timer that
+ran out early. Data cells are never duplicated, because link credit does not
+allow for it and a link never does it, and ``LINK_INIT`` cells only when
+``DUP_INIT`` is set. Link-up loss empties both channels and puts both ends
+into ``INIT``. The park request may change at any time, up to ``MAX_REQ``
+times per run. Every timer may run out at any time, so repeats of ``PARK``,
+``UNPARK``, ``LINK_INIT``, ``LINK_CREDIT`` and ``LINK_SYNC`` can be sent at
+any point, which covers every setting of ``LINK_INIT_TIMEOUT`` and
+``LINK_SYNC_PERIOD``.
+
+Checks:
+
+* No data cell after parking. The switch raises an error if a data cell
+  reaches it while it is parked, and the adapter if a data cell reaches it
+  between ``PARK_ACK`` and sending ``UNPARK``.
+* Credit back before ``PARK``. When the adapter sends ``PARK`` no data cell
+  of its own is in flight and the switch holds none of its cells.
+* Answers that a state does not expect are errors: a ``PARK_ACK`` while
+  active or draining, an ``UNPARK_ACK`` while parked, a park answer at the
+  switch, and a receive buffer overrun at either end.
+* The adapter's credit balance never exceeds the allocation it saw.
+* The link ends as asked. From every reachable state the model can reach one
+  where both ends are ``UP`` and either both are parked (request high) or
+  both are unparked (request low). Once the request stops changing this is
+  the outcome the park controller waits for.
+
+What the park model leaves out:
+
+* The four classes, the drain of the commit queue and the cell in the
+  sequencer. The RTL waits for those locally before the credit check.
+* More than one or two data cells each way, and packet contents. Delivery
+  and order of data across a park are left to ``tb_lfa_link``.
+* Header and CRC errors. A cell that fails its checks is the same as a lost
+  one here.
+* A reset of either end with link-up held high. The far end's ``LINK_INIT``
+  on a parked link is covered by ``tb_lfa_link``.
+* Duplicated ``LINK_INIT`` and ``LINK_INIT_ACK`` in the runs of
+  ``make model``. With ``DUP_INIT`` set, a duplicated ``LINK_INIT`` that
+  reaches an end after the other end went ``UP`` clears it a second time, a
+  protocol property of link initialisation that parking does not change.
+* The runs start with the link initialised. ``park_link_down`` takes it
+  through initialisation again after the link-up loss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - bounds
+     - states
+     - time
+   * - ``park_faults``
+     - 3 cells in flight per direction, 3 faults, 2 adapter and 1 switch
+       data cells, 3 request changes, no link-up loss
+     - 974,827
+     - 189 s
+   * - ``park_link_down``
+     - 2 cells in flight per direction, one link-up loss and no other fault,
+       1 adapter data cell, 2 request changes
+     - 2,535,659
+     - 115 s
+
+The times were taken with two verifier threads on a heavily loaded machine.
+
+Findings of the park model
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Lost ``UNPARK_ACK`` (``no_rx_unpark_wait``). The adapter parks the link and
+then sends ``UNPARK``. The switch unparks and answers, the answer is lost,
+and the switch sends a data cell, which reaches the adapter while it still
+waits for ``UNPARK_ACK``. An adapter that treated every cell before
+``UNPARK_ACK`` as a protocol error would drop good cells. Rule: once
+``UNPARK`` has been sent the adapter receives normally, and only between
+``PARK_ACK`` and sending ``UNPARK`` does no cell arrive.
+
+Change of mind without waiting (``no_wait_answer``). The adapter's
+``PARK`` is lost and it sends it again. The request is withdrawn and the
+adapter sends ``UNPARK`` at once, then the request returns and it sends a
+third ``PARK`` before ``UNPARK_ACK``. The switch answers the repeated
+``PARK``, and that answer reaches the adapter while it waits for the answer
+to the third one, so it is taken as that. The adapter counts the link
+parked, while the switch is unparked by the ``UNPARK`` behind and answers
+with an ``UNPARK_ACK`` that the parked adapter does not expect. From there
+the switch may send data into a link that the adapter counts as parked.
+Rule: a change of mind waits for the answer in flight, so an answer always
+belongs to the current wait.

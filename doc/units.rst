@@ -216,3 +216,150 @@ static for the units unless the interface specification says a change takes
 effect at once. Each unit reports one-cycle event pulses in its ``*_evt_t``
 struct; a vector field (one bit per link) may have several bits set in one
 cycle.
+
+Link transmit buffers, parking and clock gates
+----------------------------------------------
+
+Each ltx link builds its cells from a transmit buffer of host-beat rows that
+the two ibuf read streams fill, one beat per cycle. A data cell holds its rows
+from its commit until its last word has left, and the next cell is committed
+once fewer than 8 words wait ahead of it. The next cell's beats therefore
+land while the current cell still holds its own rows, so a busy link needs
+two cells of rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - rows used per link
+     - table depth
+     - macros per link
+     - bits per link
+   * - large (8 links)
+     - 2 cells x 8 beats of 256 bits
+     - 32
+     - 4 x ``fakeregfile_64x64``
+     - 4,096
+   * - small (4 links)
+     - 2 cells x 16 beats of 128 bits
+     - 32
+     - 2 x ``fakeregfile_64x64``
+     - 4,096
+
+The buffer sits in ``lfa_ram_1r1w`` with at least 32 rows, the smallest depth
+that the wrapper maps onto register-file macros, so it holds no flops. The
+large build addresses rows 0 to 15 only. Before this, the large build held
+the 32,768 bits of its eight buffers in flops. The wrapper reads in the cycle
+after the read enable and returns the old contents for a row written in the
+same cycle, as the flop array did, and the sequencer reads row ``r`` of a
+cell only once the filled count (which counts a write from the next cycle)
+has passed ``r``. The word timing is thus unchanged, including the zero-load
+class-3 path.
+
+We did not pace the ibuf reads per link instead. A link needs one beat every
+4 cycles, so paced reads would need only 3 or 4 rows per link, but those
+would still be flops (under 32 entries), the two streams would have to
+interleave beats of four links each, and a read that waits behind the seg
+write would leave an idle word inside a cell. Two streams carry 2 beats per
+cycle, exactly the rate of 8 busy links, so there is no slack to catch up.
+
+Park handshake
+~~~~~~~~~~~~~~
+
+Each ltx link keeps a park state next to its link state. It follows
+``park_req[l]`` and the rules of the link parking section of the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - event
+     - next state and action
+   * - ``PS_ACTIVE``
+     - ``park_req`` high and the link ``UP``
+     - ``PS_DRAIN``. The link is no longer usable.
+   * - ``PS_DRAIN``
+     - ``park_req`` low
+     - ``PS_ACTIVE``
+   * - ``PS_DRAIN``
+     - commit queue empty, no cell in the sequencer, no commit this cycle,
+       and ``limit[c] - sent[c]`` equal to the allocation of the first
+       ``LINK_CREDIT`` after the clear for every class
+     - ``PS_PARK_WAIT``, ``PARK`` owed
+   * - ``PS_PARK_WAIT``
+     - ``PARK_ACK``
+     - ``PS_PARKED``, ``park_done``
+   * - ``PS_PARK_WAIT``
+     - second tick of the ``LINK_INIT_TIMEOUT`` timer since ``PARK`` left
+     - ``PARK`` owed again, ``park_retry``
+   * - ``PS_PARKED``
+     - ``park_req`` low
+     - ``PS_UNPARK_WAIT``, ``UNPARK`` owed
+   * - ``PS_UNPARK_WAIT``
+     - ``UNPARK_ACK``
+     - ``PS_ACTIVE``, ``unpark_done``, ``LINK_CREDIT`` owed
+   * - ``PS_UNPARK_WAIT``
+     - second timer tick since ``UNPARK`` left
+     - ``UNPARK`` owed again, ``park_retry``
+   * - any
+     - ``link_up`` low, or the link cleared by initialisation
+     - ``PS_ACTIVE``
+
+An owed park cell goes at the next cell boundary after a pending
+``LINK_INIT_ACK`` or ``LINK_INIT`` and ahead of ``LINK_CREDIT``,
+``LINK_SYNC`` and data. In ``PS_PARK_WAIT``, ``PS_PARKED`` and
+``PS_UNPARK_WAIT`` the link sends no ``LINK_CREDIT`` or ``LINK_SYNC``.
+``link_parked[l]`` is high in ``PS_PARKED`` once the sequencer and the
+output queue are empty, because a repeated ``PARK`` can still be leaving
+when the first ``PARK_ACK`` comes. The commit from the dispatcher lags its
+choice by a cycle, so a cell chosen in the last ``PS_ACTIVE`` cycle still
+joins the queue and leaves ahead of ``PARK``.
+
+Clock gates
+~~~~~~~~~~~
+
+Each ltx link and each lrx link has one ``lfa_clk_gate``. The table lists
+what runs on which clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - free clock
+     - gated clock
+   * - ltx link
+     - link state, LINK_INIT numbers, pending ``LINK_INIT``,
+       ``LINK_INIT_ACK``, ``LINK_CREDIT`` and ``LINK_SYNC`` requests, clear
+       hold-off, park state, owed park cell, retry timer
+     - credit counts and limits, the allocation seen, advertised limit,
+       commit queue, backlog and row counts, word sequencer, transmit
+       buffer, CRC, output queue
+   * - lrx link
+     - wake counter
+     - framing, hunt and CRC check, receive buffer, descriptor queue, credit
+       accounting and advertised limit
+
+The ltx gate is closed only while the link is parked now and in the next
+cycle, link-up is high, and the sequencer and output queue are empty. The
+enable looks at the next park state, so the gated logic sees the cycle in
+which a clear or an unpark request takes the link out of ``PS_PARKED``, and
+an owed ``UNPARK`` leaves at once. The lrx gate is closed while the link is
+parked and up, no cell of the link is buffered or being read, no credit
+update is pending, and no word has arrived for four cycles. It opens in the
+cycle a word arrives, ``link_up`` falls or the link is cleared, so a
+``LINK_INIT`` from a far end that restarted is framed and answered. The
+shared link timers, the dispatcher and the read streams are not gated.
+Assertions (``a_gate_open_when_busy`` in ltx, ``a_gate_open_on_word`` in
+lrx) check that no clear, commit, buffer write, credit message, cell start or
+received word meets a closed gate.
+
+The testbench ``tb_lfa_link`` (``make test-unit``) runs ltx and lrx against
+a far-end model of every link written from the interface specification. It
+parks a link while class-3 cells are queued on it and checks that every
+offered cell arrives once, in order per link, with its payload and CRC. It
+also covers a lost ``PARK``, a lost and a duplicated ``PARK_ACK``, a lost
+``UNPARK_ACK``, a change of mind after ``PARK`` and during the drain, an
+unpark that must reach the far end within 40 cycles, a ``LINK_INIT`` from
+the far end on a parked link (its first ``LINK_CREDIT`` must carry exactly
+the allocation), and link-up loss while draining, waiting and parked.

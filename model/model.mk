@@ -12,13 +12,17 @@ MODEL_RUNS := \
   restart_src_reset:lfa_restart:MAX_DST_RESETS=0,MAX_FAULTS=2 \
   restart_dst_reset:lfa_restart:MAX_SRC_RESETS=0,MAX_FAULTS=2 \
   restart_both_resets:lfa_restart: \
-  rob_pipe:lfa_rob_pipe:
+  rob_pipe:lfa_rob_pipe: \
+  park_faults:lfa_park:MAX_DOWNS=0,MAX_FAULTS=3,CAP=3,ADP_DATA=2 \
+  park_link_down:lfa_park:MAX_DOWNS=1,MAX_FAULTS=0,MAX_REQ=2,SW_DATA=0
 
 # Each of these must fail: they switch off a rule the models led to
 MODEL_FINDINGS := \
   no_dst_hold_off:lfa_restart:DST_HOLD_OFF=0,MAX_SRC_RESETS=0,MAX_FAULTS=2 \
   no_epoch_skip:lfa_restart:EPOCH_SKIP=0,MAX_SRC_RESETS=0,MAX_FAULTS=2 \
-  no_lost_bypass:lfa_rob_pipe:LOST_BYPASS=0
+  no_lost_bypass:lfa_rob_pipe:LOST_BYPASS=0 \
+  no_wait_answer:lfa_park:WAIT_ANSWER=0,MAX_DOWNS=0 \
+  no_rx_unpark_wait:lfa_park:RX_UNPARK_WAIT=0,MAX_DOWNS=0
 
 .PHONY: model model-one model-findings model-finding-one
 

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Yosys elaboration check of one build: no latch, no loop, no undriven or multiply
-# driven net. The clock-gate wrapper is the only intended latch and is not yet
-# instantiated, so any latch fails.
+# driven net. The clock-gate wrapper holds the only intended latch, so it is
+# read as a black box here and any latch fails.
 export LFA_ROOT=${LFA_ROOT:-$PWD}
 set -euo pipefail
 build=$1
@@ -10,7 +10,7 @@ mkdir -p "$out"
 defs=""
 [ "$build" = small ] && defs="-D LFA_SMALL"
 macros="fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46"
-blackboxes=$(for m in $macros; do printf -- "--blackboxed-module %s " "$m"; done)
+blackboxes=$(for m in $macros lfa_clk_gate; do printf -- "--blackboxed-module %s " "$m"; done)
 files=$(sed -e "s|\${LFA_ROOT}|$LFA_ROOT|g" -e '/^+incdir/d' rtl/lfa.f rtl/macros.f | tr '\n' ' ')
 cat > "$out/elab.ys" <<YS
 read_slang $defs -I $LFA_ROOT/rtl/include $files --top lfa_top $blackboxes

@@ -4,6 +4,7 @@
 // a descriptor queue in arrival order. We count granules per class as they
 // are committed, buffered, returned and settled by LINK_SYNC, and publish the
 // cumulative limit (allocation plus granules returned) for LINK_CREDIT.
+// While the link is parked and idle, all of this stops on a gated clock.
 
 `include "lfa_assert.svh"
 
@@ -22,6 +23,7 @@ module lfa_lrx_link
     input  logic      [     LINK_W-1:0]             rx_data_i,
     input  logic                                    link_clear_i,
     input  logic                                    link_ready_i,
+    input  logic                                    parked_i,
     output logic                                    head_valid_o,
     output lrx_desc_t                               head_o,
     input  logic                                    pop_i,
@@ -74,12 +76,50 @@ module lfa_lrx_link
   logic sync;
   logic [NUM_CLASSES-1:0][LCNT_W-1:0] sync_count;
 
+  // Parked link clock. The far end sends nothing after PARK_ACK, but the gate
+  // still opens in the cycle a word arrives and stays open while the frame
+  // pipeline holds it, so a LINK_INIT from a far end that reset is answered.
+  localparam int unsigned WAKE_CYCLES = 4;
+
+  logic [NUM_CLASSES-1:0] limit_moves;
+  logic busy;
+  logic [2:0] wake_q;
+  logic gate_en;
+  logic gclk;
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      limit_moves[cls] = (LCNT_W'(alloc_i[cls]) + returned_q[cls]) != rx_limit_q[cls];
+    end
+  end
+
+  assign busy = head_valid_o || inflight_q || (return_add_q != '0) || (shortfall_q != '0) ||
+      (limit_moves != '0);
+  assign gate_en = !parked_i || !link_up_i || rx_valid_i || link_clear_i || (wake_q != '0) || busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_q <= '0;
+    end else if (rx_valid_i || !link_up_i) begin
+      wake_q <= 3'(WAKE_CYCLES);
+    end else if (wake_q != '0) begin
+      wake_q <= wake_q - 3'd1;
+    end
+  end
+
+  lfa_clk_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (gate_en),
+      .test_en_i(1'b0),
+      .gclk_o   (gclk)
+  );
+
   assign ring_used = commit_ptr - head_q;
   assign ring_free = ring_ptr_t'(RING_ROWS) - ring_used;
   assign desc_free = desc_count < DESC_CNT_W'(DESC_DEPTH);
 
   lfa_lrx_frame u_frame (
-      .clk_i             (clk_i),
+      .clk_i             (gclk),
       .rst_ni            (rst_ni),
       .enable_i          (enable_i),
       .node_id_i         (node_id_i),
@@ -118,7 +158,7 @@ module lfa_lrx_link
       .DEPTH(RING_ROWS),
       .WIDTH(HOST_W)
   ) u_ring (
-      .clk_i  (clk_i),
+      .clk_i  (gclk),
       .we_i   (ram_we),
       .waddr_i(ram_waddr),
       .wdata_i(ram_wdata),
@@ -131,7 +171,7 @@ module lfa_lrx_link
       .DEPTH(DESC_DEPTH),
       .WIDTH(DESC_W)
   ) u_desc (
-      .clk_i      (clk_i),
+      .clk_i      (gclk),
       .rst_ni     (rst_ni),
       .flush_i    (link_clear_i),
       .push_i     (push),
@@ -160,7 +200,7 @@ module lfa_lrx_link
 
   assign inflight_after = (inflight_q && !release_i) || data_pop;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gclk or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
       flush_head_q <= '0;
@@ -193,7 +233,7 @@ module lfa_lrx_link
   end
 
   // Granule accounting per class
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gclk or negedge rst_ni) begin
     if (!rst_ni) begin
       occ_q <= '0;
       received_q <= '0;
@@ -258,7 +298,7 @@ module lfa_lrx_link
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gclk or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_limit_q <= '0;
     end else begin
@@ -274,6 +314,8 @@ module lfa_lrx_link
 
   assign rx_limit_o = rx_limit_q;
 
+  `LFA_ASSERT(a_gate_open_on_word, gate_en || !(rx_valid_i || link_clear_i || pop_i || rd_en_i),
+              clk_i, rst_ni)
   `LFA_ASSERT(a_ring_not_overfilled, ring_used <= ring_ptr_t'(RING_ROWS), clk_i, rst_ni)
   `LFA_ASSERT(a_release_has_cell, !release_i || inflight_q, clk_i, rst_ni)
   `LFA_ASSERT(a_one_cell_inflight, !(data_pop && inflight_q && !release_i), clk_i, rst_ni)

@@ -54,9 +54,7 @@ module lfa_ltx
     output logic       [  NUM_LINKS-1:0]                              link_clear_o,
     output logic       [  NUM_LINKS-1:0]                              link_ready_o,
     // park control from lfa_pwr_csr
-    // verilator lint_off UNUSEDSIGNAL
     input  logic       [  NUM_LINKS-1:0]                              park_req_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic       [  NUM_LINKS-1:0]                              link_parked_o,
     output logic       [  NUM_LINKS-1:0]                              link_usable_o,
     output ltx_evt_t                                                  evt_o
@@ -91,15 +89,12 @@ module lfa_ltx
   logic [NUM_LINKS-1:0][ROW_W-1:0] buf_wr_row;
   logic [NUM_LINKS-1:0][HOST_W-1:0] buf_wr_data;
 
-  // Parking is not driven into ltx yet, so every link counts as unparked
-  assign link_parked = '0;
   assign link_parked_o = link_parked;
   assign link_usable_o = usable;
-  assign evt_o = '0;
 
   // Shared link timers
-  assign sync_tick   = sync_count_q >= cfg_i.link_sync_period - timer_t'(1);
-  assign init_tick   = init_count_q >= cfg_i.link_init_timeout - timer_t'(1);
+  assign sync_tick = sync_count_q >= cfg_i.link_sync_period - timer_t'(1);
+  assign init_tick = init_count_q >= cfg_i.link_init_timeout - timer_t'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,7 +184,6 @@ module lfa_ltx
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .link_up_i       (link_up_i[link]),
-        .parked_i        (link_parked[link]),
         .tx_valid_o      (tx_valid_o[link]),
         .tx_ready_i      (tx_ready_i[link]),
         .tx_data_o       (tx_data_o[link]),
@@ -200,6 +194,11 @@ module lfa_ltx
         .link_ready_o    (link_ready_o[link]),
         .sync_tick_i     (sync_tick),
         .init_tick_i     (init_tick),
+        .park_req_i      (park_req_i[link]),
+        .parked_o        (link_parked[link]),
+        .park_done_o     (evt_o.park_done[link]),
+        .unpark_done_o   (evt_o.unpark_done[link]),
+        .park_retry_o    (evt_o.park_retry[link]),
         .commit_i        (commit[link]),
         .commit_entry_i  (commit_entry),
         .usable_o        (usable[link]),

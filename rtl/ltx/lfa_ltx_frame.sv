@@ -19,6 +19,7 @@ module lfa_ltx_frame
     input  word_req_t              req_i,
     input  logic      [ ROW_W-1:0] req_row_i,
     output logic                   space_o,
+    output logic                   busy_o,
     // transmit buffer write
     input  logic                   wr_valid_i,
     input  logic      [ ROW_W-1:0] wr_row_i,
@@ -52,15 +53,15 @@ module lfa_ltx_frame
 
   // Transmit buffer
   lfa_ram_1r1w #(
-      .DEPTH(BUF_ROWS),
+      .DEPTH(RAM_ROWS),
       .WIDTH(HOST_W)
   ) u_buffer (
       .clk_i  (clk_i),
       .we_i   (wr_valid_i),
-      .waddr_i(wr_row_i),
+      .waddr_i(RAM_ROW_W'(wr_row_i)),
       .wdata_i(wr_data_i),
       .re_i   (req_valid_i && req_i.read),
-      .raddr_i(req_row_i),
+      .raddr_i(RAM_ROW_W'(req_row_i)),
       .rdata_o(row_data)
   );
 
@@ -143,7 +144,8 @@ module lfa_ltx_frame
   end
 
   assign tx_valid_o = out_count_q != '0;
-  assign tx_data_o  = out_q[out_head_q];
+  assign busy_o = s1_valid_q || tx_valid_o;
+  assign tx_data_o = out_q[out_head_q];
 
   // Assertions
   `LFA_ASSERT_HANDSHAKE(a_tx, tx_valid_o, tx_ready_i, tx_data_o, clk_i, rst_ni && link_up_i)

@@ -6,6 +6,9 @@
 // one word per cycle through lfa_ltx_frame. Cells killed by link-down or a
 // received LINK_INIT are not sent, but we still drain their buffer rows once
 // the read streams have written them, so every slot read finishes.
+//
+// The park handshake runs next to the link state on the free clock. While the
+// link is parked everything else here stops on a gated clock.
 
 `include "lfa_assert.svh"
 
@@ -19,7 +22,6 @@ module lfa_ltx_link
     input  logic                                    rst_ni,
     // gasket
     input  logic                                    link_up_i,
-    input  logic                                    parked_i,
     output logic                                    tx_valid_o,
     input  logic                                    tx_ready_i,
     output logic      [     LINK_W-1:0]             tx_data_o,
@@ -32,6 +34,12 @@ module lfa_ltx_link
     // shared timers
     input  logic                                    sync_tick_i,
     input  logic                                    init_tick_i,
+    // park control
+    input  logic                                    park_req_i,
+    output logic                                    parked_o,
+    output logic                                    park_done_o,
+    output logic                                    unpark_done_o,
+    output logic                                    park_retry_o,
     // commit from the dispatcher
     input  logic                                    commit_i,
     input  commit_t                                 commit_entry_i,
@@ -68,6 +76,24 @@ module lfa_ltx_link
   logic kill_now;
   logic credit_pending;
 
+  park_state_e park_q;
+  park_state_e park_d;
+  logic park_send_q;
+  logic park_send_d;
+  logic retry_armed_q;
+  logic retry_armed_d;
+  logic msg_park_ack;
+  logic msg_unpark_ack;
+  logic retry_due;
+  logic drained;
+  logic quiet;
+  logic park_done;
+  logic unpark_done;
+  logic park_retry;
+  logic gate_en;
+  logic gclk;
+  logic frame_busy;
+
   logic [NUM_CLASSES-1:0][LCNT_W-1:0] sent_q;
   logic [NUM_CLASSES-1:0][LCNT_W-1:0] limit_q;
   logic [NUM_CLASSES-1:0][ROOM_W-1:0] room_q;
@@ -77,6 +103,8 @@ module lfa_ltx_link
   logic [NUM_CLASSES-1:0][LCNT_W-1:0] started_q;
   logic [NUM_CLASSES-1:0][LCNT_W-1:0] adv_q;
   logic [NUM_CLASSES-1:0][LCNT_W-1:0] balance;
+  logic [NUM_CLASSES-1:0][LCNT_W-1:0] alloc_q;
+  logic alloc_valid_q;
   logic limit_dropped_q;
 
   commit_t queue_q[LINK_QUEUE];
@@ -142,6 +170,10 @@ module lfa_ltx_link
       state_q == LS_INIT && init_sent_q && link_msg_i.count[0] == init_last_q;
   assign msg_credit = link_msg_valid_i && link_up_i && link_msg_i.ctype == CT_LINK_CREDIT &&
       state_q == LS_UP;
+  assign msg_park_ack = link_msg_valid_i && link_up_i && link_msg_i.ctype == CT_PARK_ACK &&
+      state_q == LS_UP;
+  assign msg_unpark_ack = link_msg_valid_i && link_up_i && link_msg_i.ctype == CT_UNPARK_ACK &&
+      state_q == LS_UP;
   assign clear = msg_init || msg_ack;
   assign kill_now = clear || !link_up_i;
 
@@ -151,7 +183,7 @@ module lfa_ltx_link
   //
   // lrx shows the cleared limit a cycle or two after link_clear, so we hold
   // LINK_CREDIT back for two cycles to avoid advertising the old limit.
-  assign credit_pending = state_q == LS_UP && !clear && clear_hold_q == '0 &&
+  assign credit_pending = state_q == LS_UP && !clear && clear_hold_q == '0 && !quiet &&
       (credit_force_q || adv_q != rx_limit_i);
 
   // Link state
@@ -211,13 +243,16 @@ module lfa_ltx_link
       if (!link_up_i) begin
         credit_force_q <= 1'b0;
       end else if (msg_ack || (msg_init && state_q == LS_UP) ||
-                   (sync_tick_i && state_q == LS_UP)) begin
+                   (sync_tick_i && state_q == LS_UP) || unpark_done) begin
         credit_force_q <= 1'b1;
       end else if (start == START_CREDIT) begin
         credit_force_q <= 1'b0;
       end
 
+      // No LINK_SYNC from PARK to UNPARK_ACK. PARK goes ahead of a pending one.
       if (!link_up_i || state_q != LS_UP) begin
+        sync_pending_q <= 1'b0;
+      end else if (quiet) begin
         sync_pending_q <= 1'b0;
       end else if (sync_tick_i) begin
         sync_pending_q <= 1'b1;
@@ -229,7 +264,128 @@ module lfa_ltx_link
 
   assign link_clear_o = link_clear_q;
   assign link_ready_o = state_q == LS_UP && link_up_i;
-  assign usable_o = state_q == LS_UP && link_up_i && !parked_i && !clear && clear_hold_q == '0;
+  assign usable_o = state_q == LS_UP && link_up_i && park_q == PS_ACTIVE && !clear &&
+      clear_hold_q == '0;
+
+  // Park handshake. PARK goes once the link holds no cell and every class has
+  // its whole allocation back. From PARK to UNPARK_ACK the link sends only
+  // park and initialisation cells. An answer the state does not wait for is a
+  // repeat of an older one and is ignored. A park cell is sent again on the
+  // second timer tick after it left, so between one and two LINK_INIT_TIMEOUT.
+  always_comb begin
+    drained = alloc_valid_q && !head_valid && !cur_active_q && !commit_i;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (balance[cls] != alloc_q[cls]) begin
+        drained = 1'b0;
+      end
+    end
+  end
+
+  assign quiet = park_q == PS_PARK_WAIT || park_q == PS_PARKED || park_q == PS_UNPARK_WAIT;
+  assign retry_due = init_tick_i && retry_armed_q && !park_send_q;
+
+  always_comb begin
+    park_d = park_q;
+    park_send_d = park_send_q;
+    retry_armed_d = retry_armed_q;
+    park_done = 1'b0;
+    unpark_done = 1'b0;
+    park_retry = 1'b0;
+
+    if (start == START_PARK) begin
+      park_send_d   = 1'b0;
+      retry_armed_d = 1'b0;
+    end else if (init_tick_i && !park_send_q) begin
+      retry_armed_d = 1'b1;
+    end
+
+    if (!link_up_i || clear) begin
+      park_d = PS_ACTIVE;
+      park_send_d = 1'b0;
+      retry_armed_d = 1'b0;
+    end else begin
+      unique case (park_q)
+        PS_ACTIVE: begin
+          if (park_req_i && state_q == LS_UP) begin
+            park_d = PS_DRAIN;
+          end
+        end
+        PS_DRAIN: begin
+          if (!park_req_i) begin
+            park_d = PS_ACTIVE;
+          end else if (drained) begin
+            park_d = PS_PARK_WAIT;
+            park_send_d = 1'b1;
+            retry_armed_d = 1'b0;
+          end
+        end
+        PS_PARK_WAIT: begin
+          if (msg_park_ack) begin
+            park_d = PS_PARKED;
+            park_send_d = 1'b0;
+            park_done = 1'b1;
+          end else if (retry_due) begin
+            park_send_d = 1'b1;
+            retry_armed_d = 1'b0;
+            park_retry = 1'b1;
+          end
+        end
+        PS_PARKED: begin
+          if (!park_req_i) begin
+            park_d = PS_UNPARK_WAIT;
+            park_send_d = 1'b1;
+            retry_armed_d = 1'b0;
+          end
+        end
+        PS_UNPARK_WAIT: begin
+          if (msg_unpark_ack) begin
+            park_d = PS_ACTIVE;
+            park_send_d = 1'b0;
+            unpark_done = 1'b1;
+          end else if (retry_due) begin
+            park_send_d = 1'b1;
+            retry_armed_d = 1'b0;
+            park_retry = 1'b1;
+          end
+        end
+        default: begin
+          park_d = PS_ACTIVE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_q        <= PS_ACTIVE;
+      park_send_q   <= 1'b0;
+      retry_armed_q <= 1'b0;
+    end else begin
+      park_q        <= park_d;
+      park_send_q   <= park_send_d;
+      retry_armed_q <= retry_armed_d;
+    end
+  end
+
+  assign parked_o = park_q == PS_PARKED;
+  assign park_done_o = park_done;
+  assign unpark_done_o = unpark_done;
+  assign park_retry_o = park_retry;
+
+  // Parked link clock. The enable looks at the next park state, so the gated
+  // logic sees the cycle in which the link leaves PARKED, and it opens at once
+  // when link-up falls.
+  // A repeated PARK may still be on its way out when PARK_ACK comes, so the
+  // clock also runs until the sequencer and the frame are empty.
+  assign gate_en = park_q != PS_PARKED || park_d != PS_PARKED || !link_up_i || cur_active_q ||
+      frame_busy;
+
+  lfa_clk_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (gate_en),
+      .test_en_i(1'b0),
+      .gclk_o   (gclk)
+  );
 
   // Credit counters. We hand the dispatcher the largest payload in granules
   // that a data cell of each class may carry, so it needs no adder.
@@ -248,24 +404,35 @@ module lfa_ltx_link
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gclk or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_q       <= '0;
-      limit_q      <= '0;
-      room_q       <= '0;
-      any_credit_q <= '0;
-      started_q    <= '0;
-      adv_q        <= '0;
+      sent_q        <= '0;
+      limit_q       <= '0;
+      room_q        <= '0;
+      any_credit_q  <= '0;
+      started_q     <= '0;
+      adv_q         <= '0;
+      alloc_q       <= '0;
+      alloc_valid_q <= 1'b0;
     end else if (clear) begin
-      sent_q       <= '0;
-      limit_q      <= '0;
-      room_q       <= '0;
-      any_credit_q <= '0;
-      started_q    <= '0;
-      adv_q        <= '0;
+      sent_q        <= '0;
+      limit_q       <= '0;
+      room_q        <= '0;
+      any_credit_q  <= '0;
+      started_q     <= '0;
+      adv_q         <= '0;
+      alloc_q       <= '0;
+      alloc_valid_q <= 1'b0;
     end else begin
       room_q       <= room_next;
       any_credit_q <= any_credit_next;
+
+      // The first LINK_CREDIT after a clear gives the allocation that a
+      // drained link has back
+      if (msg_credit && !alloc_valid_q) begin
+        alloc_q       <= link_msg_i.count;
+        alloc_valid_q <= 1'b1;
+      end
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         if (commit_i && commit_entry_i.cls == class_t'(cls)) begin
           sent_q[cls] <= sent_q[cls] + LCNT_W'(commit_entry_i.cost);
@@ -291,7 +458,7 @@ module lfa_ltx_link
   assign head_valid = queue_count_q != '0;
   assign head_kill = kill_q[queue_head_q] || kill_now;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gclk or negedge rst_ni) begin
     if (!rst_ni) begin
       kill_q        <= '0;
       queue_head_q  <= '0;
@@ -312,7 +479,7 @@ module lfa_ltx_link
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge gclk) begin
     if (commit_i) begin
       queue_q[queue_tail_q] <= commit_entry_i;
     end
@@ -336,6 +503,8 @@ module lfa_ltx_link
           start = START_ACK;
         end else if (state_q == LS_INIT && init_pending_q) begin
           start = START_INIT;
+        end else if (state_q == LS_UP && park_send_q) begin
+          start = START_PARK;
         end else if (credit_pending && !credit_sent_q) begin
           start = START_CREDIT;
         end else if (state_q == LS_UP && sync_pending_q) begin
@@ -353,6 +522,7 @@ module lfa_ltx_link
     unique case (start)
       START_ACK: start_hdr = link_hdr(CT_LINK_INIT_ACK, {{(3 * LCNT_W) {1'b0}}, ack_echo_q});
       START_INIT: start_hdr = link_hdr(CT_LINK_INIT, {{(3 * LCNT_W) {1'b0}}, init_next_q});
+      START_PARK: start_hdr = link_hdr(park_q == PS_PARK_WAIT ? CT_PARK : CT_UNPARK, '0);
       START_CREDIT: start_hdr = link_hdr(CT_LINK_CREDIT, rx_limit_i);
       START_SYNC: start_hdr = link_hdr(CT_LINK_SYNC, started_q);
       default: start_hdr = head.hdr;
@@ -412,7 +582,7 @@ module lfa_ltx_link
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gclk or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_active_q <= 1'b0;
       cur_local_q  <= 1'b0;
@@ -453,7 +623,7 @@ module lfa_ltx_link
   end
 
   // Backlog and buffer rows
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gclk or negedge rst_ni) begin
     if (!rst_ni) begin
       backlog_q   <= '0;
       head_row_q  <= '0;
@@ -478,13 +648,14 @@ module lfa_ltx_link
   assign tail_row_o  = tail_row_q;
 
   lfa_ltx_frame u_frame (
-      .clk_i      (clk_i),
+      .clk_i      (gclk),
       .rst_ni     (rst_ni),
       .link_up_i  (link_up_i),
       .req_valid_i(emit),
       .req_i      (req),
       .req_row_i  (req_row),
       .space_o    (frame_space),
+      .busy_o     (frame_busy),
       .wr_valid_i (wr_valid_i),
       .wr_row_i   (wr_row_i),
       .wr_data_i  (wr_data_i),
@@ -527,7 +698,21 @@ module lfa_ltx_link
               rst_ni)
   `LFA_ASSERT(a_backlog_bound, backlog_q < BACKLOG_W'(COMMIT_THRESHOLD + 2 * CELL_GRANULES + 2),
               clk_i, rst_ni)
+  `LFA_ASSERT(
+      a_gate_open_when_busy,
+      gate_en || !(clear || commit_i || wr_valid_i || msg_credit || start != START_NONE || head_valid || tx_valid_o),
+      clk_i, rst_ni)
+  `LFA_ASSERT(a_parked_link_idle, !parked_o || (!head_valid && !usable_o), clk_i, rst_ni)
+  `LFA_ASSERT(a_no_data_while_quiet,
+              !(quiet && (start == START_QUEUE || start == START_CREDIT || start == START_SYNC)),
+              clk_i, rst_ni)
+  `LFA_ASSERT(a_park_only_when_drained,
+              !(park_q == PS_DRAIN && park_d == PS_PARK_WAIT) || (!head_valid && !cur_active_q),
+              clk_i, rst_ni)
   `LFA_COVER(c_kill_in_flight, cur_active_q && cur_data_q && !link_up_i, clk_i, rst_ni)
+  `LFA_COVER(c_park_retry, park_retry, clk_i, rst_ni)
+  `LFA_COVER(c_unpark_on_change_of_mind, park_q == PS_PARK_WAIT && !park_req_i && msg_park_ack,
+             clk_i, rst_ni)
   `LFA_COVER(c_clear_with_queue, clear && head_valid, clk_i, rst_ni)
 
 endmodule

@@ -9,6 +9,12 @@ package lfa_ltx_pkg;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned BUF_ROWS = 2 * BEATS_PER_CELL;
   localparam int unsigned ROW_W = $clog2(BUF_ROWS);
+
+  // The buffer table is at least 32 rows deep so that the RAM wrapper puts it
+  // in register-file macros. Rows past BUF_ROWS are never addressed.
+  localparam int unsigned RF_MIN_ROWS = 32;
+  localparam int unsigned RAM_ROWS = (BUF_ROWS > RF_MIN_ROWS) ? BUF_ROWS : RF_MIN_ROWS;
+  localparam int unsigned RAM_ROW_W = $clog2(RAM_ROWS);
   localparam int unsigned ROW_CNT_W = ROW_W + 1;
   localparam int unsigned BEAT_CNT_W = BEAT_IDX_W + 1;
 
@@ -76,10 +82,20 @@ package lfa_ltx_pkg;
     START_DRAIN,
     START_ACK,
     START_INIT,
+    START_PARK,
     START_CREDIT,
     START_SYNC,
     START_QUEUE
   } start_e;
+
+  // Park handshake of one link
+  typedef enum logic [2:0] {
+    PS_ACTIVE,
+    PS_DRAIN,
+    PS_PARK_WAIT,
+    PS_PARKED,
+    PS_UNPARK_WAIT
+  } park_state_e;
 
   // Cell committed to a link: data (payload from ibuf) or end-to-end control
   typedef struct packed {

@@ -1,0 +1,1124 @@
+// Unit testbench of link parking: lfa_ltx and lfa_lrx against far-end switch models
+
+module tb_lfa_link;
+  import lfa_pkg::*;
+
+  localparam int ADAPTER_NODE = 1;
+  localparam int FAR_NODE = 2;
+  localparam int ALLOC = 32;
+  localparam int INIT_TIMEOUT = 64;
+  localparam int SYNC_PERIOD = 100;
+  localparam int FAR_INIT_TIMEOUT = 90;
+  localparam int UNPARK_PROMPT = 40;
+  localparam int PHASE_TIMEOUT = 20000;
+
+  // Clock, reset, ports
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+
+  logic [NUM_LINKS-1:0] link_up;
+  logic [NUM_LINKS-1:0] tx_valid;
+  logic [NUM_LINKS-1:0] tx_ready;
+  logic [NUM_LINKS-1:0][LINK_W-1:0] tx_data;
+  logic [NUM_LINKS-1:0] rx_valid;
+  logic [NUM_LINKS-1:0] rx_ready;
+  logic [NUM_LINKS-1:0][LINK_W-1:0] rx_data;
+
+  logic [NUM_CLASSES-1:0] class_ok;
+  logic cell_valid;
+  logic cell_ready;
+  tx_cell_t offer_cell;
+
+  logic [RD_STREAMS-1:0] rd_valid;
+  logic [RD_STREAMS-1:0] rd_ready;
+  islot_t [RD_STREAMS-1:0] rd_slot;
+  logic [RD_STREAMS-1:0][BEAT_IDX_W-1:0] rd_beat;
+  logic [RD_STREAMS-1:0] rd_last;
+  class_t [RD_STREAMS-1:0] rd_class;
+  logic [RD_STREAMS-1:0] rd_data_valid;
+  logic [RD_STREAMS-1:0][HOST_W-1:0] rd_data;
+
+  logic [NUM_LINKS-1:0] link_msg_valid;
+  link_msg_t [NUM_LINKS-1:0] link_msg;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0][LCNT_W-1:0] rx_limit;
+  logic [NUM_LINKS-1:0] link_clear;
+  logic [NUM_LINKS-1:0] link_ready;
+  logic [NUM_LINKS-1:0] park_req;
+  logic [NUM_LINKS-1:0] link_parked;
+  logic [NUM_LINKS-1:0] link_usable;
+  ltx_evt_t ltx_evt;
+
+  logic [WR_STREAMS-1:0] rxs_valid;
+  logic [WR_STREAMS-1:0] rxs_sop;
+  logic [WR_STREAMS-1:0] rxs_eop;
+  rx_cell_t [WR_STREAMS-1:0] rxs_hdr;
+  logic [WR_STREAMS-1:0][HOST_W-1:0] rxs_data;
+  logic grant_valid;
+  grant_msg_t grant_rx;
+  logic vs_valid;
+  vs_msg_t vs_rx;
+  lrx_evt_t lrx_evt;
+
+  // Devices under test, wired as in lfa_top
+  lfa_ltx u_ltx (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .link_up_i       (link_up),
+      .tx_valid_o      (tx_valid),
+      .tx_ready_i      (tx_ready),
+      .tx_data_o       (tx_data),
+      .class_ok_o      (class_ok),
+      .cell_valid_i    (cell_valid),
+      .cell_ready_o    (cell_ready),
+      .cell_i          (offer_cell),
+      .vs_valid_i      (1'b0),
+      .vs_ready_o      (),
+      .vs_i            ('0),
+      .grant_valid_i   (1'b0),
+      .grant_ready_o   (),
+      .grant_i         ('0),
+      .rd_valid_o      (rd_valid),
+      .rd_ready_i      (rd_ready),
+      .rd_slot_o       (rd_slot),
+      .rd_beat_o       (rd_beat),
+      .rd_last_o       (rd_last),
+      .rd_class_o      (rd_class),
+      .rd_data_valid_i (rd_data_valid),
+      .rd_data_i       (rd_data),
+      .link_msg_valid_i(link_msg_valid),
+      .link_msg_i      (link_msg),
+      .rx_limit_i      (rx_limit),
+      .link_clear_o    (link_clear),
+      .link_ready_o    (link_ready),
+      .park_req_i      (park_req),
+      .link_parked_o   (link_parked),
+      .link_usable_o   (link_usable),
+      .evt_o           (ltx_evt)
+  );
+
+  lfa_lrx u_lrx (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .link_up_i       (link_up),
+      .rx_valid_i      (rx_valid),
+      .rx_ready_o      (rx_ready),
+      .rx_data_i       (rx_data),
+      .link_clear_i    (link_clear),
+      .link_ready_i    (link_ready),
+      .link_parked_i   (link_parked),
+      .link_msg_valid_o(link_msg_valid),
+      .link_msg_o      (link_msg),
+      .rx_limit_o      (rx_limit),
+      .rxs_valid_o     (rxs_valid),
+      .rxs_ready_i     ('1),
+      .rxs_sop_o       (rxs_sop),
+      .rxs_eop_o       (rxs_eop),
+      .rxs_hdr_o       (rxs_hdr),
+      .rxs_data_o      (rxs_data),
+      .grant_valid_o   (grant_valid),
+      .grant_ready_i   (1'b1),
+      .grant_o         (grant_rx),
+      .vs_valid_o      (vs_valid),
+      .vs_ready_i      (1'b1),
+      .vs_o            (vs_rx),
+      .evt_o           (lrx_evt)
+  );
+
+  // Cells committed to a link and not yet started
+  logic [NUM_LINKS-1:0] link_queued;
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_probe
+    assign link_queued[link] = u_ltx.g_link[link].u_link.head_valid;
+  end
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Checks and counters
+  int errors;
+  longint cycle;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors > 20) begin
+      $display("TEST FAILED");
+      $finish;
+    end
+  endfunction
+
+  // Link counters are 16 bits and wrap
+  function automatic int m16(int value);
+    return value & 32'hFFFF;
+  endfunction
+
+  // Cell bytes and checks, written from the cell format of the specification
+  function automatic logic [31:0] crc32_bytes(byte unsigned bytes[$]);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    foreach (bytes[k]) begin
+      crc = crc ^ 32'(bytes[k]);
+      for (int bit_idx = 0; bit_idx < 8; bit_idx++) begin
+        crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+      end
+    end
+    return ~crc;
+  endfunction
+
+  function automatic byte unsigned crc8_header(byte unsigned bytes[$]);
+    byte unsigned crc;
+    crc = 8'hFF;
+    for (int k = 0; k < 11; k++) begin
+      crc = crc ^ bytes[k];
+      for (int bit_idx = 0; bit_idx < 8; bit_idx++) begin
+        crc = crc[7] ? ((crc << 1) ^ 8'h07) : (crc << 1);
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic byte unsigned pattern(int slot, int index);
+    return byte'((slot * 7 + index * 13 + 5) & 8'hFF);
+  endfunction
+
+  // Whole cell as words: header bytes, payload padded to granules, CRC
+  function automatic void seal_words(ref byte unsigned bytes[$], ref longint unsigned words[$]);
+    logic [31:0] crc;
+    bytes[11] = crc8_header(bytes);
+    crc = crc32_bytes(bytes);
+    for (int k = 0; k < 4; k++) begin
+      bytes.push_back(crc[8*k+:8]);
+    end
+    words.delete();
+    for (int w = 0; w < bytes.size() / 8; w++) begin
+      longint unsigned word = 0;
+      for (int k = 0; k < 8; k++) begin
+        word[8*k+:8] = bytes[8*w+k];
+      end
+      words.push_back(word);
+    end
+  endfunction
+
+  function automatic void link_cell_words(int ctype, int link, int count[NUM_CLASSES],
+                                          ref longint unsigned words[$]);
+    byte unsigned bytes[$];
+    logic [HDR_W-1:0] raw;
+    hdr_link_t hdr;
+    hdr = '0;
+    hdr.ctype = ctype_e'(ctype);
+    hdr.link = 8'(link);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      hdr.count[cls] = 16'(count[cls]);
+    end
+    raw = hdr;
+    for (int k = 0; k < 12; k++) begin
+      bytes.push_back(raw[8*k+:8]);
+    end
+    seal_words(bytes, words);
+  endfunction
+
+  // Adapter cells offered by the icred stand-in
+  typedef struct {
+    int slot;
+    int len;
+    bit received;
+    int link;
+  } offered_t;
+
+  offered_t offered[NUM_CLASSES][int];
+  int next_seq[NUM_CLASSES];
+  int offered_count;
+  int received_count;
+  int next_slot;
+  bit traffic_on;
+  int class_mix;
+
+  // Far-end cells towards the adapter
+  int far_next_seq;
+  int far_sent_count;
+  bit far_cell_seen[int];
+  int far_received_count;
+  int far_may_lose;
+
+  // Far end of one link: a switch port written from the link-layer rules
+  class far_end_c;
+    int link;
+    bit up;
+    int init_next;
+    int init_last;
+    bit init_sent;
+    longint init_timer;
+    longint sync_timer;
+    int sent[NUM_CLASSES];
+    int limit[NUM_CLASSES];
+    int rcvd[NUM_CLASSES];
+    int ret[NUM_CLASSES];
+    int advertised[NUM_CLASSES];
+    bit credit_owed;
+    bit first_credit_pending;
+    bit parked;
+    int local_queue[$];
+    int ack_echo[$];
+    longint unsigned sending[$];
+    bit sending_data;
+    int sending_seq;
+    bit sending_credit;
+    int sending_counts[NUM_CLASSES];
+    int credit_done_value[NUM_CLASSES];
+    longint credit_done_cycle;
+    longint rx_start_cycle;
+    longint unsigned rx_words[$];
+    int rx_expect;
+    int last_seq[NUM_CLASSES];
+    bit sends_data;
+
+    // fault knobs and observations
+    int drop_park;
+    int drop_park_ack;
+    int dup_park_ack;
+    int drop_unpark_ack;
+    int park_seen;
+    int unpark_seen;
+    longint unpark_cycle;
+    int first_credit_errors;
+
+    function new(int link);
+      this.link = link;
+      init_next = 100 + link;
+      init_last = 0;
+      credit_owed = 1'b0;
+      sending_data = 1'b0;
+      sending_seq = 0;
+      sending_credit = 1'b0;
+      credit_done_cycle = 0;
+      rx_start_cycle = 0;
+      sends_data = 1'b1;
+      drop_park = 0;
+      drop_park_ack = 0;
+      dup_park_ack = 0;
+      drop_unpark_ack = 0;
+      park_seen = 0;
+      unpark_seen = 0;
+      unpark_cycle = 0;
+      first_credit_errors = 0;
+      lose_link();
+    endfunction
+
+    function void clear();
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        sent[cls] = 0;
+        limit[cls] = 0;
+        rcvd[cls] = 0;
+        ret[cls] = 0;
+        advertised[cls] = -1;
+        credit_done_value[cls] = -1;
+        last_seq[cls] = -1;
+      end
+      parked = 1'b0;
+      first_credit_pending = 1'b1;
+    endfunction
+
+    function void lose_link();
+      up = 1'b0;
+      init_sent = 1'b0;
+      init_timer = 0;
+      sync_timer = 0;
+      local_queue.delete();
+      ack_echo.delete();
+      sending.delete();
+      rx_words.delete();
+      rx_expect = 0;
+      clear();
+    endfunction
+
+    // The far end resets alone: link-up stays high and it starts LINK_INIT again
+    function void restart_link();
+      up = 1'b0;
+      init_sent = 1'b0;
+      init_timer = 0;
+      local_queue.delete();
+      ack_echo.delete();
+      clear();
+    endfunction
+
+    function int balance(int cls);
+      return m16(limit[cls] - sent[cls]);
+    endfunction
+
+    // Adapter to far end
+    function void take_word(longint unsigned word);
+      if (rx_words.size() == 0) begin
+        rx_start_cycle = cycle;
+      end
+      rx_words.push_back(word);
+      if (rx_words.size() == 2) begin
+        logic [HDR_W-1:0] raw;
+        hdr_data_t hdr;
+        raw = {rx_words[1][31:0], rx_words[0]};
+        hdr = raw;
+        rx_expect = hdr.ctype == CT_DATA ? 2 + 2 * (int'(hdr.len_m1[7:4]) + 1) : 2;
+      end
+      if (rx_words.size() >= 2 && rx_words.size() == rx_expect) begin
+        take_cell();
+        rx_words.delete();
+        rx_expect = 0;
+      end
+    endfunction
+
+    function void take_cell();
+      byte unsigned bytes[$];
+      byte unsigned body[$];
+      logic [HDR_W-1:0] raw;
+      hdr_data_t hdr;
+      hdr_link_t lhdr;
+      logic [31:0] crc;
+      foreach (rx_words[w]) begin
+        for (int k = 0; k < 8; k++) begin
+          bytes.push_back(rx_words[w][8*k+:8]);
+        end
+      end
+      for (int k = 0; k < bytes.size() - 4; k++) begin
+        body.push_back(bytes[k]);
+      end
+      crc = {
+        bytes[bytes.size()-1], bytes[bytes.size()-2], bytes[bytes.size()-3], bytes[bytes.size()-4]
+      };
+      if (crc32_bytes(body) != crc) begin
+        fail($sformatf("link %0d: cell with a bad CRC-32", link));
+        return;
+      end
+      if (crc8_header(bytes) != bytes[11]) begin
+        fail($sformatf("link %0d: cell with a bad header check", link));
+        return;
+      end
+      for (int k = 0; k < 12; k++) begin
+        raw[8*k+:8] = bytes[k];
+      end
+      hdr  = raw;
+      lhdr = raw;
+
+      // In INIT only the initialisation cells count
+      if (!up && hdr.ctype != CT_LINK_INIT && hdr.ctype != CT_LINK_INIT_ACK) begin
+        return;
+      end
+
+      case (hdr.ctype)
+        CT_DATA: take_data(hdr, bytes);
+        CT_LINK_INIT: begin
+          clear();
+          ack_echo.push_back(int'(lhdr.count[0]));
+          local_queue.push_back(CT_LINK_INIT_ACK);
+          if (up) begin
+            credit_owed = 1'b1;
+          end
+        end
+        CT_LINK_INIT_ACK: begin
+          if (!up && init_sent && int'(lhdr.count[0]) == (init_last & 16'hFFFF)) begin
+            clear();
+            up = 1'b1;
+            credit_owed = 1'b1;
+          end
+        end
+        CT_LINK_CREDIT: begin
+          if (parked) begin
+            fail($sformatf("link %0d: LINK_CREDIT on a parked link", link));
+          end
+          if (first_credit_pending) begin
+            first_credit_pending = 1'b0;
+            for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+              if (int'(lhdr.count[cls]) != ALLOC) begin
+                first_credit_errors++;
+                fail($sformatf(
+                     "link %0d: first LINK_CREDIT after a clear gives %0d, not %0d",
+                     link,
+                     lhdr.count[cls],
+                     ALLOC
+                     ));
+              end
+            end
+          end
+          for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+            limit[cls] = int'(lhdr.count[cls]);
+          end
+        end
+        CT_LINK_SYNC: begin
+          if (parked) begin
+            fail($sformatf("link %0d: LINK_SYNC on a parked link", link));
+          end
+          for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+            int shortfall = m16(int'(lhdr.count[cls]) - rcvd[cls]);
+            if (shortfall != 0 && shortfall < 32768) begin
+              rcvd[cls] = m16(rcvd[cls] + shortfall);
+              ret[cls]  = m16(ret[cls] + shortfall);
+            end
+          end
+        end
+        CT_PARK: begin
+          if (drop_park > 0) begin
+            drop_park--;
+          end else begin
+            // The adapter parks only with its whole credit back, so a
+            // LINK_CREDIT with every granule we returned must have reached it
+            // before it started PARK. Its receive and transmit paths take at
+            // least three cycles between the two.
+            if (!parked) begin
+              for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+                if (credit_done_value[cls] != m16(
+                        ALLOC + ret[cls]
+                    ) || credit_done_cycle + 3 > rx_start_cycle) begin
+                  fail($sformatf("link %0d: PARK before its credit came back", link));
+                end
+              end
+            end
+            park_seen++;
+            parked = 1'b1;
+            if (drop_park_ack > 0) begin
+              drop_park_ack--;
+            end else begin
+              local_queue.push_back(CT_PARK_ACK);
+              if (dup_park_ack > 0) begin
+                dup_park_ack--;
+                local_queue.push_back(CT_PARK_ACK);
+              end
+            end
+          end
+        end
+        CT_UNPARK: begin
+          unpark_seen++;
+          unpark_cycle = cycle;
+          parked = 1'b0;
+          if (drop_unpark_ack > 0) begin
+            drop_unpark_ack--;
+          end else begin
+            local_queue.push_back(CT_UNPARK_ACK);
+          end
+        end
+        default: fail($sformatf("link %0d: unexpected cell type %0d", link, hdr.ctype));
+      endcase
+    endfunction
+
+    function void take_data(hdr_data_t hdr, byte unsigned bytes[$]);
+      int cls = int'(hdr.cls);
+      int seq = int'(hdr.seq);
+      int len = int'(hdr.len_m1) + 1;
+      int cost = 1 + int'(hdr.len_m1[7:4]) + 1;
+      if (parked) begin
+        fail($sformatf("link %0d: data cell after PARK", link));
+      end
+      if (int'(hdr.dst) != FAR_NODE || int'(hdr.src) != ADAPTER_NODE) begin
+        fail($sformatf("link %0d: data cell with dst %0d src %0d", link, hdr.dst, hdr.src));
+      end
+      if (!offered[cls].exists(seq)) begin
+        fail($sformatf("link %0d: class %0d cell %0d was never offered", link, cls, seq));
+        return;
+      end
+      if (offered[cls][seq].received) begin
+        fail($sformatf("link %0d: class %0d cell %0d arrived twice", link, cls, seq));
+      end
+      if (seq <= last_seq[cls]) begin
+        fail($sformatf("link %0d: class %0d cell %0d after cell %0d", link, cls, seq, last_seq[cls]
+             ));
+      end
+      last_seq[cls] = seq;
+      if (offered[cls][seq].len != len) begin
+        fail($sformatf(
+             "link %0d: class %0d cell %0d length %0d, offered %0d",
+             link,
+             cls,
+             seq,
+             len,
+             offered[cls][seq].len
+             ));
+      end
+      for (int k = 0; k < 16 * (int'(hdr.len_m1[7:4]) + 1); k++) begin
+        byte unsigned expect_byte = k < len ? pattern(offered[cls][seq].slot, k) : 8'h00;
+        if (bytes[12+k] != expect_byte) begin
+          fail($sformatf("link %0d: class %0d cell %0d payload byte %0d", link, cls, seq, k));
+          break;
+        end
+      end
+      offered[cls][seq].received = 1'b1;
+      offered[cls][seq].link = link;
+      received_count++;
+      rcvd[cls] = m16(rcvd[cls] + cost);
+      ret[cls]  = m16(ret[cls] + cost);
+    endfunction
+
+    // Far end to adapter, one call per cycle. Returns 1 with a word to offer.
+    function bit next_word(output longint unsigned word);
+      int count[NUM_CLASSES];
+      bit changed;
+      if (up && !parked) begin
+        changed = 1'b0;
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          changed |= advertised[cls] != m16(ALLOC + ret[cls]);
+        end
+        if (sync_timer <= cycle) begin
+          local_queue.push_back(CT_LINK_SYNC);
+          credit_owed = 1'b1;
+          sync_timer  = cycle + SYNC_PERIOD;
+        end
+        if ((changed || credit_owed) && !(CT_LINK_CREDIT inside {local_queue})) begin
+          local_queue.push_back(CT_LINK_CREDIT);
+          credit_owed = 1'b0;
+        end
+      end
+      if (!up && init_timer <= cycle && !(CT_LINK_INIT inside {local_queue})) begin
+        local_queue.push_back(CT_LINK_INIT);
+        init_timer = cycle + FAR_INIT_TIMEOUT;
+      end
+
+      // Next cell at a cell boundary, link-local cells first
+      if (sending.size() == 0) begin
+        sending_data   = 1'b0;
+        sending_credit = 1'b0;
+        if (local_queue.size() != 0) begin
+          int ctype = local_queue.pop_front();
+          for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+            count[cls] = 0;
+          end
+          case (ctype)
+            CT_LINK_INIT: begin
+              init_last = init_next;
+              init_next++;
+              init_sent = 1'b1;
+              count[0]  = init_last & 16'hFFFF;
+            end
+            CT_LINK_INIT_ACK: count[0] = ack_echo.pop_front();
+            CT_LINK_CREDIT: begin
+              for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+                count[cls] = m16(ALLOC + ret[cls]);
+                advertised[cls] = count[cls];
+                sending_counts[cls] = count[cls];
+              end
+              sending_credit = 1'b1;
+            end
+            CT_LINK_SYNC: begin
+              for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+                count[cls] = sent[cls];
+              end
+            end
+            default: ;
+          endcase
+          if (up || ctype == CT_LINK_INIT || ctype == CT_LINK_INIT_ACK) begin
+            link_cell_words(ctype, link, count, sending);
+          end
+        end else if (up && !parked && sends_data && traffic_on && balance(
+                3
+            ) >= 2 && balance(
+                3
+            ) < 32768 && $urandom_range(
+                99
+            ) < 20) begin
+          build_data();
+        end
+      end
+      if (sending.size() != 0) begin
+        word = sending[0];
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // A short class 3 cell towards the adapter
+    function void build_data();
+      byte unsigned bytes[$];
+      logic [HDR_W-1:0] raw;
+      hdr_data_t hdr;
+      int len = $urandom_range(1, 16);
+      hdr = '0;
+      hdr.ctype = CT_DATA;
+      hdr.dst = 8'(ADAPTER_NODE);
+      hdr.src = 8'(FAR_NODE);
+      hdr.cls = 2'd3;
+      hdr.seq = 16'(far_next_seq);
+      hdr.first = 1'b1;
+      hdr.last = 1'b1;
+      hdr.len_m1 = 8'(len - 1);
+      raw = hdr;
+      for (int k = 0; k < 12; k++) begin
+        bytes.push_back(raw[8*k+:8]);
+      end
+      for (int k = 0; k < 16; k++) begin
+        bytes.push_back(k < len ? pattern(far_next_seq, k) : 8'h00);
+      end
+      seal_words(bytes, sending);
+      sending_data = 1'b1;
+      sending_seq  = far_next_seq;
+      far_next_seq++;
+      far_sent_count++;
+      sent[3] = m16(sent[3] + 2);
+    endfunction
+
+    function void word_taken();
+      void'(sending.pop_front());
+      if (sending.size() == 0 && sending_credit) begin
+        credit_done_cycle = cycle;
+        credit_done_value = sending_counts;
+        sending_credit = 1'b0;
+      end
+    endfunction
+  endclass
+
+  far_end_c far[NUM_LINKS];
+
+  // ibuf read streams: grant at random, data two cycles after the grant
+  logic [RD_STREAMS-1:0] rd_grant_q;
+  islot_t [RD_STREAMS-1:0] rd_slot_q;
+  logic [RD_STREAMS-1:0][BEAT_IDX_W-1:0] rd_beat_q;
+  int rd_ready_pct;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_ready <= '0;
+      rd_grant_q <= '0;
+      rd_data_valid <= '0;
+    end else begin
+      for (int stream = 0; stream < RD_STREAMS; stream++) begin
+        rd_grant_q[stream] <= rd_valid[stream] && rd_ready[stream];
+        rd_slot_q[stream] <= rd_slot[stream];
+        rd_beat_q[stream] <= rd_beat[stream];
+        rd_data_valid[stream] <= rd_grant_q[stream];
+        if (rd_grant_q[stream]) begin
+          for (int k = 0; k < BEAT_BYTES; k++) begin
+            rd_data[stream][8*k+:8] <=
+                pattern(int'(rd_slot_q[stream]), int'(rd_beat_q[stream]) * BEAT_BYTES + k);
+          end
+        end
+        rd_ready[stream] <= $urandom_range(99) < rd_ready_pct;
+      end
+    end
+  end
+
+  // icred stand-in: cells of classes 0 and 3 towards the far node
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cell_valid <= 1'b0;
+      offer_cell <= '0;
+    end else begin
+      bit pick;
+      pick = !cell_valid || cell_ready;
+      if (cell_valid && cell_ready) begin
+        offered_count++;
+      end
+      if (pick) begin
+        int cls;
+        cls = ($urandom_range(99) < class_mix) ? 3 : 0;
+        if (traffic_on && class_ok[cls] && $urandom_range(99) < 60) begin
+          tx_cell_t next;
+          int len;
+          len = ($urandom_range(3) == 0) ? 256 : $urandom_range(1, 200);
+          next = '0;
+          next.slot = islot_t'(next_slot);
+          next.dst = node_t'(FAR_NODE);
+          next.cls = class_t'(cls);
+          next.seq = seq_t'(next_seq[cls]);
+          next.len_m1 = 8'(len - 1);
+          next.first = 1'b1;
+          next.last = 1'b1;
+          offered[cls][next_seq[cls]] = '{slot: next_slot, len: len, received: 1'b0, link: -1};
+          next_seq[cls]++;
+          next_slot = (next_slot + 1) % IBUF_SLOTS;
+          cell_valid <= 1'b1;
+          offer_cell <= next;
+        end else begin
+          cell_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Fabric side: far ends, gaskets and checks of the link ports
+  int tx_ready_pct;
+  int park_done_count[NUM_LINKS];
+  int unpark_done_count[NUM_LINKS];
+  int park_retry_count[NUM_LINKS];
+  longint far_last_word_cycle[NUM_LINKS];
+
+  logic [NUM_LINKS-1:0] park_req_q;
+  logic [NUM_LINKS-1:0] link_up_q;
+
+  always @(posedge clk) begin
+    park_req_q <= park_req;
+    link_up_q  <= link_up;
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      tx_ready <= '0;
+      rx_valid <= '0;
+      rx_data  <= '0;
+    end else begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        longint unsigned word;
+
+        park_done_count[link] += int'(ltx_evt.park_done[link]);
+        unpark_done_count[link] += int'(ltx_evt.unpark_done[link]);
+        park_retry_count[link] += int'(ltx_evt.park_retry[link]);
+        if (link_parked[link] && (tx_valid[link] || link_usable[link])) begin
+          fail($sformatf("link %0d: parked but sending or usable", link));
+        end
+        if (park_req[link] && link_usable[link] && park_req_q[link]) begin
+          fail($sformatf("link %0d: usable while parking", link));
+        end
+
+        if (!link_up[link]) begin
+          tx_ready[link] <= 1'b0;
+          rx_valid[link] <= 1'b0;
+          if (tx_valid[link] && !link_up_q[link]) begin
+            fail($sformatf("link %0d: tx_valid while link-up is low", link));
+          end
+          continue;
+        end
+
+        // Adapter to far end
+        if (tx_valid[link] && tx_ready[link]) begin
+          far[link].take_word(tx_data[link]);
+        end
+        tx_ready[link] <= $urandom_range(99) < tx_ready_pct;
+
+        // Far end to adapter
+        if (rx_valid[link] && rx_ready[link]) begin
+          far[link].word_taken();
+          if (far[link].sending.size() == 0) begin
+            far_last_word_cycle[link] = cycle;
+          end
+        end
+        if (far[link].next_word(word) && $urandom_range(99) < 90) begin
+          rx_valid[link] <= 1'b1;
+          rx_data[link]  <= word;
+        end else begin
+          rx_valid[link] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Far-end cells leaving lrx towards rob
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int stream = 0; stream < WR_STREAMS; stream++) begin
+        if (rxs_valid[stream] && rxs_sop[stream]) begin
+          automatic int seq = int'(rxs_hdr[stream].seq);
+          if (far_cell_seen.exists(seq)) begin
+            fail($sformatf("far-end cell %0d delivered twice", seq));
+          end
+          far_cell_seen[seq] = 1'b1;
+          far_received_count++;
+          if (int'(rxs_hdr[stream].src) != FAR_NODE || rxs_hdr[stream].cls != 2'd3) begin
+            fail("far-end cell with a wrong header at the rob port");
+          end
+        end
+      end
+      if (grant_valid || vs_valid) begin
+        fail("end-to-end control cell out of lrx, none was sent");
+      end
+    end
+  end
+
+  // Helpers for the phases
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_until_parked(int link, bit want, string what);
+    int waited = 0;
+    while (link_parked[link] != want && waited < PHASE_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (link_parked[link] != want) begin
+      fail($sformatf("%s: link %0d never became %s", what, link, want ? "parked" : "unparked"));
+    end
+  endtask
+
+  task automatic wait_until_usable(int link, string what);
+    int waited = 0;
+    while (!link_usable[link] && waited < PHASE_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!link_usable[link]) begin
+      fail($sformatf("%s: link %0d never became usable", what, link));
+    end
+  endtask
+
+  // Stop offering, let everything drain and check that every offered cell arrived
+  task automatic drain_and_check(string what, int may_lose);
+    int waited = 0;
+    int missing = 0;
+    traffic_on = 1'b0;
+    wait_cycles(20);
+    while (received_count < offered_count && waited < PHASE_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(200);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      foreach (offered[cls][seq]) begin
+        if (!offered[cls][seq].received) begin
+          missing++;
+        end
+      end
+    end
+    if (missing > may_lose) begin
+      fail($sformatf("%s: %0d of %0d adapter cells missing", what, missing, offered_count));
+    end
+    if (far_received_count + far_may_lose < far_sent_count) begin
+      fail($sformatf(
+           "%s: %0d of %0d far-end cells delivered", what, far_received_count, far_sent_count));
+    end
+    $display("%s: %0d adapter cells, %0d missing, %0d far-end cells, %0d delivered", what,
+             offered_count, missing, far_sent_count, far_received_count);
+    traffic_on = 1'b1;
+  endtask
+
+  task automatic link_bounce(int link, int low_cycles);
+    // Far-end cells whose words were not all taken may be lost with the link
+    if (far[link].sending_data || cycle - far_last_word_cycle[link] < 8) begin
+      far_may_lose++;
+    end
+    link_up[link] <= 1'b0;
+    @(posedge clk);
+    far[link].lose_link();
+    wait_cycles(low_cycles);
+    link_up[link] <= 1'b1;
+  endtask
+
+  // Phases
+  initial begin
+    int seed;
+    int may_lose;
+    int parks_before;
+    longint unpark_asked;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    traffic_on = 1'b0;
+    offered_count = 0;
+    received_count = 0;
+    far_next_seq = 0;
+    far_sent_count = 0;
+    far_received_count = 0;
+    far_may_lose = 0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      next_seq[cls] = 0;
+    end
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      park_done_count[link] = 0;
+      unpark_done_count[link] = 0;
+      park_retry_count[link] = 0;
+      far_last_word_cycle[link] = 0;
+    end
+    class_mix = 50;
+    rd_ready_pct = 80;
+    tx_ready_pct = 90;
+    next_slot = 0;
+    may_lose = 0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      far[link] = new(link);
+    end
+
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.node_id = node_t'(ADAPTER_NODE);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      cfg.link_alloc[cls] = 8'(ALLOC);
+    end
+    cfg.link_sync_period = timer_t'(SYNC_PERIOD);
+    cfg.link_init_timeout = timer_t'(INIT_TIMEOUT);
+    park_req = '0;
+    link_up = '0;
+    rst_n = 1'b0;
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    wait_cycles(3);
+    link_up <= '1;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      wait_until_usable(link, "bring-up");
+    end
+    traffic_on = 1'b1;
+    wait_cycles(300);
+
+    // Park link 1 with class 3 cells in flight on it
+    class_mix = 90;
+    while (!(tx_valid[1] && link_queued[1])) begin
+      @(posedge clk);
+    end
+    park_req[1] <= 1'b1;
+    wait_until_parked(1, 1'b1, "park with cells in flight");
+    if (far[1].park_seen != 1 || park_done_count[1] != 1 || park_retry_count[1] != 0) begin
+      fail($sformatf(
+           "park with cells in flight: %0d PARK, %0d done, %0d retries",
+           far[1].park_seen,
+           park_done_count[1],
+           park_retry_count[1]
+           ));
+    end
+    wait_cycles(300);
+    drain_and_check("park with cells in flight", 0);
+
+    // Lost PARK on link 2
+    class_mix = 50;
+    far[2].drop_park = 1;
+    park_req[2] <= 1'b1;
+    wait_until_parked(2, 1'b1, "lost PARK");
+    if (park_retry_count[2] < 1 || far[2].park_seen != 1) begin
+      fail($sformatf("lost PARK: %0d retries, %0d PARK seen", park_retry_count[2], far[2].park_seen
+           ));
+    end
+
+    // Lost PARK_ACK, then a duplicated one, on link 3 (link 0 in the two-link build)
+    begin
+      int link = NUM_LINKS > 3 ? 3 : 0;
+      far[link].drop_park_ack = 1;
+      far[link].dup_park_ack  = 1;
+      park_req[link] <= 1'b1;
+      wait_until_parked(link, 1'b1, "lost PARK_ACK");
+      if (park_retry_count[link] < 1 || far[link].park_seen < 2) begin
+        fail(
+            $sformatf(
+            "lost PARK_ACK: %0d retries, %0d PARK seen", park_retry_count[link], far[link].park_seen
+            ));
+      end
+      wait_cycles(3 * INIT_TIMEOUT);
+      if (!link_parked[link]) begin
+        fail("duplicated PARK_ACK: link left PARKED");
+      end
+
+      // Unpark with a lost UNPARK_ACK
+      far[link].drop_unpark_ack = 1;
+      park_req[link] <= 1'b0;
+      wait_until_usable(link, "lost UNPARK_ACK");
+      if (far[link].unpark_seen < 2 || unpark_done_count[link] != 1) begin
+        fail($sformatf(
+             "lost UNPARK_ACK: %0d UNPARK seen, %0d done",
+             far[link].unpark_seen,
+             unpark_done_count[link]
+             ));
+      end
+    end
+    drain_and_check("lost park cells", 0);
+
+    // Unpark on demand: UNPARK must leave at once, not at the retry
+    unpark_asked = cycle;
+    park_req[1] <= 1'b0;
+    wait_until_usable(1, "unpark on demand");
+    if (far[1].unpark_seen != 1 || far[1].unpark_cycle - unpark_asked > UNPARK_PROMPT) begin
+      fail($sformatf(
+           "unpark on demand: UNPARK %0d cycles after the request",
+           far[1].unpark_cycle - unpark_asked
+           ));
+    end
+
+    // Change of mind after PARK has left
+    begin
+      int link = NUM_LINKS > 3 ? 3 : 0;
+      automatic int seen = far[link].park_seen;
+      automatic int unparks = far[link].unpark_seen;
+      park_req[link] <= 1'b1;
+      while (far[link].park_seen == seen) begin
+        @(posedge clk);
+      end
+      park_req[link] <= 1'b0;
+      wait_cycles(5);
+      wait_until_usable(link, "change of mind after PARK");
+      if (far[link].unpark_seen != unparks + 1 || far[link].parked) begin
+        fail("change of mind after PARK: far end not unparked");
+      end
+
+      // Change of mind while draining: no PARK at all
+      seen = far[link].park_seen;
+      while (!link_queued[link]) begin
+        @(posedge clk);
+      end
+      park_req[link] <= 1'b1;
+      wait_cycles(2);
+      park_req[link] <= 1'b0;
+      wait_until_usable(link, "change of mind while draining");
+      wait_cycles(50);
+      if (far[link].park_seen != seen) begin
+        fail("change of mind while draining: PARK was sent");
+      end
+    end
+    drain_and_check("change of mind", 0);
+
+    // Far end re-initialises a parked link with link-up high
+    parks_before = far[2].park_seen;
+    far[2].restart_link();
+    wait_cycles(10);
+    wait_until_parked(2, 1'b0, "far-end LINK_INIT while parked");
+    wait_until_parked(2, 1'b1, "park again after initialisation");
+    if (far[2].first_credit_errors != 0 || far[2].park_seen != parks_before + 1) begin
+      fail("far-end LINK_INIT while parked: wrong credit or no new PARK");
+    end
+
+    // Link-up loss while parked: the link starts unparked and parks again
+    parks_before = far[2].park_seen;
+    link_bounce(2, 5);
+    may_lose += 4;
+    wait_until_parked(2, 1'b1, "link-up loss while parked");
+    if (far[2].park_seen != parks_before + 1) begin
+      fail("link-up loss while parked: no new PARK after initialisation");
+    end
+
+    // Link-up loss while waiting for PARK_ACK
+    begin
+      int link = NUM_LINKS > 3 ? 3 : 0;
+      automatic int seen = far[link].park_seen;
+      far[link].drop_park_ack = 1000;
+      park_req[link] <= 1'b1;
+      while (far[link].park_seen == seen) begin
+        @(posedge clk);
+      end
+      wait_cycles(INIT_TIMEOUT);
+      link_bounce(link, 3);
+      may_lose += 4;
+      far[link].drop_park_ack = 0;
+      wait_until_parked(link, 1'b1, "link-up loss while parking");
+      park_req[link] <= 1'b0;
+      wait_until_usable(link, "unpark after link-up loss");
+    end
+
+    // Link-up loss while draining with cells queued
+    while (!link_queued[0]) begin
+      @(posedge clk);
+    end
+    park_req[0] <= 1'b1;
+    wait_cycles(1);
+    link_bounce(0, 4);
+    may_lose += 4;
+    wait_until_parked(0, 1'b1, "link-up loss while draining");
+    park_req[0] <= 1'b0;
+    wait_until_usable(0, "unpark after draining");
+
+    // Everything back
+    park_req <= '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      wait_until_usable(link, "final unpark");
+    end
+    drain_and_check("final", may_lose);
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("ERROR: time-out");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
