@@ -655,8 +655,12 @@ module tb_lfa_link;
 
     function void word_taken();
       void'(sending.pop_front());
+      // A periodic repeat of the same limits does not move the time the
+      // adapter could first have seen them
       if (sending.size() == 0 && sending_credit) begin
-        credit_done_cycle = cycle;
+        if (credit_done_value != sending_counts) begin
+          credit_done_cycle = cycle;
+        end
         credit_done_value = sending_counts;
         sending_credit = 1'b0;
       end
