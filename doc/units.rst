@@ -248,8 +248,8 @@ VOQs and 256 slots and maps the VOQ tables onto one fakeregfile_64x64 each.
      - 2 x fakeregfile_128x64
      - E1
      - E0 (read-modify-write)
-   * - enqueue record ``ER``, copy B
-     - 256 x 31
+   * - enqueue record ``ER`` without the tail, copy B
+     - 256 x 21
      - 2 x fakeregfile_128x64
      - E1
      - D0
@@ -284,9 +284,8 @@ VOQs and 256 slots and maps the VOQ tables onto one fakeregfile_64x64 each.
      - free staging
      - free prefetch
 
-The totals are ``IBUF_CNT_W`` bits wide and wrap, so
-the count ``et - dt`` is exact because a VOQ never holds more than
-``IBUF_SLOTS`` cells.
+The totals are ``IBUF_CNT_W`` bits wide and wrap, and the count ``et - dt`` is
+exact because a VOQ never holds more than ``IBUF_SLOTS`` cells.
 
 Every read has its data the cycle after the read, and a read of an entry
 written in the same cycle returns the old contents. Each stage therefore
@@ -371,10 +370,11 @@ bits are kept: ``nonempty`` and ``multi`` (more than one cell). A dequeue in
 cycle ``t`` clears ``nonempty`` when ``multi`` is clear and no enqueue of the
 same VOQ comes in that cycle. When ``multi`` is set, ``nonempty`` stays set
 and ``multi`` is left set for the moment, and D1 in cycle ``t+1`` corrects
-both bits from the exact count, ``c - 1`` plus an enqueue in E1, before the
-operations of ``t+1`` are applied on top. A dequeue of the same VOQ in
+``multi`` from the exact count, ``c - 1`` plus an enqueue in E1, before the
+operations of ``t+1`` are applied on top. ``nonempty`` needs no correction,
+because it only ever falls when ``multi`` is exact. A dequeue of the same VOQ in
 ``t+1`` uses that exact count instead of the register. A flush clears both
-bits, and an enqueue in the same cycle sets ``nonempty`` again.
+bits.
 
 Flush
 ~~~~~
@@ -388,9 +388,9 @@ occupancy until the chain is pushed and on the flush path afterwards, so the
 slot conservation check holds in every cycle.
 
 An enqueue of the flushed VOQ in an earlier cycle is flushed, and one in a
-later cycle is kept. The walker feeds the chain to the free
-list one slot a cycle and reads the link RAM only in cycles where D1 holds no
-dequeue, which it knows from a D1 register.
+later cycle is kept. The walker feeds the chain to the free list one slot a
+cycle and reads the link RAM only in cycles where D1 holds no dequeue, which
+it knows from a D1 register.
 
 ``flush_ready`` is low while ``deq_valid`` is high, while the chain FIFO
 (four entries) would be full with the flush in D1 counted, and while an
@@ -455,7 +455,8 @@ Hazards and their checks
      - ``one_link_reader``
    * - ``nonempty`` ahead of the RAM count
      - ``multi`` bitmap, corrected from D1
-     - ``nonempty_matches`` at D1 and E1
+     - ``nonempty_matches_deq``, ``nonempty_matches_enq``,
+       ``multi_matches_enq``
    * - flush and dequeue in one cycle
      - flush not accepted with ``deq_valid``
      - ``flush_not_with_deq``

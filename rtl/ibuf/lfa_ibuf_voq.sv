@@ -420,12 +420,11 @@ module lfa_ibuf_voq
     end
   end
 
-  // Bitmaps: D1 corrects the VOQ it holds, then this cycle's requests apply
+  // Bitmaps: D1 corrects multi of the VOQ it holds, then this cycle's requests apply
   always_comb begin
     nonempty_d = nonempty_q;
     multi_d = multi_q;
     if (d1_deq) begin
-      nonempty_d[d1_voq_q] = d1_left != '0;
       multi_d[d1_voq_q] = d1_left > count_t'(1);
     end
 
