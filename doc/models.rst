@@ -302,7 +302,8 @@ and the switch sends a data cell, which reaches the adapter while it still
 waits for ``UNPARK_ACK``. An adapter that treated every cell before
 ``UNPARK_ACK`` as a protocol error would drop good cells. Rule: once
 ``UNPARK`` has been sent the adapter receives normally, and only between
-``PARK_ACK`` and sending ``UNPARK`` does no cell arrive.
+``PARK_ACK`` and sending ``UNPARK`` does no cell arrive. The lost
+``UNPARK_ACK`` phase of ``tb_lfa_link`` covers it.
 
 Change of mind without waiting (``no_wait_answer``). The adapter's
 ``PARK`` is lost and it sends it again. The request is withdrawn and the
@@ -314,4 +315,5 @@ parked, while the switch is unparked by the ``UNPARK`` behind and answers
 with an ``UNPARK_ACK`` that the parked adapter does not expect. From there
 the switch may send data into a link that the adapter counts as parked.
 Rule: a change of mind waits for the answer in flight, so an answer always
-belongs to the current wait.
+belongs to the current wait. ``tb_lfa_link`` runs the same sequence with a
+lost ``PARK`` and a lost ``UNPARK_ACK`` and checks that both ends end parked.

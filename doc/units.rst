@@ -298,7 +298,8 @@ specification.
      - ``PS_UNPARK_WAIT``, ``UNPARK`` owed
    * - ``PS_UNPARK_WAIT``
      - ``UNPARK_ACK``
-     - ``PS_ACTIVE``, ``unpark_done``, ``LINK_CREDIT`` owed
+     - ``PS_ACTIVE``, or ``PS_DRAIN`` when ``park_req`` is high again,
+       ``unpark_done``, ``LINK_CREDIT`` owed
    * - ``PS_UNPARK_WAIT``
      - second timer tick since ``UNPARK`` left
      - ``UNPARK`` owed again, ``park_retry``
@@ -359,7 +360,8 @@ a far-end model of every link written from the interface specification. It
 parks a link while class-3 cells are queued on it and checks that every
 offered cell arrives once, in order per link, with its payload and CRC. It
 also covers a lost ``PARK``, a lost and a duplicated ``PARK_ACK``, a lost
-``UNPARK_ACK``, a change of mind after ``PARK`` and during the drain, an
+``UNPARK_ACK``, a change of mind after ``PARK`` and during the drain, a
+park request that returns while ``UNPARK`` waits for its answer, an
 unpark that must reach the far end within 40 cycles, a ``LINK_INIT`` from
 the far end on a parked link (its first ``LINK_CREDIT`` must carry exactly
 the allocation), and link-up loss while draining, waiting and parked.

@@ -339,7 +339,7 @@ module lfa_ltx_link
         end
         PS_UNPARK_WAIT: begin
           if (msg_unpark_ack) begin
-            park_d = PS_ACTIVE;
+            park_d = park_req_i ? PS_DRAIN : PS_ACTIVE;
             park_send_d = 1'b0;
             unpark_done = 1'b1;
           end else if (retry_due) begin
@@ -367,7 +367,7 @@ module lfa_ltx_link
     end
   end
 
-  assign parked_o = park_q == PS_PARKED;
+  assign parked_o = park_q == PS_PARKED && !cur_active_q && !frame_busy;
   assign park_done_o = park_done;
   assign unpark_done_o = unpark_done;
   assign park_retry_o = park_retry;

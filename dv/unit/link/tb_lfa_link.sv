@@ -1054,6 +1054,35 @@ module tb_lfa_link;
     end
     drain_and_check("change of mind", 0);
 
+    // The park model's case: a repeated PARK is answered, the request is
+    // withdrawn and comes back while UNPARK waits for its answer
+    begin
+      int link = NUM_LINKS > 3 ? 3 : 0;
+      automatic int retries = park_retry_count[link];
+      automatic int unparks = far[link].unpark_seen;
+      far[link].drop_park = 1;
+      far[link].drop_unpark_ack = 1;
+      park_req[link] <= 1'b1;
+      while (park_retry_count[link] == retries) begin
+        @(posedge clk);
+      end
+      wait_until_parked(link, 1'b1, "repeated PARK answered");
+      park_req[link] <= 1'b0;
+      while (far[link].unpark_seen == unparks) begin
+        @(posedge clk);
+      end
+      park_req[link] <= 1'b1;
+      wait_cycles(4 * INIT_TIMEOUT);
+      wait_until_parked(link, 1'b1, "park request back during UNPARK");
+      wait_cycles(2 * INIT_TIMEOUT);
+      if (!far[link].parked || !link_parked[link]) begin
+        fail("park request back during UNPARK: the two ends disagree");
+      end
+      park_req[link] <= 1'b0;
+      wait_until_usable(link, "unpark after the park model's case");
+    end
+    drain_and_check("park request back during UNPARK", 0);
+
     // Far end re-initialises a parked link with link-up high
     parks_before = far[2].park_seen;
     far[2].restart_link();
