@@ -230,11 +230,20 @@ the owning stages keep exact.
 Sequence numbers are assigned when a pick reaches the pick stage (P2 below),
 not when the cell is handed to ltx. The number waits in a two-entry queue and
 joins the descriptor when ibuf answers, which is one cycle after P2 as long as
-``IBUF_DEQ_LAT`` is at least 2. The sent edge of a VOQ_STATE therefore counts
-cells already picked, of which at most four per output queue can be waiting
-for ltx. A cell dropped after its pick (its destination lost sync or was
-disabled) leaves a hole in the numbers, but only in a flow whose counters are
-zeroed by the restart or disable that follows before anything else is sent.
+``IBUF_DEQ_LAT`` is at least 2. A cell dropped after its pick (its destination
+lost sync or was disabled) leaves a hole in the numbers, but only in a flow
+whose counters are zeroed by the restart or disable that follows before
+anything else is sent.
+
+The sent edge of a VOQ_STATE still counts only cells handed to ltx, because
+the destination takes a sent edge above ``E`` as evidence for its loss timeout,
+and a lower-class cell can wait in icred's output queue for as long as higher
+classes keep ltx busy. When R builds a report it asks the commit stage for the
+oldest numbered cell of the VOQ that is still inside icred. The cells of one
+VOQ sit in one output queue and, younger, in the number queue, both in pick
+order, so the first match in those six entries is the oldest. Its number is
+the sent edge. With no such cell the sent edge is the cell P2 numbers in that
+cycle, or else ``dseq``.
 
 Tables
 ~~~~~~
@@ -323,8 +332,10 @@ total and the grant edge. P2 writes ``dseq + 1`` (not for a pick in drop
 mode) and the dequeue total plus one, and rewrites ``avail`` and ``cred`` of
 the VOQ exactly. It counts E's write of the same cycle and an enqueue of the
 VOQ in the same cycle, and uses G's new edge when G writes the VOQ in the same
-cycle. It sets ``vs_pend`` when the pick empties the queue or moves ``dseq``
-to the start of the last granted chunk with cells left.
+cycle. It sets ``vs_pend`` when the pick empties the queue. A cell after which
+``dseq`` reaches the start of the last granted chunk with cells left is marked,
+and the commit sets ``vs_pend`` when it hands that cell to ltx, so the report
+shows the sent edge inside the last chunk.
 
 A credit return is also a P operation. R asks for it, the scheduler holds for
 one cycle and the return enters P1. In P2 it moves ``dseq`` to the next chunk
@@ -367,8 +378,9 @@ past the last report, and on the sweep's resync lap for an active VOQ. When
 the output is busy R sets ``vs_pend`` again. A report waits while a credit
 return is between R and the output, so it never overtakes the return. For an
 idle class 0 to 2 VOQ inside a chunk, the sweep asks P for a credit return,
-never while P1 or P2 hold that VOQ or its last emptying report is still
-pending (the stamp is written by that report). A separate walker steps every
+never while P1 or P2 hold that VOQ, while a numbered cell of it is still
+inside icred, or while its last emptying report is pending (the stamp is
+written by that report). A separate walker steps every
 cycle for RESTART repeats and the end of each guard time, which need no table.
 
 Hazards
@@ -389,9 +401,16 @@ Hazards
      - ``a_avail_exact``, ``a_pick_has_cell``, unit case "enqueue and
        dequeue of one cell in one cycle"
    * - VOQ_STATE built for the VOQ that P2 numbers in the same cycle
-     - R forwards P2's write of the use cycle
-     - ``a_report_sent_edge``, unit check that a report counts every cell
-       dequeued two cycles before it shows
+     - R forwards P2's write of the use cycle for the demand, and takes the
+       sent edge from the oldest numbered cell still inside icred
+     - ``a_report_sent_edge``, unit checks that sent and demand edges come
+       from one cycle and that a report counts every cell handed to ltx
+       before it was built
+   * - numbered cells held behind ltx by higher classes
+     - they are not counted in the sent edge, so the destination's loss
+       timeout does not run on them
+     - ``a_send_numbered``, top-level tests ``class_interleave`` and
+       ``mixed_classes``
    * - GRANT then restart, or adopt then GRANT, of one destination in
        consecutive cycles
      - the restart waits for the drain; zero flags and ``cred`` are set in

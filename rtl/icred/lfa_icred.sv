@@ -140,6 +140,12 @@ module lfa_icred
   sat_t [NUM_VOQ-1:0] cred;
   logic num_valid;
   seq_t num_seq;
+  logic num_used;
+  logic num_chunk;
+  logic cm_chunk;
+  voq_t query_voq;
+  logic query_hit;
+  seq_t query_seq;
   logic p_report;
   voq_t p_report_voq;
   logic ret_push;
@@ -201,6 +207,8 @@ module lfa_icred
       .cred_o          (cred),
       .num_valid_o     (num_valid),
       .num_seq_o       (num_seq),
+      .num_used_o      (num_used),
+      .num_chunk_o     (num_chunk),
       .report_o        (p_report),
       .report_voq_o    (p_report_voq),
       .ret_push_o      (ret_push),
@@ -298,6 +306,9 @@ module lfa_icred
       .lo_room_o   (lo_room),
       .num_valid_i (num_valid),
       .num_seq_i   (num_seq),
+      .num_voq_i   (p2_voq),
+      .num_used_i  (num_used),
+      .num_chunk_i (num_chunk),
       .deq_valid_i (deq_valid_i),
       .deq_voq_i   (deq_voq_i),
       .deq_desc_i  (deq_desc_i),
@@ -306,6 +317,10 @@ module lfa_icred
       .cm_drop_o   (cm_drop),
       .cm_voq_o    (cm_voq),
       .cm_last_o   (cm_last),
+      .cm_chunk_o  (cm_chunk),
+      .query_voq_i (query_voq),
+      .query_hit_o (query_hit),
+      .query_seq_o (query_seq),
       .cell_valid_o(cell_valid_o),
       .cell_ready_i(cell_ready_i),
       .cell_o      (cell_o),
@@ -460,6 +475,11 @@ module lfa_icred
       .p2_valid_i     (p2_valid),
       .p2_voq_i       (p2_voq),
       .p2_return_i    (p2_op == OP_RETURN),
+      .p2_num_i       (num_valid && num_used),
+      .p2_seq_i       (num_seq),
+      .query_voq_o    (query_voq),
+      .query_hit_i    (query_hit),
+      .query_seq_i    (query_seq),
       .ret_req_o      (ret_req),
       .ret_voq_o      (ret_voq),
       .ret_seq_o      (ret_seq),
@@ -548,6 +568,9 @@ module lfa_icred
       end
       if (p_report) begin
         vs_pend_q[p_report_voq] <= 1'b1;
+      end
+      if (cm_chunk && peer_en_q[cm_node] && sync_q[cm_node]) begin
+        vs_pend_q[cm_voq] <= 1'b1;
       end
       if (g_last_chunk) begin
         vs_pend_q[g_voq] <= 1'b1;

@@ -29,6 +29,9 @@ module lfa_icred_commit
     // numbers from P2 and descriptors from ibuf
     input  logic                       num_valid_i,
     input  seq_t                       num_seq_i,
+    input  voq_t                       num_voq_i,
+    input  logic                       num_used_i,
+    input  logic                       num_chunk_i,
     input  logic                       deq_valid_i,
     input  voq_t                       deq_voq_i,
     input  cell_desc_t                 deq_desc_i,
@@ -38,6 +41,11 @@ module lfa_icred_commit
     output logic                       cm_drop_o,
     output voq_t                       cm_voq_o,
     output logic                       cm_last_o,
+    output logic                       cm_chunk_o,
+    // oldest cell of a VOQ that is numbered and not yet handed to ltx
+    input  voq_t                       query_voq_i,
+    output logic                       query_hit_o,
+    output seq_t                       query_seq_o,
     // ltx and ibuf
     output logic                       cell_valid_o,
     input  logic                       cell_ready_i,
@@ -51,27 +59,43 @@ module lfa_icred_commit
 
   typedef struct packed {
     voq_t       voq;
+    logic       used;
+    logic       chunk;
     seq_t       seq;
     cell_desc_t desc;
   } out_entry_t;
 
+  typedef struct packed {
+    voq_t voq;
+    logic used;
+    logic chunk;
+    seq_t seq;
+  } num_entry_t;
+
   // Numbers waiting for their descriptors
   logic num_head_valid;
-  seq_t num_head;
+  num_entry_t num_head;
+  num_entry_t num_push;
   logic [$clog2(NUM_DEPTH+1)-1:0] num_count;
+  num_entry_t [NUM_DEPTH-1:0] num_entries;
+  logic [NUM_DEPTH-1:0] num_entry_valid;
+
+  assign num_push = '{voq: num_voq_i, used: num_used_i, chunk: num_chunk_i, seq: num_seq_i};
 
   lfa_icred_fifo #(
       .DEPTH(NUM_DEPTH),
-      .WIDTH(SEQ_W)
+      .WIDTH($bits(num_entry_t))
   ) u_num_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (num_valid_i),
-      .data_i (num_seq_i),
-      .pop_i  (deq_valid_i),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(num_valid_i),
+      .data_i(num_push),
+      .pop_i(deq_valid_i),
       .valid_o(num_head_valid),
-      .data_o (num_head),
-      .count_o(num_count)
+      .data_o(num_head),
+      .count_o(num_count),
+      .entries_o(num_entries),
+      .entry_valid_o(num_entry_valid)
   );
 
   // Output queues
@@ -88,10 +112,20 @@ module lfa_icred_commit
   logic [RES_W-1:0] lo_count;
   logic [RES_W-1:0] res_hi_q;
   logic [RES_W-1:0] res_lo_q;
+  out_entry_t [OUT_DEPTH-1:0] hi_entries;
+  out_entry_t [OUT_DEPTH-1:0] lo_entries;
+  logic [OUT_DEPTH-1:0] hi_entry_valid;
+  logic [OUT_DEPTH-1:0] lo_entry_valid;
 
-  assign deq_entry = '{voq: deq_voq_i, seq: num_head, desc: deq_desc_i};
-  assign hi_push   = deq_valid_i && (voq_class(deq_voq_i) == 2'd3);
-  assign lo_push   = deq_valid_i && (voq_class(deq_voq_i) != 2'd3);
+  assign deq_entry = '{
+          voq: deq_voq_i,
+          used: num_head.used,
+          chunk: num_head.chunk,
+          seq: num_head.seq,
+          desc: deq_desc_i
+      };
+  assign hi_push = deq_valid_i && (voq_class(deq_voq_i) == 2'd3);
+  assign lo_push = deq_valid_i && (voq_class(deq_voq_i) != 2'd3);
   assign hi_room_o = res_hi_q < RES_W'(OUT_DEPTH);
   assign lo_room_o = res_lo_q < RES_W'(OUT_DEPTH);
 
@@ -99,28 +133,32 @@ module lfa_icred_commit
       .DEPTH(OUT_DEPTH),
       .WIDTH($bits(out_entry_t))
   ) u_hi_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (hi_push),
-      .data_i (deq_entry),
-      .pop_i  (hi_pop),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(hi_push),
+      .data_i(deq_entry),
+      .pop_i(hi_pop),
       .valid_o(hi_valid),
-      .data_o (hi_head),
-      .count_o(hi_count)
+      .data_o(hi_head),
+      .count_o(hi_count),
+      .entries_o(hi_entries),
+      .entry_valid_o(hi_entry_valid)
   );
 
   lfa_icred_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH($bits(out_entry_t))
   ) u_lo_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (lo_push),
-      .data_i (deq_entry),
-      .pop_i  (lo_pop),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(lo_push),
+      .data_i(deq_entry),
+      .pop_i(lo_pop),
       .valid_o(lo_valid),
-      .data_o (lo_head),
-      .count_o(lo_count)
+      .data_o(lo_head),
+      .count_o(lo_count),
+      .entries_o(lo_entries),
+      .entry_valid_o(lo_entry_valid)
   );
 
   // The head cell is sent with its number, or released to ibuf
@@ -148,11 +186,41 @@ module lfa_icred_commit
   assign hi_pop = cm_valid && hi_valid;
   assign lo_pop = cm_valid && !hi_valid;
 
+  // The cells of one VOQ sit in one output queue and, younger, in the number queue,
+  // both in pick order, so the first match is the oldest
+  always_comb begin
+    logic out_hi;
+    query_hit_o = 1'b0;
+    query_seq_o = '0;
+    out_hi = voq_class(query_voq_i) == 2'd3;
+    for (int k = NUM_DEPTH - 1; k >= 0; k--) begin
+      if (num_entry_valid[k] && num_entries[k].used && (num_entries[k].voq == query_voq_i)) begin
+        query_hit_o = 1'b1;
+        query_seq_o = num_entries[k].seq;
+      end
+    end
+    for (int k = OUT_DEPTH - 1; k >= 0; k--) begin
+      voq_t voq;
+      logic used;
+      seq_t seq;
+      logic valid;
+      voq   = out_hi ? hi_entries[k].voq : lo_entries[k].voq;
+      used  = out_hi ? hi_entries[k].used : lo_entries[k].used;
+      seq   = out_hi ? hi_entries[k].seq : lo_entries[k].seq;
+      valid = out_hi ? hi_entry_valid[k] : lo_entry_valid[k];
+      if (valid && used && (voq == query_voq_i)) begin
+        query_hit_o = 1'b1;
+        query_seq_o = seq;
+      end
+    end
+  end
+
   assign cm_valid_o = cm_valid;
-  assign cm_send_o = cm_send;
-  assign cm_drop_o = cm_drop;
-  assign cm_voq_o = cm_voq;
-  assign cm_last_o = cm_entry.desc.last;
+  assign cm_send_o  = cm_send;
+  assign cm_drop_o  = cm_drop;
+  assign cm_voq_o   = cm_voq;
+  assign cm_last_o  = cm_entry.desc.last;
+  assign cm_chunk_o = cm_send && cm_entry.chunk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,12 +272,15 @@ module lfa_icred_commit
   `LFA_ASSERT_KNOWN(a_cell_known, cell_valid_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_rel_known, rel_valid_o, clk_i, rst_ni)
   // Every descriptor finds its number, which P2 made a cycle before ibuf answers
-  `LFA_ASSERT(a_deq_response, deq_valid_i |-> num_head_valid, clk_i, rst_ni)
+  `LFA_ASSERT(a_deq_response, deq_valid_i |-> num_head_valid && (num_head.voq == deq_voq_i), clk_i,
+              rst_ni)
   `LFA_ASSERT(a_num_fifo_room, num_valid_i |-> (num_count < 2'(NUM_DEPTH)) || deq_valid_i, clk_i,
               rst_ni)
   `LFA_ASSERT(a_reserve_bound, (res_hi_q <= RES_W'(OUT_DEPTH)) && (res_lo_q <= RES_W'(OUT_DEPTH)),
               clk_i, rst_ni)
   `LFA_ASSERT(a_reserve_covers, (hi_count <= res_hi_q) && (lo_count <= res_lo_q), clk_i, rst_ni)
   `LFA_ASSERT(a_nothing_when_off, !enable_i |-> !cm_valid, clk_i, rst_ni)
+  // A cell that got no number is the rest of a cut packet and is always dropped
+  `LFA_ASSERT(a_send_numbered, cm_send |-> cm_entry.used, clk_i, rst_ni)
 
 endmodule

@@ -7,17 +7,20 @@ module lfa_icred_fifo #(
     parameter  int unsigned WIDTH = 8,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic             clk_i,
+    input  logic                        clk_i,
     // The assertions' disable clause reads the reset synchronously
     // verilator lint_off SYNCASYNCNET
-    input  logic             rst_ni,
+    input  logic                        rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic             push_i,
-    input  logic [WIDTH-1:0] data_i,
-    input  logic             pop_i,
-    output logic             valid_o,
-    output logic [WIDTH-1:0] data_o,
-    output logic [CNT_W-1:0] count_o
+    input  logic                        push_i,
+    input  logic [WIDTH-1:0]            data_i,
+    input  logic                        pop_i,
+    output logic                        valid_o,
+    output logic [WIDTH-1:0]            data_o,
+    output logic [CNT_W-1:0]            count_o,
+    // every entry, head first, and which of them hold data
+    output logic [DEPTH-1:0][WIDTH-1:0] entries_o,
+    output logic [DEPTH-1:0]            entry_valid_o
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -56,6 +59,18 @@ module lfa_icred_fifo #(
   assign valid_o = (count_q != '0);
   assign data_o  = mem_q[rd_ptr_q];
   assign count_o = count_q;
+
+  always_comb begin
+    for (int k = 0; k < DEPTH; k++) begin
+      logic [PTR_W:0] pos;
+      pos = {1'b0, rd_ptr_q} + (PTR_W + 1)'(k);
+      if (pos >= (PTR_W + 1)'(DEPTH)) begin
+        pos = pos - (PTR_W + 1)'(DEPTH);
+      end
+      entries_o[k] = mem_q[PTR_W'(pos)];
+      entry_valid_o[k] = CNT_W'(k) < count_q;
+    end
+  end
 
   `LFA_ASSERT(a_fifo_overflow, push_i |-> (count_q != CNT_W'(DEPTH)) || pop_i, clk_i, rst_ni)
   `LFA_ASSERT(a_fifo_underflow, pop_i |-> valid_o, clk_i, rst_ni)

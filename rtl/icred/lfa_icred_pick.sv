@@ -74,6 +74,8 @@ module lfa_icred_pick
     // results of P2
     output logic                       num_valid_o,
     output seq_t                       num_seq_o,
+    output logic                       num_used_o,
+    output logic                       num_chunk_o,
     output logic                       report_o,
     output voq_t                       report_voq_o,
     output logic                       ret_push_o,
@@ -238,10 +240,13 @@ module lfa_icred_pick
   // Number for the commit
   assign num_valid_o = p2_valid_q && (p2_op_q == OP_PICK);
   assign num_seq_o = dseq_in;
+  assign num_used_o = !drop_pick;
 
-  // Queue emptied, or the sent edge stepped into the last granted chunk with cells left
-  assign report_o = num_valid_o && report_ok_i[p2_node] && ((left == '0) || (!drop_pick &&
-      (dseq_out[1:0] == 2'd0) && (chunk_no_t'(dseq_out >> 2) == edge_in - chunk_no_t'(1))));
+  // Queue emptied. A cell after which the sent edge steps into the last granted
+  // chunk with cells left is marked, and reported when it is handed to ltx.
+  assign report_o = num_valid_o && report_ok_i[p2_node] && (left == '0);
+  assign num_chunk_o = num_valid_o && !drop_pick && (left != '0) && (dseq_out[1:0] == 2'd0) &&
+      (chunk_no_t'(dseq_out >> 2) == edge_in - chunk_no_t'(1));
   assign report_voq_o = p2_voq_q;
 
   // Credit return message

@@ -66,6 +66,11 @@ module lfa_icred_report
     input  logic                       p2_valid_i,
     input  voq_t                       p2_voq_i,
     input  logic                       p2_return_i,
+    input  logic                       p2_num_i,
+    input  seq_t                       p2_seq_i,
+    output voq_t                       query_voq_o,
+    input  logic                       query_hit_i,
+    input  seq_t                       query_seq_i,
     output logic                       ret_req_o,
     output voq_t                       ret_voq_o,
     output seq_t                       ret_seq_o,
@@ -187,6 +192,9 @@ module lfa_icred_report
   stamp_t idle_limit;
   logic idle;
   logic p_holds;
+  logic p2_numbers;
+  logic in_flight;
+  seq_t sent;
 
   assign v = use_q.voq;
   assign node = voq_node(v);
@@ -206,6 +214,13 @@ module lfa_icred_report
     end
   end
   assign dseq = pick_word.dseq;
+
+  // The sent edge counts only cells handed to ltx: the oldest numbered cell still
+  // inside icred, if any, is the next one the destination can expect
+  assign query_voq_o = v;
+  assign p2_numbers = p2_num_i && (p2_voq_i == v);
+  assign in_flight = query_hit_i || p2_numbers;
+  assign sent = query_hit_i ? query_seq_i : (p2_numbers ? p2_seq_i : dseq);
   assign queued = enq_total - pick_word.deq;
   assign demand = dseq + seq_t'(queued);
   assign reported = dem_zero_q[v] ? '0 : word_rdata.ldem;
@@ -221,6 +236,8 @@ module lfa_icred_report
   logic ret_pop;
   vs_msg_t ret_head;
   logic [RET_CNT_W-1:0] ret_count;
+  vs_msg_t [RET_DEPTH-1:0] unused_ret_entries;
+  logic [RET_DEPTH-1:0] unused_ret_valid;
   logic vs_valid_q;
   vs_msg_t vs_q;
   logic vs_free;
@@ -240,7 +257,7 @@ module lfa_icred_report
   assign give_back = use_q.valid && (use_q.kind == SEL_WALK) && enable_i && report_ok && (voq_class(
       v
   ) != 2'd3) && (queued == '0) && (dseq[1:0] != 2'd0) && idle && ret_room && !p_holds &&
-      !vs_pend_i[v] && !(rd_q.valid && (rd_q.voq == v));
+      !in_flight && !vs_pend_i[v] && !(rd_q.valid && (rd_q.voq == v));
   assign due = use_q.valid && (use_q.kind != SEL_RESTART) && report_ok && !give_back &&
       (use_q.pend || chunk_lt(
       chunk_up(reported), chunk_up(demand)
@@ -324,14 +341,16 @@ module lfa_icred_report
       .DEPTH(RET_DEPTH),
       .WIDTH($bits(vs_msg_t))
   ) u_ret_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (ret_push_i),
-      .data_i (ret_msg_i),
-      .pop_i  (ret_pop),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(ret_push_i),
+      .data_i(ret_msg_i),
+      .pop_i(ret_pop),
       .valid_o(ret_valid),
-      .data_o (ret_head),
-      .count_o(ret_count)
+      .data_o(ret_head),
+      .count_o(ret_count),
+      .entries_o(unused_ret_entries),
+      .entry_valid_o(unused_ret_valid)
   );
 
   assign ret_pop = ret_valid && vs_free && enable_i;
@@ -350,9 +369,9 @@ module lfa_icred_report
             peer: node,
             cls: voq_class(v),
             epoch: epoch_i[node],
-            sent: dseq,
+            sent: restart_build ? dseq : sent,
             demand: demand,
-            skip: dseq,
+            skip: restart_build ? dseq : sent,
             restart: restart_build
         };
       end else if (vs_ready_i) begin
@@ -371,14 +390,15 @@ module lfa_icred_report
   `LFA_ASSERT(a_return_first, (build || restart_build) |-> !ret_busy && !ret_valid, clk_i, rst_ni)
   `LFA_ASSERT(a_ret_fifo_room, ret_push_i |-> (ret_count < RET_CNT_W'(RET_DEPTH)), clk_i, rst_ni)
   // The sent edge of a report already counts the cell that P2 numbers in the same cycle
-  `LFA_ASSERT(a_report_sent_edge,
-              (build && word_we_i && (word_waddr_i == v)) |-> (dseq == word_wdata_i.dseq), clk_i,
+  // A report's sent edge never runs ahead of the numbers given out
+  `LFA_ASSERT(a_report_sent_edge, build |-> !seq_lt(dseq, sent) && !seq_lt(demand, sent), clk_i,
               rst_ni)
   `LFA_ASSERT(
       a_return_edges,
       (vs_valid_o && (vs_o.skip != vs_o.sent)) |-> (vs_o.sent[1:0] == 2'd0) && (vs_o.demand == vs_o.sent),
       clk_i, rst_ni)
-  `LFA_COVER(c_report_meets_pick, build && word_we_i && (word_waddr_i == v), clk_i, rst_ni)
+  `LFA_COVER(c_report_meets_pick, build && p2_numbers, clk_i, rst_ni)
+  `LFA_COVER(c_report_cells_inside, build && query_hit_i, clk_i, rst_ni)
   `LFA_COVER(c_report_meets_enq, build && enq_we_i && (enq_waddr_i == v), clk_i, rst_ni)
   `LFA_COVER(c_repend, repend_o, clk_i, rst_ni)
 

@@ -9,7 +9,7 @@ module tb_lfa_icred;
   localparam int CUT_WINDOW = 2;
   localparam int SETTLE = 4;
   localparam int HIST = 8;
-  localparam int REPORT_LAG = 2;
+  localparam int REPORT_LAG = 1;
   localparam int LIVE_LIMIT = 800;
   localparam int STALL_LIMIT = 1000;
   localparam int FLUSH_LIMIT = 200;
@@ -297,18 +297,6 @@ module tb_lfa_icred;
       if (!item.numbered) drop_deq_t[v] = t;
       deq_open[v] = !item.desc.last && (item.desc.first || deq_open[v]);
       flight[v].push_back(item);
-      // the numbered edge stepped into the last granted chunk with cells behind it
-      if (sync[voq_node(
-              voq_t'(v)
-          )] && (drop_deq_t[v] != t) && (numbered(
-              v
-          ) [1:0] == 2'd0) && (chunk_no_t'(numbered(
-              v
-          ) >> 2) == gedge[v] - 1'b1) && (waiting[v].size() >= 2) && (t > gedge_t[v] + SETTLE) &&
-              (last_chunk_t[v] < 0)) begin
-        last_chunk_t[v]   = t;
-        last_chunk_seq[v] = numbered(v);
-      end
     endfunction
 
     function void on_flush(int v, longint t);
@@ -432,6 +420,13 @@ module tb_lfa_icred;
         seq[v] = jump_to[v];
         jump_pend[v] = 1'b0;
       end
+      // sent edge entered the last granted chunk with cells behind it
+      if ((seq[v][1:0] == 2'd0) && (chunk_no_t'(seq[v] >> 2) == gedge[v] - 1'b1) && (queued(
+              v
+          ) >= 2) && (t > gedge_t[v] + SETTLE) && (last_chunk_t[v] < 0)) begin
+        last_chunk_t[v]   = t;
+        last_chunk_seq[v] = seq[v];
+      end
       cell_bytes[c.cls] += longint'(c.len_m1) + 1;
       cells_sent++;
     endfunction
@@ -544,21 +539,23 @@ module tb_lfa_icred;
              )
              ));
       end
-      // A report counts every cell dequeued two or more cycles before it shows
+      // A report counts every cell handed to ltx before the cycle it was built in
       if ((t - cut_t[d] > HIST) && (t - sync_t[d] > HIST) && seq_lt(
-              m.sent, hist_numbered[v][(t-REPORT_LAG)%HIST]
+              m.sent, hist_sent[v][(t-REPORT_LAG)%HIST]
           )) begin
         fail($sformatf(
-             "VOQ %0d sent edge %0d misses cells numbered by %0d (%0d)",
+             "VOQ %0d sent edge %0d misses cells sent by %0d (%0d)",
              v,
              m.sent,
              t - REPORT_LAG,
-             hist_numbered[v][(t-REPORT_LAG)%HIST]
+             hist_sent[v][(t-REPORT_LAG)%HIST]
              ));
       end
       if (seq_lt(reported[v], m.demand)) reported[v] = m.demand;
       if (queued(v) == 0) reported[v] = m.demand;
-      if ((last_chunk_t[v] >= 0) && !seq_lt(m.sent, last_chunk_seq[v])) last_chunk_t[v] = -1;
+      // The report that follows the step into the last chunk may still show cells
+      // numbered but not yet handed to ltx as unsent
+      if ((last_chunk_t[v] >= 0) && (t > last_chunk_t[v] + 2)) last_chunk_t[v] = -1;
     endfunction
 
     // Per-cycle bookkeeping and liveness
@@ -922,6 +919,7 @@ module tb_lfa_icred;
   int force_cells;
   int trickle_voqs[$];
   longint plan_t[NUM_VOQ];
+  longint plan2_t[NUM_VOQ];
   bit react_on;
   int hz_b2b_grant;
   int hz_enq_deq_one;
@@ -929,6 +927,7 @@ module tb_lfa_icred;
   int hz_grant_restart;
   int hz_ack_grant;
   int hz_return_deq;
+  int hz_return_tight;
   int hz_resync_deq;
   int hz_max_wait;
   bit hz_track_wait;
@@ -1195,9 +1194,15 @@ module tb_lfa_icred;
     foreach (trickle_voqs[k]) begin
       int v;
       v = trickle_voqs[k];
+      if ((plan2_t[v] >= 0) && (plan2_t[v] <= cyc) && (plan_t[v] < 0)) begin
+        plan2_t[v] = -1;
+        if ((ref_model.waiting[v].size() < 2) && (open_cells[v] == 0)) begin
+          return make_cell_for(v, 1, item);
+        end
+      end
       if ((plan_t[v] >= 0) && (plan_t[v] <= cyc)) begin
         plan_t[v] = -1;
-        if ((ref_model.waiting[v].size() == 0) && (open_cells[v] == 0)) begin
+        if ((ref_model.waiting[v].size() < 2) && (open_cells[v] == 0)) begin
           return make_cell_for(v, 1, item);
         end
       end
@@ -1206,9 +1211,9 @@ module tb_lfa_icred;
   endfunction
 
   // With no other report work the sweep visits one VOQ a cycle, and a return
-  // shows about five cycles after its decision. The next VOQ of the set that holds
-  // part of a chunk is therefore decided about (distance - 5) cycles after we see
-  // this return, and its enqueue is aimed at that cycle, give or take two.
+  // shows five cycles after its decision. The next VOQ of the set that holds part
+  // of a chunk is therefore decided (distance - 5) cycles after we see this
+  // return, and its enqueue is aimed at that cycle or the two after it.
   function automatic void plan_next(int u);
     int best;
     best = -1;
@@ -1224,8 +1229,10 @@ module tb_lfa_icred;
     if (best >= 0) begin
       int gap;
       gap = best - u;
-      plan_t[best] = cyc + longint'(gap + int'($urandom % 5)) - 7;
+      plan_t[best] = cyc + longint'(gap + int'($urandom % 3)) - 6;
       if (plan_t[best] <= cyc) plan_t[best] = cyc + 1;
+      // half the time a second cell follows in the next cycle
+      if (chance(50)) plan2_t[best] = plan_t[best] + 1;
     end
   endfunction
 
@@ -1284,6 +1291,9 @@ module tb_lfa_icred;
       u = int'(voq_of(vs.peer, vs.cls));
       return_t[u] = cyc;
       if (cyc - last_enq_t[u] <= 8) hz_return_deq++;
+      // enqueued in the decision cycle or the next, so its pick could meet the
+      // return in P1 or P2
+      if ((cyc - last_enq_t[u] >= 4) && (cyc - last_enq_t[u] <= 5)) hz_return_tight++;
       if (react_on) plan_next(u);
     end
 
@@ -1421,6 +1431,7 @@ module tb_lfa_icred;
     force_limit = 0;
     force_cells = 1;
     for (int v = 0; v < NUM_VOQ; v++) plan_t[v] = -1;
+    for (int v = 0; v < NUM_VOQ; v++) plan2_t[v] = -1;
     react_on = 1'b0;
     hz_b2b_grant = 0;
     hz_enq_deq_one = 0;
@@ -1428,6 +1439,7 @@ module tb_lfa_icred;
     hz_grant_restart = 0;
     hz_ack_grant = 0;
     hz_return_deq = 0;
+    hz_return_tight = 0;
     hz_resync_deq = 0;
     hz_max_wait = 0;
     hz_track_wait = 1'b0;
@@ -1755,7 +1767,10 @@ module tb_lfa_icred;
     drain(20000);
     ref_model.arm_stall(cyc);
 
-    // Back-to-back dequeues of one VOQ while its GRANTs arrive, across two resync laps
+    // Back-to-back dequeues of one VOQ while its GRANTs arrive, across two resync laps.
+    // The destination grants one chunk ahead, so the VOQ often runs on its last
+    // cells of credit when a GRANT meets a pick.
+    dest.cap[d] = 1;
     v = int'(voq_of(node_t'(d), 2'd0));
     force_voq = v;
     force_period = 1;
@@ -1764,6 +1779,7 @@ module tb_lfa_icred;
     run(2 * int'(cfg.resync_period) + 4 * VOQS);
     force_voq = -1;
     drain(20000);
+    dest.cap[d] = 4;
     $display("back-to-back dequeues meeting a GRANT: %0d, reports meeting a numbering: %0d",
              hz_b2b_grant, hz_vs_numbered);
     $display("resync laps meeting back-to-back dequeues: %0d", hz_resync_deq);
@@ -1830,7 +1846,7 @@ module tb_lfa_icred;
       end
     end
     trickle_voqs.sort();
-    for (int round = 0; (round < 30) && (hz_return_deq == 0); round++) begin
+    for (int round = 0; (round < 60) && (hz_return_tight < 3); round++) begin
       react_on = 1'b0;
       foreach (trickle_voqs[k]) plan_t[trickle_voqs[k]] = cyc + k;
       run(trickle_voqs.size() + 50);
@@ -1841,8 +1857,10 @@ module tb_lfa_icred;
     react_on = 1'b0;
     trickle_voqs.delete();
     drain(20000);
-    $display("credit returns meeting an enqueue of their VOQ: %0d", hz_return_deq);
-    if (hz_return_deq == 0) $fatal(1, "no credit return met an enqueue of its VOQ");
+    $display(
+        "credit returns meeting an enqueue of their VOQ: %0d, in the decision cycle or the next: %0d",
+        hz_return_deq, hz_return_tight);
+    if (hz_return_tight < 3) $fatal(1, "too few credit returns met an enqueue of their VOQ");
 
     dest.lose_ack_percent = 20;
     ready_percent = 60;
