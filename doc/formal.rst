@@ -22,7 +22,7 @@ Running
 
 ``make formal`` runs every proof task, at most two at a time under
 ``nice``, and fails on any FAIL, ERROR, UNKNOWN or timeout (each task stops
-after 300 s). ``make formal-sim`` builds the harness and runs it for 6,000
+at the time limit of its sby file, 600 s for the ``lfa_rob`` tasks). ``make formal-sim`` builds the harness and runs it for 6,000
 cycles with three seeds, failing on any assertion. Results are in
 ``$(BUILD)/formal``.
 
@@ -32,7 +32,13 @@ Abstractions
 The payload is not part of the proofs. The single-port RAM wrapper behind the
 egress cell memory is replaced by a stand-in that reads zero, and the lrx
 write data is tied to zero, so the egress data-hold property is checked in the
-harness only (where the real RAM model is used). The rob proofs also leave out
+harness only (where the real RAM model is used). In the rob proofs the register-file
+wrapper is replaced by a stand-in with the same ports and timing whose
+contents start at zero. The design does not rely on that (each of its
+per-context tables has a cleared flag per entry that reset sets), but the
+solver then does not have to carry every table's power-up contents through
+the trace. The unit testbench starts every table from random contents, so
+the cleared flags are checked there. The rob proofs also leave out
 the restart flush: ``flush_valid_i`` stays low and every peer is synchronised.
 The harness does run the restart of both peers after reset.
 
@@ -85,8 +91,8 @@ whole task on one core.
      - meaning
      - proof
    * - ``p_rob_expected_steps``
-     - a context's expected number E stays or steps by one, and steps only
-       when that context commits a cell
+     - every commit is of the context's next number, counted by the checker
+       from zero over the context's earlier commits
      - BMC 12
    * - ``p_rob_release_own_slot``
      - the committed slot is slot ``E & 3`` of a chunk whose table entry holds

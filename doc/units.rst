@@ -438,7 +438,7 @@ Hazards
      - the commit takes the grant as its next chunk and sets ``exp`` on its
        slot 0
      - ``a_next_in_order``, ``a_alloc_head_clash``; unit test of grant skews
-       0 to 23
+       0 to 39
    * - a chunk freed and granted again to the same context in the next cycle
      - the free cleared ``exp`` and the slot states; the grant clears the
        stamped flag and sets the fresh flag

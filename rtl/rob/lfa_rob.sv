@@ -430,7 +430,7 @@ module lfa_rob
         fl_chunk.pchunk = pchunk_t'(p);
       end
     end
-    bits = expect_q[slot_of(fl_chunk.pchunk, 2'd0)+:SLOTS_PER_CHUNK];
+    bits = chunk_bits(expect_q, fl_chunk.pchunk);
     fl_unreleased = state_q[slot_of(fl_chunk.pchunk, fl_index)] == SLOT_ARRIVED &&
         !((|bits) && fl_index < expect_index(bits));
   end
@@ -506,7 +506,9 @@ module lfa_rob
     head_missing_d = head_missing_q;
     if (fr_valid) begin
       ct_valid_d[fr_pchunk] = 1'b0;
-      expect_d[slot_of(fr_pchunk, 2'd0)+:SLOTS_PER_CHUNK] = '0;
+      for (int i = 0; i < SLOTS_PER_CHUNK; i++) begin
+        expect_d[slot_of(fr_pchunk, 2'(i))] = 1'b0;
+      end
     end
     if (b_step) begin
       expect_d[b_slot] = 1'b0;
@@ -541,7 +543,7 @@ module lfa_rob
     if (sw_mark) begin
       ready_d[sw_ctx] = 1'b1;
     end
-    if (|(e2_ret & expect_q[slot_of(e2_pchunk, 2'd0)+:SLOTS_PER_CHUNK])) begin
+    if (|(e2_ret & chunk_bits(expect_q, e2_pchunk))) begin
       ready_d[e2_ctx] = 1'b1;
     end
     if (b_step) begin

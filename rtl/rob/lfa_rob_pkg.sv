@@ -133,6 +133,16 @@ package lfa_rob_pkg;
     return hit;
   endfunction
 
+  // The four bits of one chunk in a per-slot bitmap
+  function automatic logic [SLOTS_PER_CHUNK-1:0] chunk_bits(logic [ROB_SLOTS-1:0] bits,
+                                                            pchunk_t pchunk);
+    logic [SLOTS_PER_CHUNK-1:0] result;
+    for (int i = 0; i < SLOTS_PER_CHUNK; i++) begin
+      result[i] = bits[slot_of(pchunk, 2'(i))];
+    end
+    return result;
+  endfunction
+
   // Index of the expected slot in a chunk's four bits of the expected-slot map
   function automatic logic [1:0] expect_index(logic [SLOTS_PER_CHUNK-1:0] bits);
     logic [1:0] index;

@@ -114,14 +114,12 @@ module lfa_rob_release
   always_comb begin
     a_head = '0;
     for (int p = 0; p < ROB_CHUNKS; p++) begin
-      if (ct_valid_i[p] && ct_ctx_i[p] == a_ctx && (|expect_i[slot_of(
-              pchunk_t'(p), 2'd0
-          )+:SLOTS_PER_CHUNK])) begin
+      if (ct_valid_i[p] && ct_ctx_i[p] == a_ctx && (|chunk_bits(expect_i, pchunk_t'(p)))) begin
         a_head.hit = 1'b1;
         a_head.pchunk = a_head.pchunk | pchunk_t'(p);
       end
     end
-    a_index = expect_index(expect_i[slot_of(a_head.pchunk, 2'd0)+:SLOTS_PER_CHUNK]);
+    a_index = expect_index(chunk_bits(expect_i, a_head.pchunk));
   end
 
   assign desc_re_o   = a_valid && !a_idle;

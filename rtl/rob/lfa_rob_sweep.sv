@@ -91,7 +91,7 @@ module lfa_rob_sweep
   );
 
   // V1: the context must still hold the chunk it was read for
-  assign bits = expect_i[slot_of(v1_pchunk_q, 2'd0)+:SLOTS_PER_CHUNK];
+  assign bits = chunk_bits(expect_i, v1_pchunk_q);
   assign index = expect_index(bits);
   assign live = v1_valid_q && ct_valid_i[v1_pchunk_q] && ct_ctx_i[v1_pchunk_q] == v1_ctx_q
       && (|bits) && !pend_i[voq_node(

@@ -12,6 +12,7 @@ module tb_lfa_rob;
   localparam int TRAFFIC_NODES = (NUM_NODES >= 64) ? 4 : 3;
   localparam int UNSYNC_NODE = 5;
   localparam int FLUSH_NODE = 6;
+  localparam int RESYNC_CYCLES = 4096;
 
   // ---------------------------------------------------------------------------
   // Cells and packets
@@ -897,6 +898,27 @@ module tb_lfa_rob;
     active[ctx] = 1'b1;
   endfunction
 
+  // What is left when a drain hangs: the model's view and the chunks the design holds
+  function automatic void dump_state();
+    foreach (traffic_ctx[i]) begin
+      int ctx;
+      ctx = traffic_ctx[i];
+      if (held[ctx] == 0 && expected[ctx].size() == 0) continue;
+      $display(
+          "  context %0d: next_seq %0d, grant edge %0d, held %0d, packets expected %0d, ready %0d",
+          ctx, next_seq[ctx], grant_edge[ctx], held[ctx], expected[ctx].size(), u_dut.ready_q[ctx]);
+    end
+    for (int p = 0; p < ROB_CHUNKS; p++) begin
+      if (!u_dut.ct_valid_q[p]) continue;
+      $display("  chunk %0d: context %0d, number %0d, slots %0d %0d %0d %0d, expected %b", p,
+               u_dut.ct_ctx_q[p], u_dut.ct_chunk_q[p], u_dut.state_q[4*p], u_dut.state_q[4*p+1],
+               u_dut.state_q[4*p+2], u_dut.state_q[4*p+3], u_dut.expect_q[4*p+:4]);
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      $display("  class %0d: owner valid %0d node %0d", c, u_dut.own_valid[c], u_dut.own_node[c]);
+    end
+  endfunction
+
   // Give every context evidence past its last sequence number and hand back
   // what is left of its chunks, so every missing cell is lost and every chunk freed
   task automatic drain(int limit);
@@ -911,6 +933,18 @@ module tb_lfa_rob;
       end
       for (int w = 0; w < WR_STREAMS; w++) if (stream_cell[w] != null) busy = 1'b1;
       if (!busy) break;
+
+      // A source reports its sent edge every resync period, so a lost cell at
+      // the end of what a source sent is found even while other classes wait
+      if (waited % RESYNC_CYCLES == RESYNC_CYCLES - 1) begin
+        foreach (traffic_ctx[i]) begin
+          rob_edge_t msg;
+          msg.ctx  = ctx_t'(traffic_ctx[i]);
+          msg.skip = seq_t'(next_seq[traffic_ctx[i]]);
+          msg.sent = seq_t'(next_seq[traffic_ctx[i]]);
+          edge_queue.push_back(msg);
+        end
+      end
       step();
       waited++;
     end
@@ -936,7 +970,10 @@ module tb_lfa_rob;
       step();
       waited++;
     end
-    if (waited >= limit) fail("drain did not finish");
+    if (waited >= limit) begin
+      fail("drain did not finish");
+      dump_state();
+    end
     run(20);
   endtask
 
@@ -1623,7 +1660,7 @@ module tb_lfa_rob;
     hazard_realloc(12);
     hazard_two_waits();
     hazard_short_cells();
-    for (int skew = 0; skew < 24; skew++) hazard_next_grant(skew);
+    for (int skew = 0; skew < 40; skew++) hazard_next_grant(skew);
     for (int skew = 0; skew < 24; skew++) hazard_edge(skew);
     taken   = 0;
     refused = 0;
