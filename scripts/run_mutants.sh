@@ -4,6 +4,7 @@ export LFA_ROOT=${LFA_ROOT:-$PWD}
 set -uo pipefail
 table=$1
 waivers=$2
+proof_dir=$(cd "$(dirname "$1")" && pwd)
 build_root=$3
 shift 3
 units=" $* "
@@ -35,22 +36,23 @@ build_copy() {
   else
     sources="-f dv/dv.f"
   fi
-  (cd "$dir" && LFA_ROOT=. verilator --binary --timing --assert -Wno-fatal $opt -j 2 \
+  # One C++ file per output split, ungrouped, so that a fault recompiles only its own files
+  (cd "$dir" && LFA_ROOT=. verilator --binary --timing --assert -Wno-fatal $opt -j 2 --output-groups 0 \
     -MAKEFLAGS "OBJCACHE=ccache OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
     $defs --x-assign unique --x-initial unique -Mdir obj -o Vtb \
     -f rtl/lfa.f -f rtl/macros.f $sources) > "$dir/build.log" 2>&1
 }
 
 run_copy() {
-  local dir=$1 test=$2
+  local dir=$1 test=$2 log=$1/${3:-run.log}
   local kind_of name seed build
   IFS=: read -r kind_of name seed build <<< "$test"
   (cd "$dir" && timeout 600 ./obj/Vtb +test="$name" +seed="$seed" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed") > "$dir/run.log" 2>&1
+    +verilator+seed+"$seed") > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 124 ]; then
     echo timeout
-  elif [ $rc -eq 0 ] && tail -20 "$dir/run.log" | grep -q "TEST PASSED"; then
+  elif [ $rc -eq 0 ] && tail -20 "$log" | grep -q "TEST PASSED"; then
     echo passed
   else
     echo failed
@@ -63,28 +65,48 @@ fresh_copy() {
   cp -r rtl dv "$1/"
 }
 
-# Reference build and run of one judging test, unmutated
-reference() {
-  local test=$1 dir=$build_root/mutants/ref-${1//:/-} start=$SECONDS
+# Reference copy of each judging testbench, unmutated, shared by the tests that use it
+reference_dir() {
+  local kind_of name seed build
+  IFS=: read -r kind_of name seed build <<< "$1"
+  if [ "$kind_of" = unit ]; then
+    echo "$build_root/mutants/ref-unit-$name-$build"
+  else
+    echo "$build_root/mutants/ref-top-$build"
+  fi
+}
+
+reference_build() {
+  local test=$1 dir start=$SECONDS
+  dir=$(reference_dir "$test")
   fresh_copy "$dir"
   if ! build_copy "$dir" "$test"; then
-    echo "FAIL reference $test: build error (see $dir/build.log)"
+    echo "FAIL reference build for $test: build error (see $dir/build.log)"
     return 1
   fi
-  local result
-  result=$(run_copy "$dir" "$test")
+  echo "reference build $(basename "$dir"): $((SECONDS - start)) s"
+}
+
+reference_run() {
+  local test=$1 dir result
+  dir=$(reference_dir "$test")
+  if [ ! -x "$dir/obj/Vtb" ]; then
+    echo "FAIL reference $test: no executable"
+    return 1
+  fi
+  result=$(run_copy "$dir" "$test" "run-${test//:/-}.log")
   if [ "$result" != passed ]; then
     echo "FAIL reference $test: the test $result on the unmutated tree, so its rows cannot be judged"
     return 1
   fi
-  touch "$dir/passed"
-  echo "reference $test: passed ($((SECONDS - start)) s)"
+  touch "$dir/passed-${test//:/-}"
+  echo "reference $test: passed"
 }
 
 run_mutant() {
   local id=$1 unit=$2 file=$3 line=$4 kind=$5 old=$6 new=$7 test=$8
   local dir=$build_root/mutants/$id start=$SECONDS
-  if [ ! -f "$build_root/mutants/ref-${test//:/-}/passed" ]; then
+  if [ ! -f "$(reference_dir "$test")/passed-${test//:/-}" ]; then
     echo "FAIL $id ($unit): no passing reference run of $test"
     return 1
   fi
@@ -126,8 +148,20 @@ open(path, "w").write("\n".join(lines))
     *) verdict=SURVIVED ;;
   esac
 
+  # A survivor with an equivalence proof next to the table is settled by that proof
+  local proof=$proof_dir/$id.eqy
+  if [ "$verdict" = SURVIVED ] && [ -f "$proof" ]; then
+    sed -e "s|@GOLD@|$LFA_ROOT|g" -e "s|@GATE@|$dir|g" "$proof" > "$dir/proof.eqy"
+    if (cd "$dir" && TMPDIR=/tmp eqy -f -j 2 -d proof proof.eqy) > "$dir/proof.log" 2>&1 &&
+      grep -q "DONE (PASS" "$dir/proof.log"; then
+      verdict="SURVIVED, proved equivalent by $proof"
+    else
+      verdict="SURVIVED, and the proof in $proof did not pass (see $dir/proof.log)"
+    fi
+  fi
+
   local status=0
-  if [ "$verdict" != KILLED ]; then
+  if [ "$verdict" != KILLED ] && [[ "$verdict" != *"proved equivalent"* ]]; then
     local reason
     reason=$(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$waivers")
     if [ -n "$reason" ]; then
@@ -139,8 +173,8 @@ open(path, "w").write("\n".join(lines))
   echo "$id $unit $kind $test: $verdict ($((SECONDS - start)) s)"
   return $status
 }
-export -f build_copy run_copy fresh_copy reference run_mutant
-export build_root waivers
+export -f build_copy run_copy fresh_copy reference_dir reference_build reference_run run_mutant
+export build_root waivers proof_dir
 
 # Rows of the requested units, top-level ones first because they build longest
 [ -f "$table" ] || { echo "FAIL: $table is missing"; exit 1; }
@@ -156,8 +190,12 @@ waived=$(grep -c '^M' "$waivers")
 
 mkdir -p "$build_root/mutants"
 status=0
-printf '%s\n' "$rows" | cut -f8 | sort -u |
-  xargs -P "$parallel" -I{} bash -c 'reference "$1"' _ {} || status=1
+tests=$(printf '%s\n' "$rows" | cut -f8 | sort -u)
+for test in $tests; do
+  echo "$(reference_dir "$test") $test"
+done | sort -u -k1,1 | cut -d' ' -f2 |
+  xargs -P "$parallel" -I{} bash -c 'reference_build "$1"' _ {} || status=1
+printf '%s\n' "$tests" | xargs -P "$cores" -I{} bash -c 'reference_run "$1"' _ {} || status=1
 printf '%s\n' "$rows" | tr '\t' '\037' |
   xargs -P "$parallel" -d '\n' -I{} \
     bash -c 'IFS=$'"'"'\037'"'"' read -r -a f <<< "$1"; run_mutant "${f[@]}"' _ {} || status=1
