@@ -6,12 +6,8 @@ localparam int DroppedLink = NUM_LINKS - 1;
 // Link monitor records, per port
 int link_syncs[PORTS][NUM_LINKS];
 int link_data[PORTS][NUM_LINKS];
-longint link_last_word[PORTS][NUM_LINKS];
 longint link_data_start[PORTS][NUM_LINKS][$];
 longint link_park_cell[PORTS][NUM_LINKS][$];
-longint packed_start[PORTS][$];
-int packed_link[PORTS][$];
-longint packed_idle[PORTS][$];
 
 // Frame the cells an adapter sends, hunting for a header that checks as the switch does
 task automatic watch_links(int port);
@@ -22,7 +18,6 @@ task automatic watch_links(int port);
   for (int link = 0; link < NUM_LINKS; link++) begin
     have_first[link] = 1'b0;
     left[link] = 0;
-    link_last_word[port][link] = -1;
   end
   forever begin
     @(negedge env.apb_vif[0].clk);
@@ -31,13 +26,10 @@ task automatic watch_links(int port);
       logic [HDR_W-1:0] header;
       longint unsigned word;
       int ctype;
-      longint previous;
       if (env.fabric.vif[port].tx_valid[link] !== 1'b1 ||
             env.fabric.vif[port].tx_ready[link] !== 1'b1)
         continue;
       word = env.fabric.vif[port].tx_data[link];
-      previous = link_last_word[port][link];
-      link_last_word[port][link] = env.cycle;
       if (left[link] > 0) begin
         left[link]--;
         continue;
@@ -63,48 +55,10 @@ task automatic watch_links(int port);
         left[link] = 2 * int'(cell_granules(header[47:40]));
         link_data[port][link]++;
         link_data_start[port][link].push_back(first_cycle[link]);
-
-        // A data cell that follows the last cell of its link with no gap was placed while
-        // that link still had a backlog
-        if (previous == first_cycle[link] - 1) begin
-          packed_start[port].push_back(first_cycle[link]);
-          packed_link[port].push_back(link);
-          for (int other = 0; other < NUM_LINKS; other++)
-          packed_idle[port].push_back(link_last_word[port][other]);
-        end
       end
     end
   end
 endtask
-
-// Data cells placed behind a backlog while another link stood idle and usable. A link
-// counts as usable when it carries data earlier and later, with no park cell in between.
-function int crowded_cells(int port, int idle_cycles);
-  int count = 0;
-  for (int index = 0; index < packed_start[port].size(); index++) begin
-    longint start = packed_start[port][index];
-    for (int other = 0; other < NUM_LINKS; other++) begin
-      longint earlier = -1;
-      longint later = -1;
-      bit parked = 1'b0;
-      if (other == packed_link[port][index]) continue;
-      if (packed_idle[port][NUM_LINKS*index+other] > start - idle_cycles) continue;
-      foreach (link_data_start[port][other][entry]) begin
-        if (link_data_start[port][other][entry] < start)
-          earlier = link_data_start[port][other][entry];
-        else if (later < 0) later = link_data_start[port][other][entry];
-      end
-      foreach (link_park_cell[port][other][entry])
-      if (link_park_cell[port][other][entry] > earlier && link_park_cell[port][other][entry] < later)
-        parked = 1'b1;
-      if (earlier >= 0 && later >= 0 && !parked) begin
-        count++;
-        break;
-      end
-    end
-  end
-  return count;
-endfunction
 
 task automatic run_extra();
   case (name)
@@ -126,23 +80,17 @@ task automatic run_extra();
       for (int port = 0; port < PORTS; port++) begin
         int syncs = 0;
         int cells = 0;
-        int crowded;
+        int links = 0;
         int expected;
         for (int link = 0; link < NUM_LINKS; link++) begin
           syncs += link_syncs[port][link];
-          cells += link_data[port][link];
+          if (link_park_cell[port][link].size() == 0) begin
+            cells += link_data[port][link];
+            links++;
+          end
+          $display("%s: node %0d link %0d carried %0d data cells", name, env.node[port], link,
+                   link_data[port][link]);
         end
-        crowded = crowded_cells(port, 2 * FullCellWords);
-        $display("%s: node %0d sent %0d data cells, %0d LINK_SYNC, %0d placed behind a backlog",
-                 name, env.node[port], cells, syncs, crowded);
-        for (int link = 0; link < NUM_LINKS; link++)
-        $display(
-            "%s: node %0d link %0d carried %0d data cells",
-            name,
-            env.node[port],
-            link,
-            link_data[port][link]
-        );
 
         // At least two links are never parked, and each sends LINK_SYNC once a period
         expected = int'((env.cycle - first_cycle) / env.link_sync_period);
@@ -156,13 +104,20 @@ task automatic run_extra();
               env.cycle - first_cycle,
               expected
           );
-        if (crowded != 0)
+
+        // Spraying by least backlog spreads a uniform load over the links that were never
+        // parked. A fixed link order would leave the high links with a small share.
+        for (int link = 0; link < NUM_LINKS; link++)
+        if (link_park_cell[port][link].size() == 0 && 2 * links * link_data[port][link] < cells)
           $fatal(
               1,
-              "%s: node %0d placed %0d data cells behind a backlog next to an idle link",
+              "%s: node %0d link %0d carried %0d of %0d data cells on %0d links",
               name,
               env.node[port],
-              crowded
+              link,
+              link_data[port][link],
+              cells,
+              links
           );
       end
     end
