@@ -10,7 +10,7 @@ RTL_F := -f rtl/lfa.f
 MACRO_F := -f rtl/macros.f
 UNITS_WITH_TB := icred rob egrant
 
-.PHONY: all lint elab test test-unit test-top test-long model mutants clean
+.PHONY: all lint elab test test-unit test-top test-long perf model mutants clean
 
 all: lint test elab
 
@@ -46,6 +46,9 @@ test-top:
 # Longer runs of the same tests, outside CI
 test-long:
 	@scripts/run_top_tests.sh $(BUILD) dv/tests_long.list dv/known_issues.list
+
+# Throughput, latency and loss targets at full length; the long list holds these runs
+perf: test-long
 
 include model/model.mk
 include syn/syn.mk

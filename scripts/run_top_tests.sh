@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Build the two-adapter testbench per build and run the test list in parallel.
+# Build the testbench per build (two or four adapters) and run the test list in parallel.
 # A test named in the known-issues list is run and reported but does not fail the run.
 export LFA_ROOT=${LFA_ROOT:-$PWD}
 set -uo pipefail
@@ -14,7 +14,13 @@ builds=$(awk '!/^#/ && NF {print $3}' "$list" | sort -u)
 
 build_one() {
   local build=$1 dir=$build_root/top-$1 defs=""
-  [ "$build" = small ] && defs="+define+LFA_SMALL"
+  case $build in
+    large) ;;
+    small) defs="+define+LFA_SMALL" ;;
+    large4) defs="+define+LFA_TB_PORTS=4" ;;
+    small4) defs="+define+LFA_SMALL +define+LFA_TB_PORTS=4" ;;
+    *) echo "FAIL top $build: unknown build"; return 1 ;;
+  esac
   mkdir -p "$dir"
   verilator --binary --timing --assert -Wno-fatal -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" -j 4 $defs \
     --x-assign unique --x-initial unique -Mdir "$dir/obj" -o Vtb \

@@ -14,7 +14,7 @@
 extern "C" {
 #endif
 
-#define NUM_PORTS 2
+#define MAX_PORTS 4
 #define NUM_CLASSES 4
 #define MAX_NODES 64
 #define MAX_LINKS 8
@@ -81,6 +81,7 @@ typedef struct packet {
   int complete;  // no more bytes will join
   int truncated; // ends cut short because of a malformed beat
   int ceiling_cut;
+  int cut;
   int status;
   int cls;
   int source_port;
@@ -91,6 +92,7 @@ typedef struct packet {
 
 typedef struct cell {
   int generation;
+  long sent_cycle;
   uint16_t seq;
   int epoch;
   int length;
@@ -107,6 +109,7 @@ typedef struct cell {
 // cells of a flow are matched to host packets in sequence order whatever the spraying did.
 typedef struct stash {
   uint16_t seq;
+  long cycle;
   int count;
   int arrived;
   int dest_port;
@@ -151,6 +154,7 @@ typedef struct {
   long adopt_cycle;
   long restart_cycle;
   stash_t *stash;
+  int orphans;  // cells after a gap at the source, up to the next first cell
 } flow_t;
 
 typedef struct {
@@ -188,6 +192,7 @@ typedef struct {
   int source;
   int cell_offset;
   cell_t *cell;
+  packet_t *packet;
   flow_t *flow;
   int bytes;
 } egress_ctx_t;
@@ -206,6 +211,7 @@ typedef struct {
   long inferred_optional;
   long inferred_ceiling_abort;
   long loss_cut;
+  long loss_missing;
   long egress_packets;
   int answered_epoch[MAX_NODES];
 } port_t;
@@ -215,29 +221,35 @@ static int beat_bytes;
 static int node_bits;
 static int rob_chunks;
 static int strict_mode = 1;
-static port_t ports[NUM_PORTS];
-static flow_t flows[NUM_PORTS][MAX_NODES][NUM_CLASSES];
+static int num_ports = 2;
+// In a run with fabric loss, a cell still in flight after this many cycles is taken as lost
+static long loss_stale;
+static port_t ports[MAX_PORTS];
+static flow_t flows[MAX_PORTS][MAX_NODES][NUM_CLASSES];
 static long packet_number;
 static long model_cycle;
 // Epoch carried by the last VOQ_STATE restart, by source and destination
 static int restart_request_epoch[MAX_NODES][MAX_NODES];
-static long guard_time[NUM_PORTS];
+static long guard_time[MAX_PORTS];
 // After a reset that a test armed, no restart message may leave before 2 x GUARD_TIME
-static int holdoff_armed[NUM_PORTS];
-static long holdoff_until[NUM_PORTS];
+static int holdoff_armed[MAX_PORTS];
+static long holdoff_until[MAX_PORTS];
 // A hold-off breach is reported at once but fails the run only at its end, so the rest of the run
 // still shows what the breach led to.
-static long holdoff_breaches[NUM_PORTS];
+static long holdoff_breaches[MAX_PORTS];
 static long max_rob_chunks_seen;
+// Arrivals at a destination ahead of an earlier cell of their flow, and the widest spread seen
+static long reorder_arrivals;
+static long max_reorder_spread;
 static long insertions;
 static char error_text[1024];
 
 // A ghost node is enabled as a peer but never answers, so its packets only fill the ingress buffer and
 // admission, ceilings and cell counts for it follow from the host beats alone.
 static int ghost[MAX_NODES];
-static int ghost_occupancy[NUM_PORTS][NUM_CLASSES];
-static int admit_thresh[NUM_PORTS][NUM_CLASSES];
-static int ceiling[NUM_PORTS][NUM_CLASSES];
+static int ghost_occupancy[MAX_PORTS][NUM_CLASSES];
+static int admit_thresh[MAX_PORTS][NUM_CLASSES];
+static int ceiling[MAX_PORTS][NUM_CLASSES];
 
 static int fail(const char *format, ...) {
   va_list args;
@@ -250,7 +262,7 @@ static int fail(const char *format, ...) {
 const char *m_error(void) { return error_text; }
 
 static int port_of_node(int node) {
-  for (int port = 0; port < NUM_PORTS; port++) {
+  for (int port = 0; port < num_ports; port++) {
     if (ports[port].node == node) return port;
   }
   return -1;
@@ -272,6 +284,7 @@ static void flow_reset_source(flow_t *flow) {
   flow->cells_skipped = 0;
   flow->cells_arrived = 0;
   flow->cells_delivered = 0;
+  flow->orphans = 0;
 }
 
 static void free_cells(flow_t *flow) {
@@ -285,7 +298,9 @@ static void free_cells(flow_t *flow) {
 }
 
 // Setup
-void m_init(int small, int strict) {
+void m_init(int small, int strict, int port_count) {
+  num_ports = port_count;
+  loss_stale = 0;
   small_build = small;
   beat_bytes = small ? 16 : 32;
   node_bits = small ? 4 : 6;
@@ -293,7 +308,7 @@ void m_init(int small, int strict) {
   strict_mode = strict;
   memset(ports, 0, sizeof(ports));
   memset(flows, 0, sizeof(flows));
-  for (int port = 0; port < NUM_PORTS; port++) {
+  for (int port = 0; port < num_ports; port++) {
     ports[port].node = -1;
     ports[port].last_egress_class = -1;
     for (int cls = 0; cls < NUM_CLASSES; cls++) {
@@ -303,6 +318,8 @@ void m_init(int small, int strict) {
     }
   }
   memset(ghost, 0, sizeof(ghost));
+  reorder_arrivals = 0;
+  max_reorder_spread = 0;
   memset(holdoff_armed, 0, sizeof(holdoff_armed));
   memset(holdoff_until, 0, sizeof(holdoff_until));
   memset(holdoff_breaches, 0, sizeof(holdoff_breaches));
@@ -386,7 +403,7 @@ void m_adapter_reset(int port) {
       flow_reset_source(flow);
     }
   }
-  for (int other = 0; other < NUM_PORTS; other++) {
+  for (int other = 0; other < num_ports; other++) {
     if (other == port || self->node < 0) continue;
     for (int cls = 0; cls < NUM_CLASSES; cls++) {
       flow_t *flow = &flows[other][self->node][cls];
@@ -646,7 +663,7 @@ static int check_occupancy(int dest_port) {
   if (!strict_mode) return 0;
   long held_chunks = 0;
   long occupancy_cells = 0;
-  for (int source_port = 0; source_port < NUM_PORTS; source_port++) {
+  for (int source_port = 0; source_port < num_ports; source_port++) {
     for (int cls = 0; cls < NUM_CLASSES; cls++) {
       flow_t *flow = &flows[source_port][dest_node][cls];
       if (!flow->dest_synced) continue;
@@ -694,6 +711,16 @@ static int source_data_cell_ordered(int port, const header_t *header, const uint
   if (!chunk_lt(chunk, flow->grant_at_source))
     return fail("data cell to node %d class %d seq %u outside grant edge %u", header->dst, header->cls, header->seq,
                 flow->grant_at_source);
+
+  // Cells after a cell abandoned at the source belong to a broken packet and cannot be placed
+  if (flow->orphans && header->first) flow->orphans = 0;
+  if (flow->orphans) {
+    flow->next_seq++;
+    flow->cells_sent++;
+    self->predicted[CNT_CELL_OUT0 + header->cls]++;
+    self->predicted[CNT_CELL_IN0 + header->cls]++;
+    return 0;
+  }
 
   // Find the packet this cell belongs to; packets passed over were dropped at admission
   uint8_t payload[CELL_BYTES];
@@ -775,6 +802,7 @@ static int source_data_cell_ordered(int port, const header_t *header, const uint
   cell->aborted = header->aborted;
   cell->state = CELL_IN_FLIGHT;
   cell->generation = flow->generation;
+  cell->sent_cycle = model_cycle;
   cell->packet = packet;
   memcpy(cell->payload, payload, header->length);
   if (flow->cells_tail) flow->cells_tail->next = cell;
@@ -842,6 +870,16 @@ static int dest_data_cell(int port, const header_t *header, const uint64_t *word
   if (!chunk_lt(chunk, flow->grant_issued))
     return fail("occupancy: node %d holds seq %u of src %d class %d beyond its grant %u", self->node, header->seq,
                 header->src, header->cls, flow->grant_issued);
+  if (flow->cells_head && flow->cells_head != cell) {
+    long spread = (uint16_t)(cell->seq - flow->cells_head->seq);
+    for (cell_t *search = flow->cells_head; search != cell; search = search->next) {
+      if (search->state == CELL_IN_FLIGHT) {
+        reorder_arrivals++;
+        break;
+      }
+    }
+    if (spread > max_reorder_spread) max_reorder_spread = spread;
+  }
   cell->state = CELL_ARRIVED;
   if (cell->generation != flow->generation) return 0;
   flow->cells_arrived++;
@@ -866,6 +904,39 @@ static int drain_stash(int port, flow_t *flow) {
   }
 }
 
+// A cell the source abandoned when a link went down leaves a gap that never fills. Once the gap has
+// stood long enough, the flow moves past it, and its packet can only arrive cut short or not at all.
+static int resolve_gap(int port, flow_t *flow) {
+  if (!loss_stale || !flow->stash) return 0;
+  stash_t *oldest = flow->stash;
+  for (stash_t *entry = flow->stash; entry; entry = entry->next) {
+    if ((uint16_t)(entry->seq - flow->next_seq) < (uint16_t)(oldest->seq - flow->next_seq)) oldest = entry;
+  }
+  long waited = model_cycle;
+  for (stash_t *entry = flow->stash; entry; entry = entry->next)
+    if (entry->cycle < waited) waited = entry->cycle;
+  // Cells of one flow leave on different links, so a gap at the ports lasts only as long as the
+  // longest link stall; a cell the adapter abandoned leaves one for good.
+  if (model_cycle - waited < 1000) return 0;
+  uint16_t gap = (uint16_t)(oldest->seq - flow->next_seq);
+  flow->cells_sent += gap;
+  flow->next_seq = oldest->seq;
+  if (flow->tx_packet) {
+    flow->tx_packet->status = PKT_SENT;
+    flow->tx_packet = NULL;
+  }
+  flow->orphans = 1;
+  return drain_stash(port, flow);
+}
+
+int m_resolve_gaps(void) {
+  for (int port = 0; port < num_ports; port++)
+    for (int node = 0; node < MAX_NODES; node++)
+      for (int cls = 0; cls < NUM_CLASSES; cls++)
+        if (flows[port][node][cls].stash && resolve_gap(port, &flows[port][node][cls])) return 1;
+  return 0;
+}
+
 static int source_data_cell(int port, const header_t *header, const uint64_t *words, int count) {
   if (header->dst < MAX_NODES && port_of_node(header->dst) >= 0) {
     flow_t *flow = &flows[port][header->dst][header->cls];
@@ -878,6 +949,7 @@ static int source_data_cell(int port, const header_t *header, const uint64_t *wo
                     header->seq, flow->grant_at_source);
       stash_t *entry = (stash_t *)calloc(1, sizeof(stash_t));
       entry->seq = header->seq;
+      entry->cycle = model_cycle;
       entry->count = count;
       memcpy(entry->words, words, sizeof(uint64_t) * count);
       entry->next = flow->stash;
@@ -973,7 +1045,8 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
             return fail("LINK_CREDIT from node %d class %d went back from %u to %u", self->node, index,
                         state->adapter_advertised[index], header.count[index]);
           uint16_t space = (uint16_t)(header.count[index] - state->switch_sent[index]);
-          if ((int16_t)space > self->alloc[index])
+          // With fabric loss the switch model checks this against its own send counts
+          if (strict_mode && (int16_t)space > self->alloc[index])
             return fail("LINK_CREDIT from node %d class %d offers %d granules, allocation %d", self->node, index,
                         (int16_t)space, self->alloc[index]);
           state->adapter_advertised[index] = header.count[index];
@@ -994,7 +1067,8 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
         flow->last_vs_sent = header.sent;
         flow->last_vs_demand = header.demand;
         skip_ranges(flow);
-        if ((int16_t)(uint16_t)(header.sent - flow->next_seq) < 0)
+        // Cells sprayed on other links may reach the port ahead of a VOQ_STATE issued before them
+        if ((int16_t)(uint16_t)(header.sent - flow->next_seq) < -1024)
           return fail("VOQ_STATE node %d class %d sent edge %u behind cells already sent (%u)", header.dst,
                       header.cls, header.sent, flow->next_seq);
         if ((int16_t)(uint16_t)(4 * flow->grant_at_source - header.sent) < 0)
@@ -1139,6 +1213,11 @@ int m_link_word(int port, int link, int direction, long long word) {
     }
     header_t header;
     decode_header(framer->buffer, &header);
+    if (header.type > CT_LINK_INIT_ACK && !strict_mode) {
+      framer->buffer[0] = framer->buffer[1];
+      framer->words = 1;
+      return 0;
+    }
     framer->total = cell_words(&header);
   }
   if (framer->words >= 2 && framer->words == framer->total) {
@@ -1153,9 +1232,11 @@ static int finish_packet(int port, flow_t *flow, packet_t *packet) {
   packet->status = PKT_DELIVERED;
   while (flow->head && flow->head != packet) {
     packet_t *lost = flow->head;
-    if (lost->status != PKT_DROPPED && !lost->optional)
+    if (lost->status != PKT_DROPPED && !lost->optional && !loss_stale)
       return fail("packet %ld (%d bytes) of node %d lost before packet %ld", lost->number, lost->length,
                   ports[port].node, packet->number);
+    if (lost->status != PKT_DROPPED && loss_stale && (lost->status == PKT_SENT || lost->status == PKT_SENDING))
+      ports[port].loss_missing++;
     if (lost->status != PKT_DROPPED) lost->status = PKT_DROPPED;
     flow->head = lost->next;
   }
@@ -1225,6 +1306,7 @@ int m_egress_beat(int port, const svBitVecVal *data, int keep, int last, int tid
                     cell->first, ctx->bytes);
       ctx->cell = cell;
       ctx->cell_offset = 0;
+      ctx->packet = cell->packet;
     }
     cell_t *cell = ctx->cell;
     if (beat_byte(data, index) != cell->payload[ctx->cell_offset])
@@ -1257,6 +1339,10 @@ int m_egress_beat(int port, const svBitVecVal *data, int keep, int last, int tid
   if (last && !ended) {
     if (!cut_short) return fail("egress packet from node %d class %d ends at byte %d without its last cell", source, cls, ctx->bytes);
     self->loss_cut++;
+    if (ctx->packet && ctx->packet->status != PKT_DELIVERED) {
+      ctx->packet->status = PKT_DROPPED;
+      ctx->packet->cut = 1;
+    }
     if (strict_mode) return fail("egress packet from node %d class %d cut short at byte %d without a loss", source, cls, ctx->bytes);
   }
   if (last) {
@@ -1317,7 +1403,7 @@ int m_check_counters(int port, const svOpenArrayHandle values, int final) {
 // Pending packets, for failure reports
 void m_dump(void) {
   static const char *status_name[] = {"queued", "sending", "sent", "dropped", "delivered"};
-  for (int port = 0; port < NUM_PORTS; port++) {
+  for (int port = 0; port < num_ports; port++) {
     printf("model: node %d inferred admit_drop %ld ceiling_abort %ld loss_cut %ld egress packets %ld\n", ports[port].node,
            ports[port].inferred_admit_drop, ports[port].inferred_ceiling_abort, ports[port].loss_cut,
            ports[port].egress_packets);
@@ -1378,6 +1464,10 @@ int m_final(int port) {
           self->inferred_admit_drop++;
           self->inferred_optional += packet->optional;
           self->predicted[CNT_PKT_IN0 + packet->cls]--;
+        } else if (packet->status != PKT_DROPPED && loss_stale && packet->status != PKT_QUEUED) {
+          int dest_port = port_of_node(node);
+          if (dest_port >= 0) ports[dest_port].loss_missing++;
+          packet->status = PKT_DROPPED;
         } else if (packet->status != PKT_DROPPED && !packet->optional) {
           return fail("node %d class %d: packet %ld to node %d (%d bytes) never delivered", self->node, cls,
                       packet->number, node, packet->length);
@@ -1415,12 +1505,13 @@ int m_check_link_idle(int port, int link) {
 
 long long m_pending_cells(void) {
   long long total = 0;
-  for (int port = 0; port < NUM_PORTS; port++)
+  for (int port = 0; port < num_ports; port++)
     for (int node = 0; node < MAX_NODES; node++)
       for (int cls = 0; cls < NUM_CLASSES; cls++)
         for (cell_t *cell = flows[port][node][cls].cells_head; cell; cell = cell->next)
-          total += cell->generation == flows[port][node][cls].generation;
-  for (int port = 0; port < NUM_PORTS; port++)
+          total += cell->generation == flows[port][node][cls].generation &&
+                   !(loss_stale && model_cycle - cell->sent_cycle > loss_stale);
+  for (int port = 0; port < num_ports; port++)
     for (int node = 0; node < MAX_NODES; node++)
       for (int cls = 0; cls < NUM_CLASSES; cls++)
         for (stash_t *entry = flows[port][node][cls].stash; entry; entry = entry->next) total++;
@@ -1430,7 +1521,7 @@ long long m_pending_cells(void) {
 // Packets accepted at ingress that have not been delivered or found dropped
 long long m_pending_packets(void) {
   long long total = 0;
-  for (int port = 0; port < NUM_PORTS; port++)
+  for (int port = 0; port < num_ports; port++)
     for (int node = 0; node < MAX_NODES; node++)
       for (int cls = 0; cls < NUM_CLASSES; cls++)
         for (packet_t *packet = flows[port][node][cls].head; packet; packet = packet->next)
@@ -1442,15 +1533,70 @@ int m_max_rob_chunks(void) { return (int)max_rob_chunks_seen; }
 
 long long m_insertions(void) { return insertions; }
 
-// Both adapters have taken a restart answer from each other, in every class
+long long m_reorder_stat(int kind) { return kind == 0 ? reorder_arrivals : max_reorder_spread; }
+
+// Every adapter has taken a restart answer from every other, in every class
 int m_all_synced(void) {
-  for (int port = 0; port < NUM_PORTS; port++) {
-    int other = ports[1 - port].node;
-    if (other < 0) return 0;
-    for (int cls = 0; cls < NUM_CLASSES; cls++)
-      if (!flows[port][other][cls].synced || !flows[port][other][cls].dest_synced) return 0;
+  for (int port = 0; port < num_ports; port++) {
+    for (int peer = 0; peer < num_ports; peer++) {
+      int other = ports[peer].node;
+      if (peer == port) continue;
+      if (other < 0) return 0;
+      for (int cls = 0; cls < NUM_CLASSES; cls++)
+        if (!flows[port][other][cls].synced || !flows[port][other][cls].dest_synced) return 0;
+    }
   }
   return 1;
+}
+
+void m_set_loss_mode(int stale_cycles) { loss_stale = stale_cycles; }
+
+// Packets towards this adapter that were cut short or never delivered in a run with fabric loss
+long long m_loss_affected(int port) { return ports[port].loss_cut + ports[port].loss_missing; }
+
+// Cells towards this adapter that left their source and never arrived intact
+long long m_stale_cells(int port) {
+  long long total = 0;
+  for (int source = 0; source < num_ports; source++)
+    for (int cls = 0; cls < NUM_CLASSES; cls++)
+      for (cell_t *cell = flows[source][ports[port].node][cls].cells_head; cell; cell = cell->next)
+        total += cell->state == CELL_IN_FLIGHT;
+  return total;
+}
+
+int m_flow_next_seq(int source_port, int dest_port, int cls) {
+  return flows[source_port][ports[dest_port].node][cls].next_seq;
+}
+
+// Credit after traffic has stopped, from the GRANT, VOQ_STATE and data cells seen on the links.
+// Classes 0 to 2 have used or returned every chunk granted, and the source holds the edge issued.
+// Class 3 holds at most its standing credit beyond the cells sent.
+int m_check_settled(int port, int standing) {
+  for (int peer = 0; peer < num_ports; peer++) {
+    if (peer == port) continue;
+    int dest = ports[peer].node;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) {
+      flow_t *flow = &flows[port][dest][cls];
+      if (!flow->synced || !flow->dest_synced || flow->epoch != flow->dest_epoch) continue;
+      skip_ranges(flow);
+      uint16_t issued = flow->grant_issued & 0x3FFF;
+      uint16_t at_source = flow->grant_at_source & 0x3FFF;
+      uint16_t used = (uint16_t)(((flow->next_seq + 3) >> 2) & 0x3FFF);
+      if (chunk_lt(issued, at_source))
+        return fail("settled: node %d to %d class %d holds grant edge %u, only %u issued", ports[port].node, dest, cls,
+                    at_source, issued);
+      if (cls != 3 && at_source != issued)
+        return fail("settled: node %d to %d class %d holds grant edge %u, destination issued %u", ports[port].node,
+                    dest, cls, at_source, issued);
+      if (cls != 3 && (uint16_t)(4 * issued) != flow->next_seq)
+        return fail("settled: node %d to %d class %d stopped at seq %u inside granted edge %u (chunks not returned)",
+                    ports[port].node, dest, cls, flow->next_seq, issued);
+      if (cls == 3 && (int)((uint16_t)(issued - used) & 0x3FFF) > standing)
+        return fail("settled: node %d to %d class 3 granted %u chunks with %u used, standing credit %d",
+                    ports[port].node, dest, issued, used, standing);
+    }
+  }
+  return 0;
 }
 
 long long m_inferred(int port, int kind) {

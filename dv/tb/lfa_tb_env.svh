@@ -1,4 +1,4 @@
-// Two adapters, the switch model, host drivers and the model checks
+// Adapters, the switch model, host drivers and the model checks
 
 class lfa_env;
   lfa_tb_knobs knobs;
@@ -10,7 +10,7 @@ class lfa_env;
   lfa_egress_sink egress[PORTS];
   lfa_switch fabric;
 
-  int node[PORTS] = '{3, 12};
+  int node[PORTS];
   bit in_reset[PORTS];
   bit enabled[PORTS];
   longint reset_end[PORTS];
@@ -25,6 +25,8 @@ class lfa_env;
   int sync_timeout = 40_000;
   longint hung_since;
   bit strict = 1'b1;
+  // Cells lost in the fabric are allowed; a cell still in flight after this many cycles is taken as lost
+  int loss_stale_cycles = 0;
 
   // Register values the tests program before enable
   int resync_period = 256;
@@ -32,6 +34,8 @@ class lfa_env;
   int drain_time = 64;
   int link_sync_period = 256;
   int link_alloc = 32;
+  int idle_time = 1024;
+  bit settle_check;
   int extra_addr[$];
   int extra_data[$];
   longint unsigned extra_peers[PORTS];
@@ -39,35 +43,53 @@ class lfa_env;
 
   // Whole packets matched at egress, and their latency from the last ingress beat
   longint matched[PORTS];
+  longint delivered_from[PORTS];
   longint latencies[PORTS][NUM_CLASSES][$];
+  longint first_beat_latencies[PORTS][NUM_CLASSES][$];
 
-  function new(virtual lfa_host_if host0, virtual lfa_host_if host1, virtual lfa_apb_if apb0,
-               virtual lfa_apb_if apb1, virtual lfa_link_if link0, virtual lfa_link_if link1);
-    knobs = new;
-    host_vif[0] = host0;
-    host_vif[1] = host1;
-    apb_vif[0] = apb0;
-    apb_vif[1] = apb1;
-    fabric = new(link0, link1, knobs);
-    for (int port = 0; port < PORTS; port++) begin
-      apb[port] = new(apb_vif[port]);
-      ingress[port] = new(host_vif[port], knobs);
-      ingress_monitor[port] = new(host_vif[port], port);
-      egress[port] = new(host_vif[port], knobs, port);
-    end
+  function new();
+    int nodes[4] = '{3, 12, 5, 9};
+    knobs  = new;
+    fabric = new(knobs);
+    for (int port = 0; port < PORTS; port++) node[port] = nodes[port];
   endfunction
 
+  function void attach(int port, virtual lfa_host_if host, virtual lfa_apb_if apb_bus,
+                       virtual lfa_link_if link);
+    host_vif[port] = host;
+    apb_vif[port] = apb_bus;
+    fabric.vif[port] = link;
+    apb[port] = new(apb_bus);
+    ingress[port] = new(host, knobs);
+    ingress_monitor[port] = new(host, port);
+    egress[port] = new(host, knobs, port);
+  endfunction
+
+  // The default peer of a port, the next one round the ring
   function int other(int port);
-    return 1 - port;
+    return (port + 1) % PORTS;
+  endfunction
+
+  function int port_of(int node_id);
+    for (int port = 0; port < PORTS; port++) if (node[port] == node_id) return port;
+    return -1;
+  endfunction
+
+  function longint unsigned peer_mask(int port);
+    longint unsigned mask = extra_peers[port];
+    for (int peer = 0; peer < PORTS; peer++) if (peer != port) mask |= longint'(1) << node[peer];
+    return mask;
   endfunction
 
   function longint progress();
-    return ingress[0].beats_accepted + ingress[1].beats_accepted + egress[0].beats + egress[1].beats +
-        fabric.e2e_words;
+    longint total = fabric.e2e_words;
+    for (int port = 0; port < PORTS; port++)
+    total += ingress[port].beats_accepted + egress[port].beats;
+    return total;
   endfunction
 
   function bit busy();
-    if (!ingress[0].idle() || !ingress[1].idle()) return 1'b1;
+    for (int port = 0; port < PORTS; port++) if (!ingress[port].idle()) return 1'b1;
     if (m_pending_cells() != 0) return 1'b1;
     return !allow_missing && m_pending_packets() != 0;
   endfunction
@@ -92,6 +114,8 @@ class lfa_env;
         if (egress[port].packet_done) match_packet(port);
         port_checks(port);
       end
+
+      if (loss_stale_cycles != 0 && cycle % 128 == 0) model_check(m_resolve_gaps());
 
       // Watchdog
       if (progress() != progress_mark) begin
@@ -123,14 +147,16 @@ class lfa_env;
   // An egress packet must be one host packet, whole or (cut short) a prefix of it
   function void match_packet(int port);
     lfa_egress_sink sink = egress[port];
-    int source = other(port);
+    int source = port_of(sink.done_source);
     int cls = sink.done_class;
     int length = sink.done_bytes.size();
     int found = -1;
     if (length == 0) return;
+    if (source < 0) $fatal(1, "egress %0d: packet from unknown node %0d", port, sink.done_source);
     foreach (ingress[source].accepted[cls][index]) begin
       lfa_packet packet = ingress[source].accepted[cls][index];
       bit same = 1'b1;
+      if (packet.dst != node[port]) continue;
       if (packet.length < length || (!sink.done_cut && packet.length != length)) continue;
       for (int offset = 0; offset < length && same; offset++)
       same = packet.data[offset] == sink.done_bytes[offset];
@@ -149,15 +175,21 @@ class lfa_env;
           sink.done_cut
       );
     if (!sink.done_cut) ingress[source].accepted[cls][found].delivered = 1'b1;
-    if (!sink.done_cut)
+    if (!sink.done_cut) delivered_from[source] += length;
+    if (!sink.done_cut) begin
       latencies[port][cls].push_back(
           sink.last_beat_cycle - ingress[source].accepted[cls][found].done_cycle + 1);
+      first_beat_latencies[port][cls].push_back(
+          sink.last_beat_cycle - ingress[source].accepted[cls][found].first_cycle + 1);
+    end
     matched[port]++;
-    for (int index = 0; index <= found; index++) void'(ingress[source].accepted[cls].pop_front());
+    for (int index = found; index >= 0; index--)
+    if (ingress[source].accepted[cls][index].dst == node[port])
+      ingress[source].accepted[cls].delete(index);
   endfunction
 
-  function longint percentile(int port, int cls, int percent);
-    longint sorted[$] = latencies[port][cls];
+  function longint percentile(int port, int cls, int percent, bit from_first = 1'b0);
+    longint sorted[$] = from_first ? first_beat_latencies[port][cls] : latencies[port][cls];
     int rank;
     if (sorted.size() == 0) return -1;
     sorted.sort();
@@ -185,7 +217,7 @@ class lfa_env;
   endtask
 
   task configure(int port, bit enable = 1'b1);
-    longint unsigned mask = (longint'(1) << node[other(port)]) | extra_peers[port];
+    longint unsigned mask = peer_mask(port);
     apb[port].write(REG_NODE_ID, node[port]);
     apb[port].write(REG_PEER_MASK_LO, int'(mask[31:0]));
     apb[port].write(REG_PEER_MASK_HI, int'(mask[63:32]));
@@ -196,6 +228,7 @@ class lfa_env;
     apb[port].write(REG_LINK_ALLOC, {4{8'(link_alloc)}});
     foreach (extra_addr[index]) apb[port].write(extra_addr[index], extra_data[index]);
     for (int cls = 0; cls < NUM_CLASSES; cls++) m_set_alloc(port, cls, link_alloc);
+    fabric.adapter_alloc = link_alloc;
     m_set_guard(port, guard_time);
     m_config(port, node[port], longint'(mask), int'(enable));
     if (enable) begin
@@ -209,15 +242,16 @@ class lfa_env;
     // edge before the first clock. Drive it high and then low so the reset asserts at once.
     for (int port = 0; port < PORTS; port++) apb_vif[port].rst_n = 1'b1;
     #1;
-    m_init(int'(NUM_LINKS == 4), int'(strict));
+    m_init(int'(NUM_LINKS == 4), int'(strict), PORTS);
+    m_set_loss_mode(loss_stale_cycles);
     if (ghost_node >= 0) m_set_ghost(ghost_node);
     fabric.set_init_start(knobs.switch_init_start);
+    fabric.spread_links();
     for (int port = 0; port < PORTS; port++) begin
-      m_config(port, node[port], longint'((longint'(1) << node[other(port)]) | extra_peers[port]),
-               0);
+      m_config(port, node[port], longint'(peer_mask(port)), 0);
       fabric.node_port[node[port]] = port;
       egress[port].own_node = node[port];
-      egress[port].source_node = node[other(port)];
+      egress[port].source_node = PORTS == 2 ? node[other(port)] : -1;
       fabric.link_enable[port][0] = 1'b1;
       apb_vif[port].rst_n = 1'b0;
       apb[port].idle();
@@ -235,13 +269,26 @@ class lfa_env;
     fork
       run_clock();
     join_none
+    // Every adapter is reset and configured in parallel; the outer fork keeps run_clock out of wait fork
     fork
-      reset_adapter(0);
-      reset_adapter(1);
+      begin
+        for (int port = 0; port < PORTS; port++)
+        fork
+          automatic int index = port;
+          reset_adapter(index);
+        join_none
+        wait fork;
+      end
     join
     fork
-      configure(0);
-      configure(1);
+      begin
+        for (int port = 0; port < PORTS; port++)
+        fork
+          automatic int index = port;
+          configure(index);
+        join_none
+        wait fork;
+      end
     join
     wait_synced();
   endtask
@@ -265,6 +312,16 @@ class lfa_env;
 
   function void send(int port, int cls, int length);
     ingress[port].push(packet_to(port, cls, length));
+  endfunction
+
+  function void send_to(int port, int dest_port, int cls, int length);
+    lfa_packet packet = new(node[dest_port], cls, length);
+    ingress[port].push(packet);
+  endfunction
+
+  function bit hosts_idle();
+    for (int port = 0; port < PORTS; port++) if (!ingress[port].idle()) return 1'b0;
+    return 1'b1;
   endfunction
 
   task read_counters(int port, output int values[NUM_COUNTERS]);
@@ -301,7 +358,7 @@ class lfa_env;
         checkpoint();
         next_checkpoint = cycle + 16384;
       end
-      if (!ingress[0].idle() || !ingress[1].idle() || m_pending_cells() != 0) continue;
+      if (!hosts_idle() || m_pending_cells() != 0) continue;
       if (m_pending_packets() == 0) break;
       if (allow_missing && cycle - last_progress > quiet_cycles) break;
     end
@@ -311,13 +368,46 @@ class lfa_env;
     int values[NUM_COUNTERS];
     wait_drained();
 
+    // Credit balances must be back within two resync periods once the idle VOQs have returned credit
+    if (settle_check) begin
+      repeat (idle_time + 2 * resync_period) @(negedge apb_vif[0].clk);
+      for (int port = 0; port < PORTS; port++) model_check(m_check_settled(port, 1));
+      $display("credit settled within %0d cycles of the last delivery",
+               idle_time + 2 * resync_period);
+    end
+
     // Let both ends refresh LINK_CREDIT with every cell returned
     repeat (3 * link_sync_period + 3 * knobs.switch_sync_period) @(negedge apb_vif[0].clk);
     // Packets never sent are admission drops, so settle them before the counters are compared
     for (int port = 0; port < PORTS; port++) model_check(m_final(port));
     for (int port = 0; port < PORTS; port++) begin
-      model_check(m_check_link_idle(port, 0));
+      if (loss_stale_cycles == 0) model_check(m_check_link_idle(port, 0));
+      for (int link = 0; link < NUM_LINKS; link++)
+      if (fabric.link_enable[port][link] && fabric.link_is_up[port][link] &&
+          !fabric.parked[port][link] && fabric.check_idle_credit(
+              port, link, link_alloc
+          ) != 0)
+        $fatal(1, "link %0d.%0d: credit not restored at the end of the run", port, link);
       read_counters(port, values);
+
+      // Every packet cut short or missing at this destination has a lost cell or an owner timeout
+      if (loss_stale_cycles != 0) begin
+        longint affected = m_loss_affected(port);
+        longint counted = longint'(values[CNT_LOST_CELL]) + longint'(values[CNT_OWNER_IDLE]);
+        $display(
+            "node %0d: %0d packets affected by loss, LOST_CELL %0d, CUT_SHORT %0d, CRC_FAIL %0d, HDR_FAIL %0d, LATE_DROP %0d, ORPHAN_DROP %0d",
+            node[port], affected, values[CNT_LOST_CELL], values[CNT_CUT_SHORT],
+            values[CNT_CRC_FAIL], values[CNT_HDR_FAIL], values[CNT_LATE_DROP],
+            values[CNT_ORPHAN_DROP]);
+        if (affected > counted)
+          $fatal(
+              1,
+              "node %0d: %0d packets lost or cut short, only %0d losses counted",
+              node[port],
+              affected,
+              counted
+          );
+      end
       if (m_check_counters(port, values, 1) != 0) begin
         for (int index = 0; index < NUM_COUNTERS; index++)
         if (values[index] != 0)
@@ -325,15 +415,17 @@ class lfa_env;
         model_check(1);
       end
     end
-    $display("cycles %0d, ingress beats %0d/%0d, egress packets %0d/%0d, peak granted chunks %0d",
-             cycle, ingress[0].beats_accepted, ingress[1].beats_accepted, egress[0].packets,
-             egress[1].packets, m_max_rob_chunks());
-    if (apb[0].mismatches + apb[1].mismatches != 0)
-      $fatal(
-          1,
-          "%0d register reads differed from the expected values",
-          apb[0].mismatches + apb[1].mismatches
+    for (int port = 0; port < PORTS; port++)
+      $display(
+          "node %0d: ingress beats %0d, egress packets %0d",
+          node[port],
+          ingress[port].beats_accepted,
+          egress[port].packets
       );
+    $display("cycles %0d, peak granted chunks %0d", cycle, m_max_rob_chunks());
+    for (int port = 0; port < PORTS; port++)
+      if (apb[port].mismatches != 0)
+        $fatal(1, "%0d register reads differed from the expected values", apb[port].mismatches);
     $display("TEST PASSED");
     $finish;
   endtask

@@ -144,6 +144,7 @@ class lfa_egress_sink;
   longint class_last_cycle[NUM_CLASSES];
   bit packet_done;
   int done_class;
+  int done_source;
   bit done_cut;
   byte unsigned done_bytes[$];
 
@@ -264,6 +265,7 @@ class lfa_egress_sink;
     if (vif.out_tlast) begin
       packet_done = 1'b1;
       done_class = cls;
+      done_source = tid_source;
       done_cut = vif.out_tuser[CLASS_W];
       done_bytes = open_bytes[cls];
       open_bytes[cls].delete();

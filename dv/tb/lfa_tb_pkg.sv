@@ -10,16 +10,35 @@
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off UNDRIVEN */
 
+`ifndef LFA_TB_PORTS
+`define LFA_TB_PORTS 2
+`endif
+
 package lfa_tb_pkg;
   import lfa_pkg::*;
 
-  localparam int PORTS = 2;
+  localparam int PORTS = `LFA_TB_PORTS;
   localparam int DPI_BEAT_W = 256;
 
   // Reference model and scoreboard
   import "DPI-C" function void m_init(
     int small_build,
-    int strict
+    int strict,
+    int ports
+  );
+  import "DPI-C" function void m_set_loss_mode(int stale_cycles);
+  import "DPI-C" function longint m_reorder_stat(int kind);
+  import "DPI-C" function int m_resolve_gaps();
+  import "DPI-C" function longint m_loss_affected(int port);
+  import "DPI-C" function longint m_stale_cells(int port);
+  import "DPI-C" function int m_check_settled(
+    int port,
+    int standing
+  );
+  import "DPI-C" function int m_flow_next_seq(
+    int source_port,
+    int dest_port,
+    int cls
   );
   import "DPI-C" function void m_set_strict(int strict);
   import "DPI-C" function void m_config(
@@ -125,6 +144,14 @@ package lfa_tb_pkg;
     int switch_sync_period = 256;
     int switch_init_timeout = 512;
     int switch_init_start = 0;
+    int switch_jitter = 0;
+    int switch_commit_words = 36;
+    int link_valid_spread = 0;
+    int link_stall_permille = 0;
+    int link_stall_max = 0;
+    int drop_one_in = 0;
+    int error_one_in = 0;
+    bit error_header_only = 1'b0;
     bit class3_first = 1'b0;
   endclass
 

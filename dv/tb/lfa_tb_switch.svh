@@ -1,4 +1,4 @@
-// Switch-element model with PCS gaskets: one shared-memory switch for both adapters
+// Switch-element model with PCS gaskets: one shared-memory switch for every adapter
 
 class lfa_sw_cell;
   longint unsigned words[$];
@@ -10,7 +10,10 @@ class lfa_sw_cell;
   int source_link;
   int source_generation;
   longint first_cycle;
+  longint release_cycle;
+  int dest_port;
   bit dropped;
+  logic [HDR_W-1:0] header;
 endclass
 
 class lfa_switch;
@@ -22,10 +25,12 @@ class lfa_switch;
   bit in_reset[PORTS];
   bit trace;
   longint e2e_words;
+  int adapter_alloc = 32;
 
   // Per link state
   bit link_is_up[PORTS][NUM_LINKS];
   bit parked[PORTS][NUM_LINKS];
+  bit park_answer[PORTS][NUM_LINKS];
   int generation[PORTS][NUM_LINKS];
   longint init_timer[PORTS][NUM_LINKS];
   longint sync_timer[PORTS][NUM_LINKS];
@@ -33,6 +38,8 @@ class lfa_switch;
   bit [15:0] init_echo[PORTS][NUM_LINKS];
   int first_type_after_reset[PORTS][NUM_LINKS];
   int inits_after_reset[PORTS][NUM_LINKS];
+  int valid_pct[PORTS][NUM_LINKS];
+  longint stall_until[PORTS][NUM_LINKS];
 
   // Receive side, adapter to switch
   longint unsigned header_word[PORTS][NUM_LINKS];
@@ -47,20 +54,50 @@ class lfa_switch;
   bit credit_sent[PORTS][NUM_LINKS];
   bit tx_held[PORTS][NUM_LINKS];
   longint unsigned tx_held_word[PORTS][NUM_LINKS];
+  longint tx_words[PORTS][NUM_LINKS];
 
   // Transmit side, switch to adapter
   bit [15:0] sent[PORTS][NUM_LINKS][NUM_CLASSES];
+  bit [15:0] committed[PORTS][NUM_LINKS][NUM_CLASSES];
   bit [15:0] limit[PORTS][NUM_LINKS][NUM_CLASSES];
   lfa_sw_cell sending[PORTS][NUM_LINKS];
   int send_index[PORTS][NUM_LINKS];
+  int error_index[PORTS][NUM_LINKS];
+  longint unsigned error_mask[PORTS][NUM_LINKS];
   int local_queue[PORTS][NUM_LINKS][$];
   lfa_sw_cell queue[PORTS][NUM_CLASSES][$];
+  lfa_sw_cell link_fifo[PORTS][NUM_LINKS][$];
+  int backlog[PORTS][NUM_LINKS];
+  longint rx_words[PORTS][NUM_LINKS];
 
-  function new(virtual lfa_link_if vif0, virtual lfa_link_if vif1, lfa_tb_knobs knobs);
-    vif[0] = vif0;
-    vif[1] = vif1;
+  // Cells the tests pick out for a directed fault
+  int hold_type = -1;
+  int hold_source = -1;
+  int hold_class = -1;
+  int hold_seq = -1;
+  int hold_count;
+  int hold_cycles;
+  int drop_type = -1;
+  int drop_source = -1;
+  int drop_class = -1;
+  int drop_count;
+  lfa_sw_cell held_cells[$];
+  longint held_cycle;
+  longint cells_dropped;
+  longint cells_corrupted;
+  longint reorders;
+  longint grants_seen[PORTS];
+
+  function new(lfa_tb_knobs knobs);
     this.knobs = knobs;
     trace = $test$plusargs("trace_links");
+    foreach (error_index[port, link]) error_index[port][link] = -1;
+  endfunction
+
+  // Per-link gasket stall rates, drawn once so that the links run at different speeds
+  function void spread_links();
+    foreach (valid_pct[port, link])
+    valid_pct[port][link] = knobs.link_valid_pct - int'($urandom_range(knobs.link_valid_spread));
   endfunction
 
   // A switch that was not reset with the adapters numbers its LINK_INIT cells from anywhere
@@ -73,14 +110,23 @@ class lfa_switch;
   function void clear_link(int port, int link);
     generation[port][link]++;
     parked[port][link] = 1'b0;
+    park_answer[port][link] = 1'b0;
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       sent[port][link][cls] = '0;
+      committed[port][link][cls] = '0;
       limit[port][link][cls] = '0;
       received[port][link][cls] = '0;
       returned[port][link][cls] = '0;
     end
     credit_sent[port][link] = 1'b0;
     local_queue[port][link].delete();
+
+    // Cells committed to this link go back to the shared queues in their order
+    for (int index = link_fifo[port][link].size() - 1; index >= 0; index--)
+    queue[port][link_fifo[port][link][index].cls].push_front(link_fifo[port][link][index]);
+    link_fifo[port][link].delete();
+    backlog[port][link] = sending[port][link] == null || sending[port][link].cost == 0 ? 0 :
+        sending[port][link].total - send_index[port][link];
 
     // Cells of this link that have not started onwards are discarded
     for (int out_port = 0; out_port < PORTS; out_port++)
@@ -96,6 +142,7 @@ class lfa_switch;
       return_credit(sending[port][link]);
       sending[port][link] = null;
     end
+    error_index[port][link] = -1;
     if (assembling[port][link] != null) assembling[port][link].dropped = 1'b1;
     assembling[port][link] = null;
     words_in[port][link] = 0;
@@ -103,6 +150,7 @@ class lfa_switch;
     link_is_up[port][link] = 1'b0;
     tx_held[port][link] = 1'b0;
     clear_link(port, link);
+    backlog[port][link] = 0;
     m_link_down(port, link);
   endfunction
 
@@ -153,8 +201,9 @@ class lfa_switch;
     word1[63:32] = crc;
     entry.words.push_back(word0);
     entry.words.push_back(word1);
-    entry.total = 2;
-    entry.ctype = ctype;
+    entry.total  = 2;
+    entry.ctype  = ctype;
+    entry.header = header;
     if (ctype == CT_LINK_CREDIT) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++)
       advertised[port][link][cls] = rx_limit(port, link, cls);
@@ -180,10 +229,23 @@ class lfa_switch;
           local_queue[port][link].push_back(CT_LINK_CREDIT);
         end
       end
+      // The adapter never offers more than its allocation beyond what it has been sent
       CT_LINK_CREDIT: begin
         if (link_is_up[port][link])
-          for (int cls = 0; cls < NUM_CLASSES; cls++)
-          limit[port][link][cls] = header[24+16*cls+:16];
+          for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+            bit [15:0] room = header[24+16*cls+:16] - sent[port][link][cls];
+            if (!room[15] && room > 16'(adapter_alloc))
+              $fatal(
+                  1,
+                  "link %0d.%0d class %0d: LINK_CREDIT offers %0d granules, allocation %0d",
+                  port,
+                  link,
+                  cls,
+                  room,
+                  adapter_alloc
+              );
+            limit[port][link][cls] = header[24+16*cls+:16];
+          end
       end
       CT_LINK_SYNC: begin
         if (link_is_up[port][link])
@@ -195,12 +257,15 @@ class lfa_switch;
             end
           end
       end
+
+      // PARK_ACK goes after the last cell already committed to the link; a repeat is answered again
       CT_PARK: begin
         parked[port][link] = 1'b1;
-        local_queue[port][link].push_back(CT_PARK_ACK);
+        park_answer[port][link] = 1'b1;
       end
       CT_UNPARK: begin
         parked[port][link] = 1'b0;
+        park_answer[port][link] = 1'b0;
         local_queue[port][link].push_back(CT_UNPARK_ACK);
       end
       default: ;
@@ -264,14 +329,39 @@ class lfa_switch;
     entry.total = words;
     entry.ctype = ctype;
     entry.cls = cls;
+    entry.header = header;
     entry.cost = ctype == CT_DATA ? 1 + int'(cell_granules(header[47:40])) : 1;
     entry.source_port = port;
     entry.source_link = link;
     entry.source_generation = generation[port][link];
     entry.first_cycle = first_word_cycle[port][link];
     received[port][link][cls] += 16'(entry.cost);
-    queue[node_port[int'(header[15:8])]][cls].push_back(entry);
+    if (ctype == CT_GRANT) grants_seen[port]++;
     if (words > 2) assembling[port][link] = entry;
+
+    // Directed faults: one chosen cell is dropped, or held back for a set time
+    entry.dest_port = node_port[int'(header[15:8])];
+    if (ctype == drop_type && (drop_source < 0 || drop_source == port) && drop_count > 0 &&
+        (drop_class < 0 || drop_class == int'(header[5:4])) &&
+        (ctype != CT_GRANT || header[39:38] == 2'b00)) begin
+      drop_count--;
+      cells_dropped++;
+      entry.dropped = 1'b1;
+      $display("%0d switch: dropped type %0d cell from port %0d, header %024x", cycle, ctype, port,
+               header);
+    end
+    if (ctype == hold_type && (hold_source < 0 || hold_source == port) && hold_count > 0 &&
+        (hold_class < 0 || hold_class == int'(header[5:4])) &&
+        (hold_seq < 0 || hold_seq == int'(header[39:24]))) begin
+      hold_count--;
+      entry.first_cycle += hold_cycles;
+      held_cycle = cycle;
+      held_cells.push_back(entry);
+      $display("%0d switch: held type %0d cell from port %0d seq %0d for %0d cycles", cycle, ctype,
+               port, header[39:24], hold_cycles);
+      return;
+    end
+    queue[entry.dest_port][cls].push_back(entry);
   endfunction
 
   function bit queued(int port, int link, int ctype);
@@ -281,44 +371,127 @@ class lfa_switch;
   endfunction
 
   function bit has_credit(int port, int link, lfa_sw_cell entry);
-    bit [15:0] after = sent[port][link][entry.cls] + 16'(entry.cost);
+    bit [15:0] after = sent[port][link][entry.cls] + committed[port][link][entry.cls] +
+        16'(entry.cost);
     bit [15:0] room = limit[port][link][entry.cls] - after;
     return !room[15];
   endfunction
 
-  // Highest class first, at cell boundaries, once the fixed latency has run
-  function lfa_sw_cell pick_cell(int port, int link, longint cycle);
+  function bit usable(int port, int link);
+    return link_enable[port][link] && link_is_up[port][link] && !parked[port][link];
+  endfunction
+
+  // Spray: the head cell of the highest class that can go is committed to the usable link with the
+  // least backlog that has credit for it. Each committed cell gets its own extra latency, and a link
+  // sends its cells in order, so cells of one flow overtake each other across links.
+  function void dispatch(int port, longint cycle);
+    // A held cell rejoins the front of its queue when its hold ends, behind nothing
+    for (int index = held_cells.size() - 1; index >= 0; index--)
+    if (held_cells[index].dest_port == port && cycle >= held_cells[index].first_cycle) begin
+      queue[port][held_cells[index].cls].push_front(held_cells[index]);
+      held_cells.delete(index);
+    end
     for (int cls = NUM_CLASSES - 1; cls >= 0; cls--) begin
-      while (queue[port][cls].size() != 0 && queue[port][cls][0].dropped) begin
-        return_credit(queue[port][cls][0]);
-        void'(queue[port][cls].pop_front());
-      end
-      if (queue[port][cls].size() != 0) begin
-        lfa_sw_cell entry = queue[port][cls][0];
-        if (cycle >= entry.first_cycle + knobs.switch_latency && has_credit(
-                port, link, entry
-            )) begin
+      forever begin
+        lfa_sw_cell entry;
+        int best = -1;
+        int offset = $urandom_range(NUM_LINKS - 1);
+        while (queue[port][cls].size() != 0 && queue[port][cls][0].dropped) begin
+          return_credit(queue[port][cls][0]);
           void'(queue[port][cls].pop_front());
-          sent[port][link][cls] += 16'(entry.cost);
-          return entry;
         end
+        if (queue[port][cls].size() == 0) break;
+        entry = queue[port][cls][0];
+        if (cycle < entry.first_cycle + knobs.switch_latency) break;
+        for (int step = 0; step < NUM_LINKS; step++) begin
+          int link = (offset + step) % NUM_LINKS;
+          if (!usable(port, link) || backlog[port][link] >= knobs.switch_commit_words) continue;
+          if (!has_credit(port, link, entry)) continue;
+          if (best < 0 || backlog[port][link] < backlog[port][best]) best = link;
+        end
+        if (best < 0) break;
+        void'(queue[port][cls].pop_front());
+        entry.release_cycle = cycle +
+            (knobs.switch_jitter == 0 ? 0 : $urandom_range(knobs.switch_jitter));
+        committed[port][best][cls] += 16'(entry.cost);
+        backlog[port][best] += entry.total;
+        link_fifo[port][best].push_back(entry);
       end
     end
-    return null;
+  endfunction
+
+  // Next cell on a link at a cell boundary: link-local cells first, then the committed cells in order
+  function void start_cell(int port, int link, longint cycle);
+    lfa_sw_cell entry;
+    send_index[port][link]  = 0;
+    error_index[port][link] = -1;
+    if (local_queue[port][link].size() != 0) begin
+      entry = local_cell(port, link, local_queue[port][link].pop_front());
+    end else begin
+      while (link_fifo[port][link].size() != 0 && link_fifo[port][link][0].dropped) begin
+        lfa_sw_cell stale = link_fifo[port][link].pop_front();
+        committed[port][link][stale.cls] -= 16'(stale.cost);
+        backlog[port][link] -= stale.total;
+        return_credit(stale);
+      end
+      if (link_fifo[port][link].size() == 0 || link_fifo[port][link][0].release_cycle > cycle) begin
+        if (link_fifo[port][link].size() == 0 && park_answer[port][link]) begin
+          park_answer[port][link] = 1'b0;
+          local_queue[port][link].push_back(CT_PARK_ACK);
+        end
+        return;
+      end
+      entry = link_fifo[port][link].pop_front();
+      committed[port][link][entry.cls] -= 16'(entry.cost);
+      sent[port][link][entry.cls] += 16'(entry.cost);
+    end
+
+    // Loss on the wire: the cell counts as sent, so LINK_SYNC settles its credit
+    if (knobs.drop_one_in != 0 && $urandom_range(
+            knobs.drop_one_in - 1
+        ) == 0 && entry.ctype != CT_LINK_INIT && entry.ctype != CT_LINK_INIT_ACK) begin
+      cells_dropped++;
+      if (entry.cost != 0) begin
+        return_credit(entry);
+        backlog[port][link] -= entry.total;
+      end
+      if (trace)
+        $display(
+            "%0d switch: lost type %0d cell to port %0d link %0d", cycle, entry.ctype, port, link
+        );
+      return;
+    end
+    if (knobs.error_one_in != 0 && $urandom_range(knobs.error_one_in - 1) == 0) begin
+      cells_corrupted++;
+      error_index[port][link] = knobs.error_header_only ? $urandom_range(1) :
+          $urandom_range(entry.total - 1);
+      error_mask[port][link] = longint'(1) << (error_index[port][link] == 1 &&
+          knobs.error_header_only ? $urandom_range(31) : $urandom_range(63));
+    end
+    sending[port][link] = entry;
   endfunction
 
   function void drive(longint cycle);
+    for (int port = 0; port < PORTS; port++) dispatch(port, cycle);
     for (int port = 0; port < PORTS; port++) begin
       int start = $urandom_range(NUM_LINKS - 1);
       for (int step = 0; step < NUM_LINKS; step++) begin
         int link = (start + step) % NUM_LINKS;
         bit up = link_enable[port][link];
+        bit stalled;
         lfa_sw_cell entry;
         vif[port].link_up[link] = up;
         if (link_was_enabled[port][link] && !up) link_lost(port, link);
         if (!link_was_enabled[port][link] && up) init_timer[port][link] = cycle;
         link_was_enabled[port][link] = up;
-        vif[port].tx_ready[link] = up && $urandom_range(99) < knobs.link_ready_pct;
+
+        // Gasket stalls: a per-link valid rate and occasional stalls of both directions
+        if (cycle >= stall_until[port][link] && knobs.link_stall_permille != 0 && $urandom_range(
+                999
+            ) < knobs.link_stall_permille)
+          stall_until[port][link] = cycle + 1 + $urandom_range(knobs.link_stall_max);
+        stalled = cycle < stall_until[port][link];
+        vif[port].tx_ready[link] = up && !stalled && $urandom_range(99) < knobs.link_ready_pct;
         if (!up) begin
           vif[port].rx_valid[link] = 1'b0;
           continue;
@@ -345,28 +518,23 @@ class lfa_switch;
           end
         end
 
-        // Next cell at a cell boundary
-        if (sending[port][link] == null) begin
-          if (local_queue[port][link].size() != 0) begin
-            sending[port][link] = local_cell(port, link, local_queue[port][link].pop_front());
-          end else if (link_is_up[port][link] && !parked[port][link]) begin
-            sending[port][link] = pick_cell(port, link, cycle);
-          end
-          send_index[port][link] = 0;
-        end
+        if (sending[port][link] == null) start_cell(port, link, cycle);
 
-        // PCS gasket valid stalls; cut-through may also run dry
+        // Cut-through may run dry while the cell is still arriving
         entry = sending[port][link];
         if (entry != null && send_index[port][link] < entry.words.size() && !entry.dropped &&
-            $urandom_range(
+            !stalled && $urandom_range(
                 99
-            ) < knobs.link_valid_pct) begin
+            ) < valid_pct[port][link]) begin
+          longint unsigned word = entry.words[send_index[port][link]];
+          if (send_index[port][link] == error_index[port][link]) word ^= error_mask[port][link];
           vif[port].rx_valid[link] = 1'b1;
-          vif[port].rx_data[link]  = entry.words[send_index[port][link]];
+          vif[port].rx_data[link]  = word;
         end else begin
           vif[port].rx_valid[link] = 1'b0;
         end
         if (entry != null && entry.dropped) begin
+          if (entry.cost != 0) backlog[port][link] -= entry.total - send_index[port][link];
           sending[port][link] = null;
         end
       end
@@ -398,6 +566,7 @@ class lfa_switch;
           if ($isunknown(vif[port].tx_data[link]))
             $fatal(1, "link %0d.%0d: unknown transmit word", port, link);
           if (trace) $display("%0d link %0d.%0d tx %016x", cycle, port, link, word);
+          tx_words[port][link]++;
           model_check(m_link_word(port, link, 0, longint'(word)));
           take_word(port, link, word, cycle);
         end
@@ -407,8 +576,12 @@ class lfa_switch;
           lfa_sw_cell entry = sending[port][link];
           if (trace)
             $display("%0d link %0d.%0d rx %016x", cycle, port, link, vif[port].rx_data[link]);
+          rx_words[port][link]++;
           model_check(m_link_word(port, link, 1, longint'(vif[port].rx_data[link])));
-          if (entry.cost != 0) e2e_words++;
+          if (entry.cost != 0) begin
+            e2e_words++;
+            backlog[port][link]--;
+          end
           if (++send_index[port][link] == entry.total) begin
             return_credit(entry);
             sending[port][link] = null;
@@ -416,5 +589,16 @@ class lfa_switch;
         end
       end
     end
+  endfunction
+
+  // Idle link credit: the adapter's last LINK_CREDIT covers everything the switch sent
+  function int check_idle_credit(int port, int link, int alloc);
+    for (int cls = 0; cls < NUM_CLASSES; cls++)
+    if (limit[port][link][cls] != sent[port][link][cls] + 16'(alloc)) begin
+      $display("link %0d.%0d class %0d: adapter limit %0d, switch sent %0d plus allocation %0d",
+               port, link, cls, limit[port][link][cls], sent[port][link][cls], alloc);
+      return 1;
+    end
+    return 0;
   endfunction
 endclass

@@ -1,6 +1,12 @@
 // Directed and random tests, picked with +test=<name>
 
 class lfa_test;
+  // Park and power registers
+  localparam int RegParkCtrl = 'h0B0;
+  localparam int RegParkMask = 'h0C8;
+  localparam int RegParkStatus = 'h0CC;
+  localparam int CntParkDone = 52;
+
   lfa_env env;
   string  name;
 
@@ -103,6 +109,63 @@ class lfa_test;
   function void all_links();
     for (int port = 0; port < PORTS; port++)
     for (int link = 0; link < NUM_LINKS; link++) env.fabric.link_enable[port][link] = 1'b1;
+  endfunction
+
+  // Uniform random destinations from every adapter
+  function void uniform_traffic(int packets, int low, int high, int classes = 'hF);
+    for (int count = 0; count < packets; count++)
+    for (int port = 0; port < PORTS; port++) begin
+      int cls;
+      int dest;
+      do cls = $urandom_range(NUM_CLASSES - 1); while (!classes[cls]);
+      do dest = $urandom_range(PORTS - 1); while (dest == port);
+      env.send_to(port, dest, cls, pick_length(low, high));
+    end
+  endfunction
+
+  // Links of different speeds, random gasket stalls and per-cell switch latency
+  function void rough_fabric();
+    all_links();
+    env.knobs.switch_jitter = 48;
+    env.knobs.link_valid_pct = 95;
+    env.knobs.link_valid_spread = 30;
+    env.knobs.link_stall_permille = 3;
+    env.knobs.link_stall_max = 60;
+    env.knobs.class_switch_pct = 20;
+    env.knobs.out_ready_pct = 90;
+  endfunction
+
+  function void lossy_fabric(int one_in);
+    env.strict = 1'b0;
+    env.loss_stale_cycles = 20_000;
+    env.settle_check = 1'b1;
+    env.resync_period = 1024;
+    env.guard_time = 4096;
+    env.knobs.drop_one_in = one_in;
+    env.knobs.error_one_in = one_in;
+  endfunction
+
+  function void report_spray();
+    $display("%s: %0d arrivals overtook an earlier cell of their flow, widest spread %0d cells",
+             name, m_reorder_stat(0), m_reorder_stat(1));
+    if (m_reorder_stat(0) == 0) $fatal(1, "%s: no cell arrived out of order", name);
+  endfunction
+
+  // Bytes per cycle against the host line rate, first beat to last beat
+  function real line_share(longint bytes, longint first, longint last);
+    if (last <= first) return 0.0;
+    return real'(bytes) / real'(last - first + 1) / real'(BEAT_BYTES);
+  endfunction
+
+  function longint total_egress_bytes(int port);
+    longint total = 0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) total += env.egress[port].class_bytes[cls];
+    return total;
+  endfunction
+
+  function bit all_hosts_busy();
+    for (int port = 0; port < PORTS; port++) if (env.ingress[port].idle()) return 1'b0;
+    return 1'b1;
   endfunction
 
   function void stall_everywhere(int percent);
@@ -691,6 +754,459 @@ class lfa_test;
         env.wait_drained();
         if (!packet.delivered)
           $fatal(1, "%s: the packet offered at reset release was not delivered", name);
+      end
+
+      "spray4": begin
+        rough_fabric();
+        env.settle_check = 1'b1;
+        env.start();
+        uniform_traffic(40, 1, 5000);
+        profile_traffic(0, 3);
+        env.wait_drained();
+        report_spray();
+      end
+
+      "loss4", "loss4_long": begin
+        rough_fabric();
+        lossy_fabric(name == "loss4" ? 1000 : 10_000);
+        env.start();
+        uniform_traffic(name == "loss4" ? 40 : 400, 1, 6000);
+        env.wait_drained();
+        report_spray();
+        $display("%s: switch dropped %0d cells and corrupted %0d", name, env.fabric.cells_dropped,
+                 env.fabric.cells_corrupted);
+        if (env.fabric.cells_dropped == 0 || env.fabric.cells_corrupted == 0)
+          $fatal(1, "%s: the fabric lost or corrupted no cell", name);
+      end
+
+      "reorder_window": begin
+        // One cell of a heavy flow is held back while the rest pass it, until the class pool is used
+        int pool = NUM_LINKS == 4 ? 24 : 100;
+        all_links();
+        env.extra_addr = '{REG_CLASS_POOL0, REG_LOSS_TIMEOUT};
+        env.extra_data = '{pool, 20_000};
+        env.fabric.hold_type = CT_DATA;
+        env.fabric.hold_source = 0;
+        env.fabric.hold_class = 0;
+        env.fabric.hold_seq = 9;
+        env.fabric.hold_count = 1;
+        env.fabric.hold_cycles = 6000;
+        env.start();
+        for (int count = 0; count < 12; count++) env.send(0, 0, MAX_PKT_BYTES);
+        env.wait_drained();
+        $display("%s: widest spread %0d cells with a pool of %0d chunks", name, m_reorder_stat(1),
+                 pool);
+        if (m_reorder_stat(1) < 3 * pool)
+          $fatal(
+              1,
+              "%s: the spread reached only %0d cells, the pool allows %0d",
+              name,
+              m_reorder_stat(
+                  1
+              ),
+              4 * pool
+          );
+      end
+
+      "restart4": begin
+        lfa_packet packet;
+        int value;
+        int done_before[PORTS];
+        int victim = 2;
+        rough_fabric();
+        env.strict = 1'b0;
+        env.start();
+        m_arm_holdoff(victim);
+        for (int port = 0; port < PORTS; port++)
+        if (port != victim) read_counter(port, CNT_RESTART_DONE, done_before[port]);
+        uniform_traffic(30, 1, 4000);
+        wait_cycles(6000);
+
+        // Reset by hand so that every port sees an access in the first cycle after the reset
+        @(negedge env.apb_vif[victim].clk);
+        env.apb_vif[victim].rst_n = 1'b0;
+        env.in_reset[victim] = 1'b1;
+        env.enabled[victim] = 1'b0;
+        env.fabric.in_reset[victim] = 1'b1;
+        m_adapter_reset(victim);
+        env.fabric.adapter_reset(victim);
+        env.ingress[victim].clear();
+        env.apb[victim].idle();
+        env.ingress[victim].paused = 1'b1;
+        packet = env.packet_to(victim, 1, 700);
+        env.ingress[victim].push(packet);
+        repeat (16) @(negedge env.apb_vif[victim].clk);
+        env.apb_vif[victim].rst_n = 1'b1;
+        env.in_reset[victim] = 1'b0;
+        env.reset_end[victim] = env.cycle;
+        env.fabric.in_reset[victim] = 1'b0;
+        env.ingress[victim].paused = 1'b0;
+        env.ingress[victim].drive();
+        fork
+          begin
+            env.apb[victim].wait_allowed = 1;
+            env.apb[victim].read(REG_DRAIN_TIME, value, 1'b0, 1'b1);
+          end
+          for (int count = 0; count < 20; count++) begin
+            #4;
+            if (env.host_vif[victim].in_tready !== 1'b0)
+              $fatal(1, "%s: tready high %0d cycles after rst_ni rose", name, count);
+            @(negedge env.apb_vif[victim].clk);
+          end
+        join
+        if (env.apb[victim].last_waited != 1 || value != 256) begin
+          $display(
+              "ERROR: %s: first APB read after reset took %0d wait states and read %0d, expected 1 and 256",
+              name, env.apb[victim].last_waited, value);
+          env.apb[victim].mismatches++;
+        end
+
+        // The others keep sending to the restarted adapter and receiving from it
+        uniform_traffic(10, 1, 4000);
+        env.configure(victim);
+        env.wait_synced();
+        $display("%s: all flows synchronised %0d cycles after the reset", name,
+                 env.cycle - env.reset_end[victim]);
+        for (int port = 0; port < PORTS; port++)
+        if (port != victim) begin
+          read_counter(port, CNT_RESTART_DONE, value);
+          if (value <= done_before[port])
+            $fatal(
+                1, "%s: node %0d finished no restart for the reset adapter", name, env.node[port]
+            );
+        end
+        uniform_traffic(20, 1, 4000);
+        env.wait_drained();
+        if (!packet.delivered)
+          $fatal(1, "%s: the packet offered at reset release was not delivered", name);
+        for (int port = 0; port < PORTS; port++)
+        if (port != victim && m_flow_next_seq(port, victim, 0) > 4096)
+          $fatal(1, "%s: node %0d did not restart its sequence numbers", name, env.node[port]);
+      end
+
+      "link_flap4": begin
+        longint start;
+        longint words_before;
+        int status;
+        int port = 1;
+        int link = NUM_LINKS - 2;
+        rough_fabric();
+        lossy_fabric(0);
+        env.start();
+        uniform_traffic(30, 1, 5000);
+        wait_cycles(3000);
+
+        // Link-up falls in the middle of a cell in either direction
+        start = env.cycle;
+        while (!(env.fabric.sending[port][link] != null && env.fabric.send_index[port][link] > 1 &&
+                 env.fabric.sending[port][link].total - env.fabric.send_index[port][link] > 2) &&
+               env.fabric.assembling[port][link] == null) begin
+          @(negedge env.apb_vif[0].clk);
+          if (env.cycle - start > 20_000)
+            $fatal(1, "%s: no cell on link %0d.%0d", name, port, link);
+        end
+        env.fabric.link_enable[port][link] = 1'b0;
+        wait_cycles(400);
+        env.fabric.link_enable[port][link] = 1'b1;
+        start = env.cycle;
+        do begin
+          env.apb[port].read(REG_LINK_STATUS, status);
+          if (env.cycle - start > 5000)
+            $fatal(1, "%s: link %0d.%0d not UP again", name, port, link);
+        end while (status[8+link] !== 1'b1);
+        $display("%s: link %0d.%0d UP %0d cycles after link-up returned", name, port, link,
+                 env.cycle - start);
+        words_before = env.fabric.rx_words[port][link] + env.fabric.tx_words[port][link];
+        uniform_traffic(20, 1, 5000);
+        env.wait_drained();
+        if (env.fabric.rx_words[port][link] + env.fabric.tx_words[port][link] - words_before < 1000)
+          $fatal(1, "%s: link %0d.%0d carried little traffic after it came back", name, port, link);
+      end
+
+      "lost_grant": begin
+        all_links();
+        env.settle_check = 1'b1;
+        env.fabric.drop_type = CT_GRANT;
+        env.fabric.drop_source = 1;
+        env.fabric.drop_class = 0;
+        env.fabric.drop_count = 3;
+        env.start();
+        for (int count = 0; count < 24; count++) env.send(0, 0, pick_length(4000, 12_000));
+        env.send(0, 1, 3000);
+        env.wait_drained();
+        if (env.fabric.drop_count != 0)
+          $fatal(1, "%s: only %0d grants dropped", name, 3 - env.fabric.drop_count);
+        if (env.latencies[1][0].size() != 24)
+          $fatal(
+              1, "%s: %0d of 24 class-0 packets arrived whole", name, env.latencies[1][0].size()
+          );
+      end
+
+      "timeout_race": begin
+        int loss_timeout = 400;
+        int sweep = 2 * NUM_NODES * 4;
+        int outcomes[2];
+        env.strict = 1'b0;
+        env.loss_stale_cycles = 20_000;
+        env.extra_addr = '{REG_LOSS_TIMEOUT};
+        env.extra_data = '{loss_timeout};
+        all_links();
+        env.start();
+        for (int offset = -8; offset <= sweep + 24; offset += 4) begin
+          int start_count[3];
+          int end_count[3];
+          int lost;
+          int late;
+          int base = m_flow_next_seq(0, 1, 0);
+          lfa_packet packet = env.packet_to(0, 0, 4 * CELL_BYTES);
+          read_counter(1, CNT_LOST_CELL, start_count[0]);
+          read_counter(1, CNT_LATE_DROP, start_count[1]);
+          read_counter(1, CNT_OUT_OF_WINDOW, start_count[2]);
+          env.fabric.hold_type = CT_DATA;
+          env.fabric.hold_source = 0;
+          env.fabric.hold_class = 0;
+          env.fabric.hold_seq = (base + 2) % 65536;
+          env.fabric.hold_count = 1;
+          env.fabric.hold_cycles = loss_timeout + offset;
+          env.ingress[0].push(packet);
+          wait_cycles(loss_timeout + sweep + 600);
+          read_counter(1, CNT_LOST_CELL, end_count[0]);
+          read_counter(1, CNT_LATE_DROP, end_count[1]);
+          read_counter(1, CNT_OUT_OF_WINDOW, end_count[2]);
+          lost = end_count[0] - start_count[0];
+          late = end_count[1] - start_count[1] + end_count[2] - start_count[2];
+          if (env.fabric.hold_count != 0) $fatal(1, "%s: offset %0d: no cell held", name, offset);
+          if (lost == 0 && (late != 0 || !packet.delivered))
+            $fatal(
+                1,
+                "%s: offset %0d: no loss, but %0d late drops and delivered %0d",
+                name,
+                offset,
+                late,
+                packet.delivered
+            );
+          if (lost == 1 && (late != 1 || packet.delivered))
+            $fatal(
+                1,
+                "%s: offset %0d: one lost cell, but %0d late drops and delivered %0d",
+                name,
+                offset,
+                late,
+                packet.delivered
+            );
+          if (lost > 1) $fatal(1, "%s: offset %0d: %0d cells marked lost", name, offset, lost);
+          outcomes[lost]++;
+        end
+        env.send(0, 0, 4 * CELL_BYTES);
+        $display("%s: %0d holds delivered in time, %0d marked lost and dropped late", name,
+                 outcomes[0], outcomes[1]);
+        if (outcomes[0] == 0 || outcomes[1] == 0)
+          $fatal(1, "%s: the holds did not straddle the loss timeout", name);
+      end
+
+      "seq_wrap": begin
+        // Single-byte packets take one flow past sequence 65,535 inside the window
+        int cells = 65_536 + 3000;
+        all_links();
+        env.start();
+        for (int count = 0; count < cells; count++) env.send(0, 0, 1);
+        env.send(0, 3, 200);
+        env.wait_drained();
+        $display("%s: class-0 flow at seq %0d after %0d packets", name, m_flow_next_seq(0, 1, 0),
+                 env.latencies[1][0].size());
+        if (env.latencies[1][0].size() != cells)
+          $fatal(
+              1, "%s: %0d of %0d packets arrived whole", name, env.latencies[1][0].size(), cells
+          );
+      end
+
+      "review_r7_steady_flow": begin
+        // A class-0 flow offered at 95% of line rate keeps its credit and its egress rate
+        real offered = 0.95;
+        real rate;
+        all_links();
+        env.knobs.in_valid_pct = 95;
+        env.start();
+        for (int count = 0; count < 80; count++) env.send(0, 0, 4114);
+        env.wait_drained();
+        rate = line_share(
+            env.egress[1].class_bytes[0],
+            env.egress[1].class_first_cycle[0],
+            env.egress[1].class_last_cycle[0]
+        );
+        $display("%s: class 0 offered at %.1f%%, delivered at %.1f%% of line rate", name,
+                 100.0 * offered, 100.0 * rate);
+        if (rate < 0.97 * offered)
+          $fatal(
+              1,
+              "%s: delivered %.1f%% of line rate, under 97%% of the %.1f%% offered",
+              name,
+              100.0 * rate,
+              100.0 * offered
+          );
+      end
+
+      "review_r13_bit_errors": begin
+        // Header errors make the receivers hunt and sometimes lock onto payload; link credit must
+        // neither leak nor inflate.
+        all_links();
+        lossy_fabric(0);
+        env.knobs.error_one_in = 40;
+        env.knobs.error_header_only = 1'b1;
+        env.start();
+        random_traffic(200, 1, 3000);
+        env.wait_drained();
+        $display("%s: %0d cells corrupted", name, env.fabric.cells_corrupted);
+        for (int port = 0; port < PORTS; port++) begin
+          int value;
+          expect_counter(port, CNT_OVERRUN, 0, "OVERRUN");
+          read_counter(port, CNT_HUNT_WORD, value);
+          if (value == 0) $fatal(1, "%s: node %0d never hunted", name, env.node[port]);
+        end
+      end
+
+      "throughput4", "throughput4_long": begin
+        // Each adapter offers back-to-back packets of 64 B to 64 KB in classes 0 to 2 to random
+        // destinations. The ingress rate counts only the bytes admitted, the egress rate is taken
+        // while every host is still sending. Classes 0 to 2 share nearly the whole ingress buffer.
+        int packets = name == "throughput4" ? 20 : 150;
+        int slots = NUM_LINKS == 4 ? 256 : 1024;
+        int classes = 'h7;
+        int ceiling;
+        longint window_start;
+        longint window_end;
+        longint egress_start[PORTS];
+        longint egress_end[PORTS];
+        real worst = 1.0;
+        all_links();
+        void'($value$plusargs("classes=%d", classes));
+        ceiling = (slots - slots / 64) / $countones(classes);
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          env.extra_addr.push_back(REG_CEILING0 + 4 * cls);
+          env.extra_data.push_back(classes[cls] ? ceiling : slots / 64);
+          env.extra_addr.push_back(REG_ADMIT_THRESH0 + 4 * cls);
+          env.extra_data.push_back(classes[cls] ? ceiling * 3 / 4 : slots / 128);
+        end
+        env.start();
+        uniform_traffic(packets, 64, MAX_PKT_BYTES, classes);
+        wait_cycles(4000);
+        window_start = env.cycle;
+        for (int port = 0; port < PORTS; port++) egress_start[port] = total_egress_bytes(port);
+        while (env.hosts_idle() == 0 && all_hosts_busy()) @(negedge env.apb_vif[0].clk);
+        window_end = env.cycle;
+        for (int port = 0; port < PORTS; port++) egress_end[port] = total_egress_bytes(port);
+        env.wait_drained();
+        for (int port = 0; port < PORTS; port++) begin
+          real ingress_rate = line_share(
+              env.delivered_from[port],
+              env.ingress[port].first_beat_cycle,
+              env.ingress[port].last_beat_cycle
+          );
+          real egress_rate = line_share(
+              egress_end[port] - egress_start[port], window_start, window_end
+          );
+          $display("%s: node %0d ingress %.1f%%, egress %.1f%% of line rate (window %0d cycles)",
+                   name, env.node[port], 100.0 * ingress_rate, 100.0 * egress_rate,
+                   window_end - window_start);
+          if (ingress_rate < worst) worst = ingress_rate;
+          if (egress_rate < worst) worst = egress_rate;
+        end
+        if (worst < 0.97)
+          $fatal(
+              1, "%s: lowest rate %.1f%% of line rate, target at least 97%%", name, 100.0 * worst
+          );
+      end
+
+      "park_class3": begin
+        // Software parks one link while class-3 cells are on it in both directions
+        int link = NUM_LINKS - 3;
+        int status;
+        longint start;
+        longint words_at_ack;
+        all_links();
+        env.knobs.switch_jitter = 16;
+        env.start();
+        for (int count = 0; count < 400; count++) begin
+          env.send(0, 3, pick_length(100, 700));
+          env.send(1, 3, pick_length(100, 700));
+        end
+        env.send(0, 0, 20_000);
+        start = env.cycle;
+        while (!(env.fabric.sending[0][link] != null && env.fabric.sending[0][link].cls == 3 &&
+                 env.fabric.assembling[0][link] != null && env.fabric.assembling[0][link].cls == 3)) begin
+          @(negedge env.apb_vif[0].clk);
+          if (env.cycle - start > 50_000)
+            $fatal(1, "%s: never saw class-3 cells on link %0d both ways", name, link);
+        end
+        env.apb[0].write(RegParkMask, 1 << link);
+        start = env.cycle;
+        do begin
+          env.apb[0].read(RegParkStatus, status);
+          if (env.cycle - start > 20_000) $fatal(1, "%s: link %0d never parked", name, link);
+        end while (status[link] !== 1'b1);
+        words_at_ack = env.fabric.tx_words[0][link];
+        $display("%s: link %0d parked %0d cycles after the request", name, link, env.cycle - start);
+        wait_cycles(3000);
+        if (env.fabric.tx_words[0][link] != words_at_ack)
+          $fatal(
+              1,
+              "%s: the adapter sent %0d words on the parked link",
+              name,
+              env.fabric.tx_words[0][link] - words_at_ack
+          );
+        expect_counter(0, CntParkDone, 1, "PARK_DONE");
+        env.apb[0].write(RegParkMask, 0);
+        env.wait_drained();
+        if (env.latencies[1][3].size() != 400 || env.latencies[0][3].size() != 400)
+          $fatal(
+              1,
+              "%s: %0d and %0d of 400 class-3 packets arrived whole",
+              name,
+              env.latencies[1][3].size(),
+              env.latencies[0][3].size()
+          );
+      end
+
+      "park_low_load": begin
+        // At 10% load automatic parking leaves at most two links active after 20 us, and class 3
+        // still meets its latency target.
+        int status;
+        int active;
+        int period = 10 * BEAT_BYTES;
+        longint load_start;
+        longint p99;
+        all_links();
+        env.start();
+        env.apb[0].write(RegParkCtrl, 1);
+        env.apb[1].write(RegParkCtrl, 1);
+        load_start = env.cycle;
+        while (env.cycle - load_start < 6660 + 20_000) begin
+          // Bursts of one mean packet every ten packet times, and a command in between
+          int length = pick_length(64, 8192);
+          env.send(0, $urandom_range(2), length);
+          env.send(0, 3, 200);
+          wait_cycles(10 * length / BEAT_BYTES);
+          if (env.cycle - load_start >= 6660 && active == 0) begin
+            env.apb[0].read(RegParkStatus, status);
+            for (int link = 0; link < NUM_LINKS; link++) active += status[8+link];
+            $display("%s: %0d links usable %0d cycles after the load started", name, active,
+                     env.cycle - load_start);
+            if (active > 2)
+              $fatal(1, "%s: %0d links active after 20 us, target at most 2", name, active);
+            env.first_beat_latencies[1][3].delete();
+          end
+        end
+        env.wait_drained();
+        p99 = env.percentile(1, 3, 99, 1'b1);
+        $display("%s: class-3 p99 latency %0d cycles with links parked", name, p99);
+        if (p99 > 90 + env.knobs.switch_latency + 80)
+          $fatal(
+              1,
+              "%s: class-3 p99 latency %0d cycles, target %0d",
+              name,
+              p99,
+              90 + env.knobs.switch_latency + 80
+          );
       end
 
       default: $fatal(1, "unknown test %s", name);

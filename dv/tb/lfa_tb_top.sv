@@ -1,4 +1,4 @@
-// Two Lydd-FA adapters joined through the switch-element model
+// Lydd-FA adapters joined through the switch-element model
 
 module lfa_tb_top;
   import lfa_pkg::*;
@@ -53,8 +53,13 @@ module lfa_tb_top;
     );
   end
 
+  lfa_env env = new();
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_attach
+    initial env.attach(port, host_if[port], apb_if[port], link_if[port]);
+  end
+
   initial begin
-    lfa_env env;
     lfa_test test;
     string name;
     int seed;
@@ -62,9 +67,11 @@ module lfa_tb_top;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    env = new(host_if[0], host_if[1], apb_if[0], apb_if[1], link_if[0], link_if[1]);
+    // The attach blocks run at time zero too, so wait for them before the test starts
+    #1;
     if ($value$plusargs("max_cycles=%d", limit)) env.max_cycles = limit;
-    $display("test %s, seed %0d, %s build", name, seed, NUM_LINKS == 4 ? "small" : "large");
+    $display("test %s, seed %0d, %s build, %0d adapters", name, seed,
+             NUM_LINKS == 4 ? "small" : "large", PORTS);
     test = new(env, name);
     test.run();
   end
