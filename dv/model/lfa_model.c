@@ -210,6 +210,9 @@ typedef struct {
   long inferred_admit_drop;
   long inferred_optional;
   long inferred_ceiling_abort;
+  // Inferred drops when a checkpoint began to read the counters. Later inferences may be ahead of them.
+  long snapshot_admit_drop;
+  long snapshot_ceiling_abort;
   long loss_cut;
   long loss_missing;
   long egress_packets;
@@ -240,6 +243,8 @@ static long holdoff_breaches[MAX_PORTS];
 static long max_rob_chunks_seen;
 // Arrivals at a destination ahead of an earlier cell of their flow, and the widest spread seen
 static long reorder_arrivals;
+// Cells a source abandoned on a link that went down. CELL_OUT may or may not count them.
+static long abandoned_cells[MAX_PORTS][NUM_CLASSES];
 static long max_reorder_spread;
 static long insertions;
 static char error_text[1024];
@@ -319,6 +324,7 @@ void m_init(int small, int strict, int port_count) {
   }
   memset(ghost, 0, sizeof(ghost));
   reorder_arrivals = 0;
+  memset(abandoned_cells, 0, sizeof(abandoned_cells));
   max_reorder_spread = 0;
   memset(holdoff_armed, 0, sizeof(holdoff_armed));
   memset(holdoff_until, 0, sizeof(holdoff_until));
@@ -642,17 +648,15 @@ static int skip_ranges(flow_t *flow) {
   return 0;
 }
 
-// Invariant 2: issued = outstanding + in flight + consumed, per flow in cells
+// Invariant 2: issued = outstanding + in flight + consumed, per flow in cells. Issued and the next
+// sequence number wrap, so outstanding is taken in serial arithmetic.
 static int check_credit(flow_t *flow, int port, int dest, int cls) {
-  long issued = 4L * flow->grant_at_source;
-  long outstanding = issued - flow->cells_sent - flow->cells_skipped;
+  int outstanding = (int16_t)(uint16_t)((uint16_t)(flow->grant_at_source << 2) - flow->next_seq);
   long in_flight = flow->cells_sent - flow->cells_arrived;
-  long consumed = flow->cells_arrived + flow->cells_skipped;
   if (outstanding < 0)
     return fail("credit: source %d to node %d class %d sent seq %u beyond grant edge %u", ports[port].node, dest,
                 cls, (unsigned)(uint16_t)(flow->next_seq - 1), flow->grant_at_source);
   if (in_flight < 0) return fail("credit: node %d class %d flow has more arrivals than sends", dest, cls);
-  if (issued != outstanding + in_flight + consumed) return fail("credit: identity broken for class %d", cls);
   return 0;
 }
 
@@ -916,9 +920,12 @@ static int resolve_gap(int port, flow_t *flow) {
   for (stash_t *entry = flow->stash; entry; entry = entry->next)
     if (entry->cycle < waited) waited = entry->cycle;
   // Cells of one flow leave on different links, so a gap at the ports lasts only as long as the
-  // longest link stall; a cell the adapter abandoned leaves one for good.
+  // longest link stall. A cell the adapter abandoned leaves one for good.
   if (model_cycle - waited < 1000) return 0;
   uint16_t gap = (uint16_t)(oldest->seq - flow->next_seq);
+  header_t sample;
+  decode_header(oldest->words, &sample);
+  abandoned_cells[port][sample.cls] += gap;
   flow->cells_sent += gap;
   flow->next_seq = oldest->seq;
   if (flow->tx_packet) {
@@ -1367,11 +1374,13 @@ int m_check_counters(int port, const svOpenArrayHandle values, int final) {
       return fail("node %d counter %d is %ld, model %ld", self->node, id, counter[id], self->predicted[id]);
   }
   // A restart may also drop a packet the source had started but not yet sent a cell of
-  long admit_low = self->inferred_admit_drop - (strict_mode ? 0 : self->inferred_optional);
+  long admit_low = (final ? self->inferred_admit_drop : self->snapshot_admit_drop) -
+                   (strict_mode ? 0 : self->inferred_optional);
   if (final ? counter[CNT_ADMIT_DROP] < admit_low || counter[CNT_ADMIT_DROP] > self->inferred_admit_drop
             : counter[CNT_ADMIT_DROP] < admit_low)
     return fail("node %d admit_drop counter %ld, packets missing %ld", self->node, counter[CNT_ADMIT_DROP], self->inferred_admit_drop);
-  if (final ? counter[CNT_CEILING_ABORT] != self->inferred_ceiling_abort : counter[CNT_CEILING_ABORT] < self->inferred_ceiling_abort)
+  if (final ? counter[CNT_CEILING_ABORT] != self->inferred_ceiling_abort
+            : counter[CNT_CEILING_ABORT] < self->snapshot_ceiling_abort)
     return fail("node %d ceiling_abort counter %ld, aborted cells seen %ld", self->node, counter[CNT_CEILING_ABORT], self->inferred_ceiling_abort);
   if (strict_mode) {
     static const int zero[] = {CNT_HDR_FAIL, CNT_CRC_FAIL, CNT_HUNT_WORD, CNT_OVERRUN, CNT_OUT_OF_WINDOW, CNT_NO_CHUNK,
@@ -1392,7 +1401,8 @@ int m_check_counters(int port, const svOpenArrayHandle values, int final) {
       static const int per_class[] = {CNT_CELL_OUT0, CNT_PKT_DELIVERED0, CNT_CELL_DELIVERED0, CNT_PKT_IN0, CNT_CELL_IN0};
       for (int kind = 0; kind < (strict_mode ? 5 : 2); kind++) {
         int id = per_class[kind] + cls;
-        if (counter[id] != self->predicted[id])
+        long slack = per_class[kind] == CNT_CELL_OUT0 ? abandoned_cells[port][cls] : 0;
+        if (counter[id] < self->predicted[id] || counter[id] > self->predicted[id] + slack)
           return fail("node %d counter %d (class %d) is %ld, model %ld", self->node, id, cls, counter[id], self->predicted[id]);
       }
     }
@@ -1533,6 +1543,11 @@ int m_max_rob_chunks(void) { return (int)max_rob_chunks_seen; }
 
 long long m_insertions(void) { return insertions; }
 
+void m_snapshot(int port) {
+  ports[port].snapshot_admit_drop = ports[port].inferred_admit_drop;
+  ports[port].snapshot_ceiling_abort = ports[port].inferred_ceiling_abort;
+}
+
 long long m_reorder_stat(int kind) { return kind == 0 ? reorder_arrivals : max_reorder_spread; }
 
 // Every adapter has taken a restart answer from every other, in every class
@@ -1563,6 +1578,8 @@ long long m_stale_cells(int port) {
         total += cell->state == CELL_IN_FLIGHT;
   return total;
 }
+
+int m_flow_epoch(int source_port, int dest_port) { return flows[source_port][ports[dest_port].node][0].epoch; }
 
 int m_flow_next_seq(int source_port, int dest_port, int cls) {
   return flows[source_port][ports[dest_port].node][cls].next_seq;

@@ -25,7 +25,7 @@ class lfa_env;
   int sync_timeout = 40_000;
   longint hung_since;
   bit strict = 1'b1;
-  // Cells lost in the fabric are allowed; a cell still in flight after this many cycles is taken as lost
+  // Cells lost in the fabric are allowed, and a cell in flight for longer than this is taken as lost
   int loss_stale_cycles = 0;
 
   // Register values the tests program before enable
@@ -269,7 +269,7 @@ class lfa_env;
     fork
       run_clock();
     join_none
-    // Every adapter is reset and configured in parallel; the outer fork keeps run_clock out of wait fork
+    // Adapters are reset and configured in parallel. The outer fork keeps run_clock out of wait fork.
     fork
       begin
         for (int port = 0; port < PORTS; port++)
@@ -335,6 +335,7 @@ class lfa_env;
     int values[NUM_COUNTERS];
     for (int port = 0; port < PORTS; port++) begin
       if (in_reset[port]) continue;
+      m_snapshot(port);
       read_counters(port, values);
       model_check(m_check_counters(port, values, 0));
     end

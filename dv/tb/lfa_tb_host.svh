@@ -12,6 +12,7 @@ class lfa_ingress_driver;
   int pause_at[NUM_CLASSES];
   lfa_packet accepted[NUM_CLASSES][$];
   longint beats_accepted;
+  longint bytes_to[int];
   longint first_beat_cycle;
   longint last_beat_cycle;
 
@@ -102,6 +103,8 @@ class lfa_ingress_driver;
     holding = 1'b0;
     if (beats_accepted == 0) first_beat_cycle = cycle;
     beats_accepted++;
+    bytes_to[pending[cls][0].dst] += pending[cls][0].length - beat_index[cls] * BEAT_BYTES >
+        BEAT_BYTES ? BEAT_BYTES : pending[cls][0].length - beat_index[cls] * BEAT_BYTES;
     last_beat_cycle = cycle;
     if (beat_index[cls] == 0) begin
       pending[cls][0].first_cycle = cycle;

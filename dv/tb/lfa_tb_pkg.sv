@@ -29,6 +29,11 @@ package lfa_tb_pkg;
   import "DPI-C" function void m_set_loss_mode(int stale_cycles);
   import "DPI-C" function longint m_reorder_stat(int kind);
   import "DPI-C" function int m_resolve_gaps();
+  import "DPI-C" function void m_snapshot(int port);
+  import "DPI-C" function int m_flow_epoch(
+    int source_port,
+    int dest_port
+  );
   import "DPI-C" function longint m_loss_affected(int port);
   import "DPI-C" function longint m_stale_cells(int port);
   import "DPI-C" function int m_check_settled(

@@ -258,7 +258,7 @@ class lfa_switch;
           end
       end
 
-      // PARK_ACK goes after the last cell already committed to the link; a repeat is answered again
+      // PARK_ACK goes after the last cell committed to the link, and a repeat is answered again
       CT_PARK: begin
         parked[port][link] = 1'b1;
         park_answer[port][link] = 1'b1;

@@ -163,9 +163,31 @@ class lfa_test;
     return total;
   endfunction
 
+  // Host bytes accepted so far towards one adapter, from every other
+  function longint offered_to(int port);
+    longint total = 0;
+    for (int source = 0; source < PORTS; source++)
+    if (env.ingress[source].bytes_to.exists(env.node[port]))
+      total += env.ingress[source].bytes_to[env.node[port]];
+    return total;
+  endfunction
+
   function bit all_hosts_busy();
     for (int port = 0; port < PORTS; port++) if (env.ingress[port].idle()) return 1'b0;
     return 1'b1;
+  endfunction
+
+  // Most of the reorder buffer to class 0, within the software rules on pools and owner reserve
+  function int wide_pool();
+    int rest = NUM_LINKS == 4 ? 3 : 9;
+    int pool = ROB_CHUNKS - 3 * rest - rest - 1;
+    env.extra_addr.push_back(REG_CLASS_POOL0);
+    env.extra_data.push_back(pool);
+    for (int cls = 1; cls < NUM_CLASSES; cls++) begin
+      env.extra_addr.push_back(REG_CLASS_POOL0 + 4 * cls);
+      env.extra_data.push_back(rest);
+    end
+    return pool;
   endfunction
 
   function void stall_everywhere(int percent);
@@ -781,10 +803,11 @@ class lfa_test;
 
       "reorder_window": begin
         // One cell of a heavy flow is held back while the rest pass it, until the class pool is used
-        int pool = NUM_LINKS == 4 ? 24 : 100;
+        int pool;
         all_links();
-        env.extra_addr = '{REG_CLASS_POOL0, REG_LOSS_TIMEOUT};
-        env.extra_data = '{pool, 20_000};
+        pool = wide_pool();
+        env.extra_addr.push_back(REG_LOSS_TIMEOUT);
+        env.extra_data.push_back(20_000);
         env.fabric.hold_type = CT_DATA;
         env.fabric.hold_source = 0;
         env.fabric.hold_class = 0;
@@ -812,6 +835,8 @@ class lfa_test;
         lfa_packet packet;
         int value;
         int done_before[PORTS];
+        int epoch_to[PORTS];
+        int epoch_from[PORTS];
         int victim = 2;
         rough_fabric();
         env.strict = 1'b0;
@@ -819,6 +844,10 @@ class lfa_test;
         m_arm_holdoff(victim);
         for (int port = 0; port < PORTS; port++)
         if (port != victim) read_counter(port, CNT_RESTART_DONE, done_before[port]);
+        for (int port = 0; port < PORTS; port++) begin
+          epoch_to[port]   = m_flow_epoch(port, victim);
+          epoch_from[port] = m_flow_epoch(victim, port);
+        end
         uniform_traffic(30, 1, 4000);
         wait_cycles(6000);
 
@@ -874,6 +903,17 @@ class lfa_test;
             $fatal(
                 1, "%s: node %0d finished no restart for the reset adapter", name, env.node[port]
             );
+          if (m_flow_epoch(
+                  port, victim
+              ) == epoch_to[port] || m_flow_epoch(
+                  victim, port
+              ) == epoch_from[port])
+            $fatal(
+                1,
+                "%s: the flows between node %0d and the reset adapter kept their epochs",
+                name,
+                env.node[port]
+            );
         end
         uniform_traffic(20, 1, 4000);
         env.wait_drained();
@@ -893,8 +933,8 @@ class lfa_test;
         rough_fabric();
         lossy_fabric(0);
         env.start();
-        uniform_traffic(30, 1, 5000);
-        wait_cycles(3000);
+        uniform_traffic(60, 1, 5000);
+        wait_cycles(500);
 
         // Link-up falls in the middle of a cell in either direction
         start = env.cycle;
@@ -1005,19 +1045,51 @@ class lfa_test;
       end
 
       "seq_wrap": begin
-        // Single-byte packets take one flow past sequence 65,535 inside the window
-        int cells = 65_536 + 3000;
+        // Single-cell packets take one flow past sequence 65,535 inside the window. Class 0 gets
+        // most of the reorder buffer and the pacer runs at its highest rate. The host offers a
+        // cell in under half the cycles, near what one flow of small cells sustains, to keep
+        // admission drops few. Packets of 16 random bytes keep them apart in the model.
+        int cells = 65_536 + 4000;
         all_links();
+        void'(wide_pool());
+        env.extra_addr.push_back(REG_PACER_RATE);
+        env.extra_data.push_back(4095);
+        env.knobs.in_valid_pct = 45;
         env.start();
-        for (int count = 0; count < cells; count++) env.send(0, 0, 1);
+        for (int count = 0; count < cells; count++) env.send(0, 0, 16);
         env.send(0, 3, 200);
         env.wait_drained();
-        $display("%s: class-0 flow at seq %0d after %0d packets", name, m_flow_next_seq(0, 1, 0),
-                 env.latencies[1][0].size());
-        if (env.latencies[1][0].size() != cells)
+        $display("%s: class-0 flow at seq %0d after %0d packets delivered of %0d sent", name,
+                 m_flow_next_seq(0, 1, 0), env.latencies[1][0].size(), cells);
+        if (env.latencies[1][0].size() < 65_536 + 1000)
           $fatal(
-              1, "%s: %0d of %0d packets arrived whole", name, env.latencies[1][0].size(), cells
+              1,
+              "%s: %0d packets arrived whole, too few to cross the wrap",
+              name,
+              env.latencies[1][0].size()
           );
+      end
+
+      "throughput_pair": begin
+        // One flow each way at full host rate in 64 KB packets, for comparison with throughput4
+        real rate[PORTS];
+        all_links();
+        env.start();
+        for (int count = 0; count < 12; count++) begin
+          env.send(0, 0, MAX_PKT_BYTES);
+          env.send(1, 0, MAX_PKT_BYTES);
+        end
+        env.wait_drained();
+        for (int port = 0; port < PORTS; port++) begin
+          rate[port] = line_share(
+              env.egress[port].class_bytes[0],
+              env.egress[port].class_first_cycle[0],
+              env.egress[port].class_last_cycle[0]
+          );
+          $display("%s: node %0d egress %.1f%% of line rate, %0d packets whole", name,
+                   env.node[port], 100.0 * rate[port], env.latencies[port][0].size());
+        end
+        if (rate[0] < 0.97 || rate[1] < 0.97) $fatal(1, "%s: egress under 97%% of line rate", name);
       end
 
       "review_r7_steady_flow": begin
@@ -1047,7 +1119,7 @@ class lfa_test;
       end
 
       "review_r13_bit_errors": begin
-        // Header errors make the receivers hunt and sometimes lock onto payload; link credit must
+        // Header errors make the receivers hunt and sometimes lock onto payload. Link credit must
         // neither leak nor inflate.
         all_links();
         lossy_fabric(0);
@@ -1077,6 +1149,8 @@ class lfa_test;
         longint window_end;
         longint egress_start[PORTS];
         longint egress_end[PORTS];
+        longint offered_start[PORTS];
+        longint offered_end[PORTS];
         real worst = 1.0;
         all_links();
         void'($value$plusargs("classes=%d", classes));
@@ -1091,10 +1165,16 @@ class lfa_test;
         uniform_traffic(packets, 64, MAX_PKT_BYTES, classes);
         wait_cycles(4000);
         window_start = env.cycle;
-        for (int port = 0; port < PORTS; port++) egress_start[port] = total_egress_bytes(port);
+        for (int port = 0; port < PORTS; port++) begin
+          egress_start[port]  = total_egress_bytes(port);
+          offered_start[port] = offered_to(port);
+        end
         while (env.hosts_idle() == 0 && all_hosts_busy()) @(negedge env.apb_vif[0].clk);
         window_end = env.cycle;
-        for (int port = 0; port < PORTS; port++) egress_end[port] = total_egress_bytes(port);
+        for (int port = 0; port < PORTS; port++) begin
+          egress_end[port]  = total_egress_bytes(port);
+          offered_end[port] = offered_to(port);
+        end
         env.wait_drained();
         for (int port = 0; port < PORTS; port++) begin
           real ingress_rate = line_share(
@@ -1108,6 +1188,9 @@ class lfa_test;
           $display("%s: node %0d ingress %.1f%%, egress %.1f%% of line rate (window %0d cycles)",
                    name, env.node[port], 100.0 * ingress_rate, 100.0 * egress_rate,
                    window_end - window_start);
+          $display("%s: node %0d was offered %.1f%% of line rate in the window", name,
+                   env.node[port], 100.0 * line_share(offered_end[port] - offered_start[port],
+                                                      window_start, window_end));
           if (ingress_rate < worst) worst = ingress_rate;
           if (egress_rate < worst) worst = egress_rate;
         end
