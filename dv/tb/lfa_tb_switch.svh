@@ -343,7 +343,7 @@ class lfa_switch;
     entry.dest_port = node_port[int'(header[15:8])];
     if (ctype == drop_type && (drop_source < 0 || drop_source == port) && drop_count > 0 &&
         (drop_class < 0 || drop_class == int'(header[5:4])) &&
-        (ctype != CT_GRANT || header[39:38] == 2'b00)) begin
+        (ctype != CT_GRANT || (header[39:38] == 2'b00 && header[37:24] != 0))) begin
       drop_count--;
       cells_dropped++;
       entry.dropped = 1'b1;
