@@ -10,7 +10,7 @@ RTL_F := -f rtl/lfa.f
 MACRO_F := -f rtl/macros.f
 UNITS_WITH_TB := icred rob egrant ibuf regs link
 
-.PHONY: all lint elab test test-unit test-top test-long power-idle model mutants clean
+.PHONY: all lint elab test test-unit test-top test-long perf power-idle model mutants clean
 
 all: lint test elab
 
@@ -55,6 +55,9 @@ test-top:
 # Longer runs of the same tests, outside CI
 test-long:
 	@scripts/run_top_tests.sh $(BUILD) dv/tests_long.list dv/known_issues.list
+
+# Throughput, latency and loss targets at full length; the long list holds these runs
+perf: test-long
 
 # Share of flop bits with an open clock per idle cycle, large build, outside CI
 power-idle:
