@@ -4,8 +4,11 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. Each row below is a fault they showed with a
 concrete case, and the plan was fixed before any RTL was written. Rows R14
-to R18 come from a second review of the fixed plan. Rows R19 and later come
-from writing the interface specification and the protocol models.
+to R18 come from a second review of the fixed plan. Rows R19 to R23 come
+from writing the interface specification and the protocol models. Rows R24
+to R32 come from the review of the table pipelines (``units.rst``), which
+moved every per-context table into register files, and of the link transmit
+buffers and park gating, before that RTL was changed.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top``, unit testbenches in ``make test-unit``. "Planned"
@@ -90,8 +93,8 @@ means no test shows the case yet.
      - Report when demand moves a chunk past the last report and when the
        sent edge enters the last granted chunk with cells queued. The
        destination keeps the larger of the stored and received edges.
-     - ``tb_lfa_icred`` VOQ_STATE trigger timing; a steady-flow throughput test
-       is planned
+     - ``tb_lfa_icred`` VOQ_STATE trigger timing, ``review_r7_steady_flow``
+       (``make test-top``)
    * - R8
      - Class 3 shares one round robin and the pacer with class 0. At 50%
        load against two saturating class 0 sources it gets a third of the
@@ -136,8 +139,8 @@ means no test shows the case yet.
        together with parallel drains, unpark on backlog in credit.
      - park controller decisions against a model of the average, and all
        surplus links requested in one cycle (``tb_lfa_regs``,
-       ``make test-unit``). The 10% load run over eight links is not
-       written yet.
+       ``make test-unit``), ``park_low_load`` (``make test-top``, listed
+       as a known issue)
    * - R13
      - After a header check failure the hunt locks onto payload. The false
        cell fails CRC, its credit goes back to a garbage class, the
@@ -146,7 +149,7 @@ means no test shows the case yet.
      - medium
      - Credit is returned only for cells that pass CRC. Everything else is
        settled by the ``LINK_SYNC`` shortfall.
-     - planned (the switch model does not inject bit errors yet)
+     - ``review_r13_bit_errors`` (``make test-top``)
    * - R14
      - An adapter resets alone while the switch element keeps running. The
        switch's link counts still hold the old totals, so the two ends of
@@ -233,6 +236,89 @@ means no test shows the case yet.
        the cell as late.
      - ``make model`` and ``make model-findings`` (``no_lost_bypass``),
        ``tb_lfa_rob`` loss timeout at nine arrival offsets
+   * - R24
+     - One egress class carrying 1-beat or 2-beat cells gets a decision only
+       every third cycle, because the release reads the context's record from
+       a register file before each decision. Egress runs at a third or two
+       thirds of line rate, and class 0 can overtake a ready class 3 cell.
+     - high
+     - The release finds the head chunk of the picked context in the chunk
+       table and takes ``E`` from it, so no table read stands before a
+       decision and no cycle is added.
+     - ``tb_lfa_rob`` ``stream``, ``priority`` and ``streams skew 0..7``
+       (``make test-unit``), ``latency`` (``make test-top``)
+   * - R25
+     - After a restart flush the head-missing flag of the four contexts stays
+       clear, so the standing grant of the new epoch sets no expected bit and
+       the context never releases another cell.
+     - high
+     - The flush reset step sets the head-missing flag, clears ``ready`` and
+       marks ``E`` and the sent edges as cleared. Assertion
+       ``a_alloc_head_missing``.
+     - ``tb_lfa_rob`` ``flush and idle`` and ``flush skew -4..4`` (``make test-unit``)
+   * - R26
+     - The loss sweep's stamped flag is cleared only by a grant, so a second
+       wait in the same chunk after an earlier one ended is marked lost a few
+       cycles after its evidence appears.
+     - medium
+     - Every sweep visit that finds no wait clears the flag, and the stamp
+       records the slot it timed. Assertion ``a_loss_not_early``.
+     - ``tb_lfa_rob`` ``race`` at offsets -4 to 4 and ``random`` (``make test-unit``), ``a_loss_not_early`` in every run
+   * - R27
+     - An enqueue in the cycle in which the walker decides a credit return
+       lets the scheduler pick that VOQ with its credit bit from before the
+       return. The cell is numbered past ``G`` and sent without credit.
+     - high
+     - A VOQ whose credit return or flush is in the two stages after the
+       decision is masked from the scheduler. Assertion ``a_pick_in_credit``.
+     - ``tb_lfa_icred`` ``return meets enqueue and pick`` (``make test-unit``)
+   * - R28
+     - A restart or disable leaves the credit bits of classes 0 to 2 set, so
+       after the new epoch is adopted up to three cells per VOQ leave against
+       a grant edge of 0 and are dropped at the destination.
+     - high
+     - The apply step clears the credit bits of the destination's four VOQs in
+       the same cycle. Assertion ``a_cred_zero_edge``.
+     - ``tb_lfa_icred`` ``restart with credit held`` and random restarts
+       (``make test-unit``)
+   * - R29
+     - After reset the enqueue and dequeue totals of ``lfa_icred`` hold
+       whatever the register file contains, and a restart could zero the
+       dequeue total with the sequence number. The cell count is wrong and a
+       dequeue is issued for an empty VOQ.
+     - high
+     - Per-VOQ known flags, set by reset, make an unwritten total read as
+       zero. A restart zeroes the sequence number only. Assertions
+       ``a_avail_exact`` and ``a_pick_has_cell``.
+     - ``tb_lfa_icred`` from random RAM and flop contents, both builds (``make test-unit``)
+   * - R30
+     - A source restart clears the grant tables of its contexts but leaves
+       their hungry bits set, so a context is granted a chunk with no demand,
+       and repeated restarts use up the non-owner part of a class pool.
+     - medium
+     - The clear drops the four hungry bits in the same cycle as the known
+       bits.
+     - ``tb_lfa_egrant`` ``clear_race`` (``make test-unit``)
+   * - R31
+     - The planned reset sweep of the ibuf VOQ tables keeps ``free_valid`` low
+       for 256 cycles, so a packet sent right after the block is enabled in
+       the first cycle out of reset has to stall ``tready`` or be lost.
+     - medium
+     - No sweep. Known bitmaps mark the VOQ entries written since reset, and
+       an unwritten entry reads as an empty VOQ.
+     - ``tb_lfa_ibuf`` slot offer within two cycles of reset (``make test-unit``), ``case_reset_first_cycle`` (``make test-top``)
+   * - R32
+     - The clock gates of a parked link close on the present park state, so a
+       ``LINK_INIT`` arriving on a parked link pulses ``link_clear`` while the
+       counts are not clocked, and the far end restarts against a stale credit
+       limit. An ``UNPARK`` asked for in that cycle can be lost until the
+       retry.
+     - medium
+     - The gate enables also look at the next park state, and the receive gate
+       opens on ``link_clear`` and on every received word. Assertions
+       ``a_gate_open_when_busy`` and ``a_gate_open_on_word``.
+     - ``tb_lfa_link`` ``far-end LINK_INIT while parked`` and ``unpark on
+       demand`` (``make test-unit``)
 
 Design decision
 ---------------
