@@ -197,6 +197,8 @@ class lfa_test;
     env.knobs.link_valid_pct = percent;
   endfunction
 
+`include "lfa_tb_extra_tests.svh"
+
   task run();
     case (name)
       "smoke": begin
@@ -1292,7 +1294,7 @@ class lfa_test;
           );
       end
 
-      default: $fatal(1, "unknown test %s", name);
+      default: run_extra();
     endcase
     env.finish();
   endtask
