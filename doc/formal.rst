@@ -22,9 +22,9 @@ Running
 
 ``make formal`` runs every proof task, at most two at a time under
 ``nice``, and fails on any FAIL, ERROR, UNKNOWN or timeout (each task stops
-at the time limit of its sby file, 600 s for the ``lfa_rob`` tasks). ``make formal-sim`` builds the harness and runs it for 6,000
-cycles with three seeds, failing on any assertion. Results are in
-``$(BUILD)/formal``.
+at the time limit of its sby file, 600 s for the ``lfa_rob`` tasks).
+``make formal-sim`` builds the harness and runs it for 6,000 cycles with
+three seeds, failing on any assertion. Results are in ``$(BUILD)/formal``.
 
 Abstractions
 ------------
@@ -93,53 +93,53 @@ whole task on one core.
    * - ``p_rob_expected_steps``
      - every commit is of the context's next number, counted by the checker
        from zero over the context's earlier commits
-     - BMC 12
+     - BMC 11
    * - ``p_rob_release_own_slot``
      - the committed slot is slot ``E & 3`` of a chunk whose table entry holds
        the same context and chunk ``E >> 2``
-     - BMC 12
+     - BMC 11
    * - ``p_rob_release_settled``
      - a commit steps only over an arrived, lost or returned slot
-     - BMC 12
+     - BMC 11
    * - ``p_rob_data_arrived``
      - only an arrived slot is sent to egress as data
-     - BMC 12
+     - BMC 11
    * - ``p_rob_table_owner``
      - a valid table entry is a chunk that egrant allocated and rob has not
        freed, with the context it was allocated to
-     - BMC 12
+     - BMC 11
    * - ``p_rob_table_unique``
      - no two valid table entries hold the same context and chunk number
-     - BMC 12
+     - BMC 11
    * - ``p_rob_free_owned``
      - a free names a chunk that is held, and its own context
-     - BMC 12
+     - BMC 11
    * - ``p_rob_accept_empty``
      - an accepted header never lands on a slot whose cell is still unreleased
-     - BMC 12
+     - BMC 11
    * - ``p_rob_settle_once``
      - an accepted cell is committed once only
-     - BMC 12
+     - BMC 11
    * - ``p_rob_settle_counted``
      - a committed arrived cell goes to egress or is counted as
        ``orphan_drop``
-     - BMC 12
+     - BMC 11
    * - ``p_rob_free_settled``
      - a chunk is freed only after every cell accepted into it was committed
-     - BMC 12
+     - BMC 11
    * - ``p_rob_drop_counted``
      - a header that is not accepted raises one of the drop events
-     - BMC 12
+     - BMC 11
    * - ``p_rob_lost_not_filling``
      - the sweep never marks a filling slot lost, nor the slot a header takes
        in the same cycle
-     - BMC 12
+     - BMC 11
    * - ``p_rob_free_not_filling``
      - a chunk with a filling slot is never freed
-     - BMC 12
+     - BMC 11
    * - ``p_rob_lost_below_grant``
      - the sweep marks only an E below four times the context's grant edge
-     - BMC 12
+     - BMC 11
    * - ``p_rob_egress_hold``
      - while ``m_axis_tvalid`` is high and ``m_axis_tready`` low, valid,
        keep, last, id, dest and user hold
@@ -207,23 +207,30 @@ whole task on one core.
      - result
      - time
    * - ``lfa_rob`` ``core``
-     - smtbmc bitwuzla, depth 12
-     - PASS
-     - 131 s
+     - smtbmc bitwuzla, depth 11
+     - TIMEOUT after step 9
+     - 600 s
    * - ``lfa_rob`` ``egress``
      - abc pdr
-     - PASS (proof)
-     - 77 s
+     - TIMEOUT, proof not closed
+     - 600 s
    * - ``lfa_egrant`` ``core``
      - smtbmc bitwuzla, depth 20
      - PASS
      - 144 s
 
+Neither rob task finished inside its limit in the last run of
+``make formal``, so the rob properties above are open as proofs and stand
+only as checked in the harness until a run completes. That run shared the
+machine with other builds (a load of about 30 on 8 cores), and under the same
+load the core task of the earlier rob design, at depth 12, was also still at
+step 8 when 300 s ran out.
+
 Unbounded proofs of the other groups did not close. With abc pdr, the rob
 table group and the egrant groups for reorder space, GRANT edges and class
 pools were each still open after 300 s, so they are not part of
-``make formal``. The BMC depths are what fits in 300 s: a rob trace of 12
-cycles holds a short cell from header to release, but not a full 16-beat cell
+``make formal``. The BMC depths are chosen to fit the time limit: a rob trace
+of 11 cycles holds a short cell from header to release, but not a full 16-beat cell
 followed by its chunk free, so the harness carries the longer cases.
 
 Harness results
@@ -245,8 +252,8 @@ timers (``loss_timeout`` 96, ``resync_period`` 64, ``guard_time`` 32,
      - packets out
      - result
    * - 1
-     - 289
-     - 116
+     - 272
+     - 106
      - PASS
    * - 2
      - 280

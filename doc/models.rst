@@ -170,7 +170,7 @@ minutes.
    * - ``rob_pipe``
      - reorder pipeline
      - 97,410
-     - 32 s
+     - 10 s
 
 ``make model-findings`` switches off, one at a time, each rule that a
 finding below led to, and passes only if every such run fails.
