@@ -143,10 +143,11 @@ whole task on one core.
    * - ``p_rob_egress_hold``
      - while ``m_axis_tvalid`` is high and ``m_axis_tready`` low, valid,
        keep, last, id, dest and user hold
-     - proved (abc pdr)
+     - open (abc pdr did not close in 600 s), harness
    * - ``p_rob_egress_data_hold``
      - the same for ``m_axis_tdata``
-     - proved with payload tied off, checked with data in the harness
+     - open with payload tied off (same task), checked with data in the
+       harness
    * - ``p_rob_release_bound``
      - a context whose next cell has settled, that may use its class, with
        egress ready and no other class-3 context ready, commits within 160
@@ -208,8 +209,8 @@ whole task on one core.
      - time
    * - ``lfa_rob`` ``core``
      - smtbmc bitwuzla, depth 11
-     - TIMEOUT after step 9
-     - 600 s
+     - PASS
+     - 110 s
    * - ``lfa_rob`` ``egress``
      - abc pdr
      - TIMEOUT, proof not closed
@@ -219,12 +220,12 @@ whole task on one core.
      - PASS
      - 144 s
 
-Neither rob task finished inside its limit in the last run of
-``make formal``, so the rob properties above are open as proofs and stand
-only as checked in the harness until a run completes. That run shared the
-machine with other builds (a load of about 30 on 8 cores), and under the same
-load the core task of the earlier rob design, at depth 12, was also still at
-step 8 when 300 s ran out.
+The ``egress`` task of rob did not finish inside its limit in the last run
+of ``make formal``, so ``p_rob_egress_hold`` is open as a proof and stands
+only as checked in the harness. The earlier rob design proved it in 77 s; the
+restructured pipeline adds state to its cone (the expected-slot map and the
+cleared flags feed the pushes into the egress queue). The core task passed
+at depth 11; depth 12 did not finish in 600 s.
 
 Unbounded proofs of the other groups did not close. With abc pdr, the rob
 table group and the egrant groups for reorder space, GRANT edges and class
