@@ -197,7 +197,7 @@ class lfa_test;
     env.knobs.link_valid_pct = percent;
   endfunction
 
-`include "lfa_tb_extra_tests.svh"
+  `include "lfa_tb_extra_tests.svh"
 
   task run();
     case (name)
