@@ -245,7 +245,6 @@ module lfa_egrant_restart
       guard_q       <= '0;
       epoch_q       <= '0;
       req_epoch_q   <= '0;
-      ack_time_q    <= '0;
       ack_set_o     <= '0;
       restart_set_o <= '0;
     end else begin
@@ -266,8 +265,7 @@ module lfa_egrant_restart
       end
 
       if (vs_repeat) begin
-        ack_set_o[vs_node_i]  <= 1'b1;
-        ack_time_q[vs_node_i] <= now_q;
+        ack_set_o[vs_node_i] <= 1'b1;
       end
 
       if (vs_start) begin
@@ -290,10 +288,9 @@ module lfa_egrant_restart
       if (fsm_done && !cur_drop_q) begin
         busy_q[cur_q] <= 1'b0;
         if (en_q[cur_q]) begin
-          sync_q[cur_q]     <= 1'b1;
-          guard_q[cur_q]    <= 1'b1;
-          ack_time_q[cur_q] <= now_q;
-          ack_set_o[cur_q]  <= 1'b1;
+          sync_q[cur_q]    <= 1'b1;
+          guard_q[cur_q]   <= 1'b1;
+          ack_set_o[cur_q] <= 1'b1;
         end
       end
 
@@ -322,12 +319,45 @@ module lfa_egrant_restart
     end
   end
 
+  // Answer times, clocked only when an answer goes out
+  timer_t [NUM_NODES-1:0] ack_time_d;
+  logic ack_time_en;
+  logic ack_time_clk;
+
+  always_comb begin
+    ack_time_d = ack_time_q;
+    if (vs_repeat) begin
+      ack_time_d[vs_node_i] = now_q;
+    end
+    if (fsm_done && !cur_drop_q && en_q[cur_q]) begin
+      ack_time_d[cur_q] = now_q;
+    end
+  end
+
+  assign ack_time_en = vs_repeat || (fsm_done && !cur_drop_q && en_q[cur_q]) || !rst_ni;
+
+  lfa_clk_gate u_ack_time_gate (
+      .clk_i    (clk_i),
+      .en_i     (ack_time_en),
+      .test_en_i(1'b0),
+      .gclk_o   (ack_time_clk)
+  );
+
+  always_ff @(posedge ack_time_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_time_q <= '0;
+    end else begin
+      ack_time_q <= ack_time_d;
+    end
+  end
+
   assign node_en_o = en_q;
   assign node_live_o = en_q & sync_q & ~busy_q;
   assign node_wait_o = en_q & ~sync_q;
   assign peer_epoch_o = epoch_q;
   assign peer_sync_o = sync_q;
 
+  `LFA_ASSERT(a_ack_time_gate, !ack_time_en |-> ack_time_d == ack_time_q, clk_i, rst_ni)
   `LFA_ASSERT(a_rs_holdoff_quiet,
               !holdoff_done_q |-> (ack_set_o == '0) && (restart_set_o == '0) && !vs_start, clk_i,
               rst_ni)

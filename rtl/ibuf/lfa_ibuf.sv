@@ -185,12 +185,30 @@ module lfa_ibuf
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int stream = 0; stream < RD_STREAMS; stream++) begin
-      if (rd_valid_q[stream]) begin
-        rd_data_q[stream] <= mem_rdata[rd_bank_q[stream]][rd_col_q[stream]];
-      end
+  // Read data registers, one clock per stream
+  for (genvar stream = 0; stream < RD_STREAMS; stream++) begin : g_rd_data
+    logic [HOST_W-1:0] data_d;
+    logic [HOST_W-1:0] data_q;
+    logic data_en;
+    logic data_clk;
+
+    assign data_d  = rd_valid_q[stream] ? mem_rdata[rd_bank_q[stream]][rd_col_q[stream]] : data_q;
+    assign data_en = rd_valid_q[stream] || !rst_ni;
+
+    lfa_clk_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (data_en),
+        .test_en_i(1'b0),
+        .gclk_o   (data_clk)
+    );
+
+    always_ff @(posedge data_clk) begin
+      data_q <= data_d;
     end
+
+    assign rd_data_q[stream] = data_q;
+
+    `LFA_ASSERT(a_data_gate, !data_en |-> data_d == data_q, clk_i, rst_ni)
   end
 
   assign rd_data_valid_o = rd_data_valid_q;

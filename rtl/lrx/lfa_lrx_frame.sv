@@ -99,10 +99,23 @@ module lfa_lrx_frame
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rx_valid_i && ready_q && link_up_i) begin
-      word_q <= rx_data_i;
-    end
+  // Port word register
+  logic [LINK_W-1:0] word_d;
+  logic word_en;
+  logic word_clk;
+
+  assign word_en = (rx_valid_i && ready_q && link_up_i) || !rst_ni;
+  assign word_d  = (rx_valid_i && ready_q && link_up_i) ? rx_data_i : word_q;
+
+  lfa_clk_gate u_word_gate (
+      .clk_i    (clk_i),
+      .en_i     (word_en),
+      .test_en_i(1'b0),
+      .gclk_o   (word_clk)
+  );
+
+  always_ff @(posedge word_clk) begin
+    word_q <= word_d;
   end
 
   // Header candidate: the previous word and the low half of this one
@@ -310,24 +323,66 @@ module lfa_lrx_frame
   end
 
   // Datapath registers, no reset needed
-  always_ff @(posedge clk_i) begin
+  logic [LINK_W-1:0] prev_d;
+  logic [31:0] prev_crc_d;
+  logic [31:0] crc_d;
+  logic [WORDS_PER_ROW-1:0][LINK_W-1:0] row_d;
+  ctype_e ctype_d;
+  class_t class_d;
+  logic [COST_W-1:0] cost_d;
+  lrx_desc_t desc_d;
+  logic [NUM_CLASSES-1:0][LCNT_W-1:0] count_d;
+  logic path_en;
+  logic path_clk;
+
+  always_comb begin
+    prev_d = prev_q;
+    prev_crc_d = prev_crc_q;
+    crc_d = crc_q;
+    row_d = row_q;
+    ctype_d = ctype_q;
+    class_d = class_q;
+    cost_d = cost_q;
+    desc_d = desc_q;
+    count_d = count_q;
     if (word_valid_q && !abandon_q) begin
-      prev_q <= word_q;
+      prev_d = word_q;
       if (state_q == FR_BODY) begin
-        crc_q <= crc_chain;
-        row_q[slot_q] <= payload_word;
+        crc_d = crc_chain;
+        row_d[slot_q] = payload_word;
       end else begin
-        prev_crc_q <= crc_single;
+        prev_crc_d = crc_single;
       end
       if (state_q == FR_HDR1 && hdr_good) begin
-        crc_q   <= crc_chain;
-        ctype_q <= hdr_data.ctype;
-        class_q <= hdr_class;
-        cost_q  <= hdr_cost;
-        desc_q  <= hdr_desc;
-        count_q <= hdr_link.count;
+        crc_d   = crc_chain;
+        ctype_d = hdr_data.ctype;
+        class_d = hdr_class;
+        cost_d  = hdr_cost;
+        desc_d  = hdr_desc;
+        count_d = hdr_link.count;
       end
     end
+  end
+
+  assign path_en = (word_valid_q && !abandon_q) || !rst_ni;
+
+  lfa_clk_gate u_path_gate (
+      .clk_i    (clk_i),
+      .en_i     (path_en),
+      .test_en_i(1'b0),
+      .gclk_o   (path_clk)
+  );
+
+  always_ff @(posedge path_clk) begin
+    prev_q <= prev_d;
+    prev_crc_q <= prev_crc_d;
+    crc_q <= crc_d;
+    row_q <= row_d;
+    ctype_q <= ctype_d;
+    class_q <= class_d;
+    cost_q <= cost_d;
+    desc_q <= desc_d;
+    count_q <= count_d;
   end
 
   // Commit, one cycle after the last word
@@ -376,6 +431,11 @@ module lfa_lrx_frame
   `LFA_ASSERT(a_push_fits,
               !push_o || (ctype_q != CT_DATA) || ((wptr_q - commit_ptr_q) <= ring_free_i), clk_i,
               rst_ni)
+  `LFA_ASSERT(a_word_gate, !word_en |-> word_d == word_q, clk_i, rst_ni)
+  `LFA_ASSERT(
+      a_path_gate,
+      !path_en |-> {prev_d, prev_crc_d, crc_d, row_d, ctype_d, class_d, cost_d, desc_d, count_d} == {prev_q, prev_crc_q, crc_q, row_q, ctype_q, class_q, cost_q, desc_q, count_q},
+      clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_ready_known, rx_ready_o, clk_i, rst_ni)
   `LFA_COVER(c_hunt_lock, hunting_q && word_valid_q && state_q == FR_HDR1 && hdr_good, clk_i,
              rst_ni)

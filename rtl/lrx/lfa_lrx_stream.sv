@@ -137,13 +137,26 @@ module lfa_lrx_stream
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      pending_cell_q <= cell_q;
-    end
-    if (pick) begin
-      cell_q <= pick_desc.hdr;
-    end
+  // Cell header registers
+  rx_cell_t cell_d;
+  rx_cell_t pending_cell_d;
+  logic cell_en;
+  logic cell_clk;
+
+  assign cell_d = pick ? pick_desc.hdr : cell_q;
+  assign pending_cell_d = issue ? cell_q : pending_cell_q;
+  assign cell_en = pick || issue || !rst_ni;
+
+  lfa_clk_gate u_cell_gate (
+      .clk_i    (clk_i),
+      .en_i     (cell_en),
+      .test_en_i(1'b0),
+      .gclk_o   (cell_clk)
+  );
+
+  always_ff @(posedge cell_clk) begin
+    cell_q <= cell_d;
+    pending_cell_q <= pending_cell_d;
   end
 
   // Bytes past the length are zeroed on the last beat
@@ -183,10 +196,29 @@ module lfa_lrx_stream
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Output FIFO entries
+  out_beat_t [OUT_DEPTH-1:0] out_d;
+  logic out_en;
+  logic out_clk;
+
+  always_comb begin
+    out_d = out_q;
     if (pending_q) begin
-      out_q[out_wr_q] <= arrive;
+      out_d[out_wr_q] = arrive;
     end
+  end
+
+  assign out_en = pending_q || !rst_ni;
+
+  lfa_clk_gate u_out_gate (
+      .clk_i    (clk_i),
+      .en_i     (out_en),
+      .test_en_i(1'b0),
+      .gclk_o   (out_clk)
+  );
+
+  always_ff @(posedge out_clk) begin
+    out_q <= out_d;
   end
 
   assign valid_o = out_count_q != '0;
@@ -203,6 +235,9 @@ module lfa_lrx_stream
   `LFA_ASSERT(a_beat_in_cell, !active_q || (beat_q <= cell_q.len_m1[LEN_W-1:BEAT_SHIFT]), clk_i,
               rst_ni)
   `LFA_ASSERT_KNOWN(a_out_known, valid_o ? {sop_o, eop_o, hdr_o, data_o} : '0, clk_i, rst_ni)
+  `LFA_ASSERT(a_cell_gate, !cell_en |-> (cell_d == cell_q) && (pending_cell_d == pending_cell_q),
+              clk_i, rst_ni)
+  `LFA_ASSERT(a_out_gate, !out_en |-> out_d == out_q, clk_i, rst_ni)
   `LFA_COVER(c_back_to_back, issue && last_beat && pick, clk_i, rst_ni)
   `LFA_COVER(c_stalled, valid_o && !ready_i, clk_i, rst_ni)
 

@@ -44,7 +44,7 @@ module lfa_ltx_frame
   logic [31:0] crc_base;
   logic [31:0] crc64;
   logic [31:0] crc32;
-  logic [LINK_W-1:0] out_q[OUT_DEPTH];
+  logic [OUT_DEPTH-1:0][LINK_W-1:0] out_q;
   logic [OUT_PTR_W-1:0] out_head_q;
   logic [OUT_PTR_W-1:0] out_tail_q;
   logic [OUT_CNT_W-1:0] out_count_q;
@@ -69,12 +69,34 @@ module lfa_ltx_frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-      s1_req_q   <= '0;
     end else begin
       s1_valid_q <= req_valid_i && link_up_i;
-      if (req_valid_i) begin
-        s1_req_q <= req_i;
-      end
+    end
+  end
+
+  // Word path clock
+  word_req_t s1_req_d;
+  logic [31:0] carry_d;
+  logic [31:0] crc_d;
+  logic word_en;
+  logic word_clk;
+
+  assign word_en = req_valid_i || s1_valid_q || !rst_ni;
+
+  lfa_clk_gate u_word_gate (
+      .clk_i    (clk_i),
+      .en_i     (word_en),
+      .test_en_i(1'b0),
+      .gclk_o   (word_clk)
+  );
+
+  assign s1_req_d = req_valid_i ? req_i : s1_req_q;
+
+  always_ff @(posedge word_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_req_q <= '0;
+    end else begin
+      s1_req_q <= s1_req_d;
     end
   end
 
@@ -100,15 +122,16 @@ module lfa_ltx_frame
   assign word_hi = s1_req_q.last ? ~crc32 : payload_masked[31:0];
   assign word    = s1_req_q.word0 ? s1_req_q.hdr : {word_hi, word_lo};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  assign carry_d = (s1_valid_q && s1_req_q.read) ? payload_masked[63:32] : carry_q;
+  assign crc_d   = s1_valid_q ? crc64 : crc_q;
+
+  always_ff @(posedge word_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       carry_q <= '0;
       crc_q   <= CRC32_INIT;
-    end else if (s1_valid_q) begin
-      if (s1_req_q.read) begin
-        carry_q <= payload_masked[63:32];
-      end
-      crc_q <= crc64;
+    end else begin
+      carry_q <= carry_d;
+      crc_q   <= crc_d;
     end
   end
 
@@ -137,10 +160,18 @@ module lfa_ltx_frame
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Output words share the word path clock, as push implies s1_valid_q
+  logic [OUT_DEPTH-1:0][LINK_W-1:0] out_d;
+
+  always_comb begin
+    out_d = out_q;
     if (push) begin
-      out_q[out_tail_q] <= word;
+      out_d[out_tail_q] = word;
     end
+  end
+
+  always_ff @(posedge word_clk) begin
+    out_q <= out_d;
   end
 
   assign tx_valid_o = out_count_q != '0;
@@ -152,6 +183,10 @@ module lfa_ltx_frame
   `LFA_ASSERT(a_out_no_overflow, !(push && !pop && out_count_q == OUT_CNT_W'(OUT_DEPTH)), clk_i,
               rst_ni)
   `LFA_ASSERT(a_req_has_space, !req_valid_i || space_o, clk_i, rst_ni)
+  `LFA_ASSERT(
+      a_word_gate,
+      !word_en |-> (s1_req_d == s1_req_q) && (carry_d == carry_q) && (crc_d == crc_q) && (out_d == out_q),
+      clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_tx_valid_known, tx_valid_o, clk_i, rst_ni)
   `LFA_ASSERT(a_tx_data_known, !tx_valid_o || !$isunknown(tx_data_o), clk_i, rst_ni)
 

@@ -107,7 +107,7 @@ module lfa_ltx_link
   logic alloc_valid_q;
   logic limit_dropped_q;
 
-  commit_t queue_q[LINK_QUEUE];
+  commit_t [LINK_QUEUE-1:0] queue_q;
   logic [LINK_QUEUE-1:0] kill_q;
   logic [QUEUE_PTR_W-1:0] queue_head_q;
   logic [QUEUE_PTR_W-1:0] queue_tail_q;
@@ -479,10 +479,30 @@ module lfa_ltx_link
     end
   end
 
-  always_ff @(posedge gclk) begin
-    if (commit_i) begin
-      queue_q[queue_tail_q] <= commit_entry_i;
+  // Queue entries. This gate runs from the root clock, so it also checks that
+  // the parked link clock is running, like the rest of the queue.
+  commit_t [LINK_QUEUE-1:0] queue_d;
+  logic queue_en;
+  logic queue_clk;
+
+  always_comb begin
+    queue_d = queue_q;
+    if (commit_i && gate_en) begin
+      queue_d[queue_tail_q] = commit_entry_i;
     end
+  end
+
+  assign queue_en = (commit_i && gate_en) || !rst_ni;
+
+  lfa_clk_gate u_queue_gate (
+      .clk_i    (clk_i),
+      .en_i     (queue_en),
+      .test_en_i(1'b0),
+      .gclk_o   (queue_clk)
+  );
+
+  always_ff @(posedge queue_clk) begin
+    queue_q <= queue_d;
   end
 
   assign queue_room_o = queue_count_q < QUEUE_CNT_W'(LINK_QUEUE);
@@ -702,6 +722,7 @@ module lfa_ltx_link
       a_gate_open_when_busy,
       gate_en || !(clear || commit_i || wr_valid_i || msg_credit || start != START_NONE || head_valid || tx_valid_o),
       clk_i, rst_ni)
+  `LFA_ASSERT(a_queue_gate, !queue_en |-> queue_d == queue_q, clk_i, rst_ni)
   `LFA_ASSERT(a_parked_link_idle, !parked_o || (!head_valid && !usable_o), clk_i, rst_ni)
   `LFA_ASSERT(a_no_data_while_quiet,
               !(quiet && (start == START_QUEUE || start == START_CREDIT || start == START_SYNC)),

@@ -30,7 +30,7 @@ module lfa_ltx_stream
     output logic   [    HOST_W-1:0] wr_data_o
 );
 
-  job_t jobs_q[JOB_DEPTH];
+  job_t [JOB_DEPTH-1:0] jobs_q;
   logic [JOB_PTR_W-1:0] head_q;
   logic [JOB_PTR_W-1:0] tail_q;
   logic [JOB_CNT_W-1:0] count_q;
@@ -74,10 +74,29 @@ module lfa_ltx_stream
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Job entries
+  job_t [JOB_DEPTH-1:0] jobs_d;
+  logic jobs_en;
+  logic jobs_clk;
+
+  always_comb begin
+    jobs_d = jobs_q;
     if (push_i) begin
-      jobs_q[tail_q] <= job_i;
+      jobs_d[tail_q] = job_i;
     end
+  end
+
+  assign jobs_en = push_i || !rst_ni;
+
+  lfa_clk_gate u_jobs_gate (
+      .clk_i    (clk_i),
+      .en_i     (jobs_en),
+      .test_en_i(1'b0),
+      .gclk_o   (jobs_clk)
+  );
+
+  always_ff @(posedge jobs_clk) begin
+    jobs_q <= jobs_d;
   end
 
   assign load_o = load_q;
@@ -116,6 +135,7 @@ module lfa_ltx_stream
               rst_ni)
   `LFA_ASSERT(a_jobs_bound, count_q <= JOB_CNT_W'(JOB_BOUND), clk_i, rst_ni)
   `LFA_ASSERT(a_data_on_time, rd_data_valid_i == pend_valid_q[IBUF_DEQ_LAT-1], clk_i, rst_ni)
+  `LFA_ASSERT(a_jobs_gate, !jobs_en |-> jobs_d == jobs_q, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_rd_valid_known, rd_valid_o, clk_i, rst_ni)
 
 endmodule

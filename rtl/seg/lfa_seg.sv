@@ -338,10 +338,22 @@ module lfa_seg
   end
 
   // Data is not reset because it is only used under wr_valid_o
-  always_ff @(posedge clk_i) begin
-    if (write) begin
-      wr_data_o <= s_axis_tdata_i;
-    end
+  logic [HOST_W-1:0] wr_data_d;
+  logic data_en;
+  logic data_clk;
+
+  assign wr_data_d = write ? s_axis_tdata_i : wr_data_o;
+  assign data_en   = write || !rst_ni;
+
+  lfa_clk_gate u_data_gate (
+      .clk_i    (clk_i),
+      .en_i     (data_en),
+      .test_en_i(1'b0),
+      .gclk_o   (data_clk)
+  );
+
+  always_ff @(posedge data_clk) begin
+    wr_data_o <= wr_data_d;
   end
 
   assign free_take_o  = take;
@@ -431,5 +443,7 @@ module lfa_seg
   `LFA_COVER(ceiling_abort, evt_q.ceiling_abort, clk_i, rst_ni)
   `LFA_COVER(admit_drop, evt_q.admit_drop, clk_i, rst_ni)
   `LFA_COVER(fifo_three, fifo_count_q >= 3, clk_i, rst_ni)
+
+  `LFA_ASSERT(a_data_gate, !data_en |-> wr_data_d == wr_data_o, clk_i, rst_ni)
 
 endmodule
