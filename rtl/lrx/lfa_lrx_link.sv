@@ -233,87 +233,102 @@ module lfa_lrx_link
   end
 
   // Granule accounting per class
-  always_ff @(posedge gclk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      occ_q <= '0;
-      received_q <= '0;
-      returned_q <= '0;
-      return_add_q <= '0;
-      shortfall_q <= '0;
-    end else if (link_clear_i) begin
-      occ_q <= '0;
-      received_q <= '0;
-      returned_q <= '0;
-      return_add_q <= '0;
-      shortfall_q <= '0;
-    end else begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        logic [8:0] occ_add;
-        logic [8:0] occ_sub;
-        logic [5:0] ret_add;
-        logic [LCNT_W-1:0] rcv_add;
-        logic [LCNT_W-1:0] diff;
+  logic [NUM_CLASSES-1:0][8:0] occ_d;
+  logic [NUM_CLASSES-1:0][LCNT_W-1:0] received_d;
+  logic [NUM_CLASSES-1:0][LCNT_W-1:0] returned_d;
+  logic [NUM_CLASSES-1:0][5:0] return_add_d;
+  logic [NUM_CLASSES-1:0][LCNT_W-1:0] shortfall_d;
+  logic [NUM_CLASSES-1:0][LCNT_W-1:0] rx_limit_d;
+  logic count_en;
+  logic count_clk;
 
-        occ_add = '0;
-        occ_sub = '0;
-        ret_add = '0;
-        rcv_add = shortfall_q[cls];
-        if (account && account_class == class_t'(cls)) begin
-          rcv_add = LCNT_W'(account_cost);
-          if (account_buffered) begin
-            occ_add = 9'(account_cost);
-          end else begin
-            ret_add = 6'(account_cost);
-          end
-        end
-        if (release_counts && inflight_class_q == class_t'(cls)) begin
-          occ_sub = 9'(inflight_cost_q);
-          ret_add = ret_add + 6'(inflight_cost_q);
-        end
-        if (ctrl_pop && cls == int'(CTRL_CLASS)) begin
-          occ_sub = occ_sub + 9'd1;
-          ret_add = ret_add + 6'd1;
-        end
+  always_comb begin
+    logic [8:0] occ_add;
+    logic [8:0] occ_sub;
+    logic [5:0] ret_add;
+    logic [LCNT_W-1:0] rcv_add;
+    logic [LCNT_W-1:0] diff;
 
-        // Counters load only when they move, to keep idle enables low
-        if ((occ_add != '0) || (occ_sub != '0)) begin
-          occ_q[cls] <= occ_q[cls] + occ_add - occ_sub;
-        end
-        if (rcv_add != '0) begin
-          received_q[cls] <= received_q[cls] + rcv_add;
-        end
-        if ((ret_add != '0) || (return_add_q[cls] != '0)) begin
-          return_add_q[cls] <= ret_add;
-        end
-        if ((return_add_q[cls] != '0) || (shortfall_q[cls] != '0)) begin
-          returned_q[cls] <= returned_q[cls] + LCNT_W'(return_add_q[cls]) + shortfall_q[cls];
-        end
-
-        // LINK_SYNC: credit what the sender sent beyond what we accounted
-        diff = sync_count[cls] - received_q[cls];
-        if (sync || (shortfall_q[cls] != '0)) begin
-          shortfall_q[cls] <= (sync && !diff[LCNT_W-1]) ? diff : '0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      occ_add = '0;
+      occ_sub = '0;
+      ret_add = '0;
+      rcv_add = shortfall_q[cls];
+      if (account && account_class == class_t'(cls)) begin
+        rcv_add = LCNT_W'(account_cost);
+        if (account_buffered) begin
+          occ_add = 9'(account_cost);
+        end else begin
+          ret_add = 6'(account_cost);
         end
       end
+      if (release_counts && inflight_class_q == class_t'(cls)) begin
+        occ_sub = 9'(inflight_cost_q);
+        ret_add = ret_add + 6'(inflight_cost_q);
+      end
+      if (ctrl_pop && cls == int'(CTRL_CLASS)) begin
+        occ_sub = occ_sub + 9'd1;
+        ret_add = ret_add + 6'd1;
+      end
+
+      occ_d[cls] = occ_q[cls] + occ_add - occ_sub;
+      received_d[cls] = received_q[cls] + rcv_add;
+      return_add_d[cls] = ret_add;
+      returned_d[cls] = returned_q[cls] + LCNT_W'(return_add_q[cls]) + shortfall_q[cls];
+
+      // LINK_SYNC: credit what the sender sent beyond what we accounted
+      diff = sync_count[cls] - received_q[cls];
+      shortfall_d[cls] = (sync && !diff[LCNT_W-1]) ? diff : '0;
+
+      rx_limit_d[cls] = LCNT_W'(alloc_i[cls]) + returned_q[cls];
+    end
+
+    if (link_clear_i) begin
+      occ_d = '0;
+      received_d = '0;
+      returned_d = '0;
+      return_add_d = '0;
+      shortfall_d = '0;
     end
   end
 
-  always_ff @(posedge gclk or negedge rst_ni) begin
+  // The counters and the limit share one gate from the root clock, which also
+  // waits for the parked link clock. At idle it opens only for control cells.
+  assign count_en = (gate_en && (link_clear_i || account || release_counts || ctrl_pop || sync ||
+                                 (return_add_q != '0) || (shortfall_q != '0) ||
+                                 (limit_moves != '0))) || !rst_ni;
+
+  lfa_clk_gate u_count_gate (
+      .clk_i    (clk_i),
+      .en_i     (count_en),
+      .test_en_i(1'b0),
+      .gclk_o   (count_clk)
+  );
+
+  always_ff @(posedge count_clk or negedge rst_ni) begin
     if (!rst_ni) begin
+      occ_q <= '0;
+      received_q <= '0;
+      returned_q <= '0;
+      return_add_q <= '0;
+      shortfall_q <= '0;
       rx_limit_q <= '0;
     end else begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        logic [LCNT_W-1:0] limit;
-        limit = LCNT_W'(alloc_i[cls]) + returned_q[cls];
-        if (limit != rx_limit_q[cls]) begin
-          rx_limit_q[cls] <= limit;
-        end
-      end
+      occ_q <= occ_d;
+      received_q <= received_d;
+      returned_q <= returned_d;
+      return_add_q <= return_add_d;
+      shortfall_q <= shortfall_d;
+      rx_limit_q <= rx_limit_d;
     end
   end
 
   assign rx_limit_o = rx_limit_q;
 
+  `LFA_ASSERT(
+      a_count_gate,
+      gate_en && !count_en |-> (occ_d == occ_q) && (received_d == received_q) && (returned_d == returned_q) && (return_add_d == return_add_q) && (shortfall_d == shortfall_q) && (rx_limit_d == rx_limit_q),
+      clk_i, rst_ni)
   `LFA_ASSERT(a_gate_open_on_word, gate_en || !(rx_valid_i || link_clear_i || pop_i || rd_en_i),
               clk_i, rst_ni)
   `LFA_ASSERT(a_ring_not_overfilled, ring_used <= ring_ptr_t'(RING_ROWS), clk_i, rst_ni)

@@ -404,7 +404,67 @@ module lfa_ltx_link
     end
   end
 
-  always_ff @(posedge gclk or negedge rst_ni) begin
+  // Credit counters, clocked only when a count moves or the link is cleared
+  logic [NUM_CLASSES-1:0][LCNT_W-1:0] sent_d;
+  logic [NUM_CLASSES-1:0][LCNT_W-1:0] limit_d;
+  logic [NUM_CLASSES-1:0][LCNT_W-1:0] started_d;
+  logic [NUM_CLASSES-1:0][LCNT_W-1:0] adv_d;
+  logic [NUM_CLASSES-1:0][LCNT_W-1:0] alloc_d;
+  logic alloc_valid_d;
+  logic credit_en;
+  logic credit_clk;
+
+  always_comb begin
+    sent_d = sent_q;
+    limit_d = limit_q;
+    started_d = started_q;
+    adv_d = adv_q;
+    alloc_d = alloc_q;
+    alloc_valid_d = alloc_valid_q;
+    if (clear) begin
+      sent_d = '0;
+      limit_d = '0;
+      started_d = '0;
+      adv_d = '0;
+      alloc_d = '0;
+      alloc_valid_d = 1'b0;
+    end else begin
+      // The first LINK_CREDIT after a clear gives the allocation that a
+      // drained link has back
+      if (msg_credit && !alloc_valid_q) begin
+        alloc_d = link_msg_i.count;
+        alloc_valid_d = 1'b1;
+      end
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (commit_i && commit_entry_i.cls == class_t'(cls)) begin
+          sent_d[cls] = sent_q[cls] + LCNT_W'(commit_entry_i.cost);
+        end
+        if (start == START_QUEUE && head.cls == class_t'(cls)) begin
+          started_d[cls] = started_q[cls] + LCNT_W'(head.cost);
+        end
+        if (msg_credit) begin
+          limit_d[cls] = link_msg_i.count[cls];
+        end
+      end
+      if (start == START_CREDIT) begin
+        adv_d = rx_limit_i;
+      end
+    end
+  end
+
+  // The root clock feeds this gate, so it also waits for the parked link clock
+  assign credit_en = (gate_en && (clear || msg_credit || commit_i || start == START_QUEUE ||
+                                  start == START_CREDIT || room_next != room_q ||
+                                  any_credit_next != any_credit_q)) || !rst_ni;
+
+  lfa_clk_gate u_credit_gate (
+      .clk_i    (clk_i),
+      .en_i     (credit_en),
+      .test_en_i(1'b0),
+      .gclk_o   (credit_clk)
+  );
+
+  always_ff @(posedge credit_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       sent_q        <= '0;
       limit_q       <= '0;
@@ -414,39 +474,15 @@ module lfa_ltx_link
       adv_q         <= '0;
       alloc_q       <= '0;
       alloc_valid_q <= 1'b0;
-    end else if (clear) begin
-      sent_q        <= '0;
-      limit_q       <= '0;
-      room_q        <= '0;
-      any_credit_q  <= '0;
-      started_q     <= '0;
-      adv_q         <= '0;
-      alloc_q       <= '0;
-      alloc_valid_q <= 1'b0;
     end else begin
-      room_q       <= room_next;
-      any_credit_q <= any_credit_next;
-
-      // The first LINK_CREDIT after a clear gives the allocation that a
-      // drained link has back
-      if (msg_credit && !alloc_valid_q) begin
-        alloc_q       <= link_msg_i.count;
-        alloc_valid_q <= 1'b1;
-      end
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        if (commit_i && commit_entry_i.cls == class_t'(cls)) begin
-          sent_q[cls] <= sent_q[cls] + LCNT_W'(commit_entry_i.cost);
-        end
-        if (start == START_QUEUE && head.cls == class_t'(cls)) begin
-          started_q[cls] <= started_q[cls] + LCNT_W'(head.cost);
-        end
-        if (msg_credit) begin
-          limit_q[cls] <= link_msg_i.count[cls];
-        end
-      end
-      if (start == START_CREDIT) begin
-        adv_q <= rx_limit_i;
-      end
+      sent_q        <= sent_d;
+      limit_q       <= limit_d;
+      room_q        <= clear ? '0 : room_next;
+      any_credit_q  <= clear ? '0 : any_credit_next;
+      started_q     <= started_d;
+      adv_q         <= adv_d;
+      alloc_q       <= alloc_d;
+      alloc_valid_q <= alloc_valid_d;
     end
   end
 
@@ -721,6 +757,10 @@ module lfa_ltx_link
   `LFA_ASSERT(
       a_gate_open_when_busy,
       gate_en || !(clear || commit_i || wr_valid_i || msg_credit || start != START_NONE || head_valid || tx_valid_o),
+      clk_i, rst_ni)
+  `LFA_ASSERT(
+      a_credit_gate,
+      gate_en && !credit_en |-> (sent_d == sent_q) && (limit_d == limit_q) && (started_d == started_q) && (adv_d == adv_q) && (alloc_d == alloc_q) && (alloc_valid_d == alloc_valid_q) && (room_next == room_q) && (any_credit_next == any_credit_q),
       clk_i, rst_ni)
   `LFA_ASSERT(a_queue_gate, !queue_en |-> queue_d == queue_q, clk_i, rst_ni)
   `LFA_ASSERT(a_parked_link_idle, !parked_o || (!head_valid && !usable_o), clk_i, rst_ni)
