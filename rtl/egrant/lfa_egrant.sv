@@ -544,26 +544,47 @@ module lfa_egrant
   end
 
   // Context bitmaps
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic [NUM_CTX-1:0] hungry_d;
+  logic [NUM_CTX-1:0] sent_known_d;
+  logic map_en;
+  logic map_clk;
+
+  always_comb begin
+    hungry_d = hungry_q;
+    sent_known_d = sent_known_q;
+    if (commit_valid_q) begin
+      hungry_d[commit_ctx_q] = commit_hungry;
+    end
+
+    if (vs_update) begin
+      hungry_d[vs1_ctx] = vs_hungry;
+      sent_known_d[vs1_ctx] = 1'b1;
+    end
+
+    if (clear_valid) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        hungry_d[voq_of(clear_node, class_t'(c))] = 1'b0;
+        sent_known_d[voq_of(clear_node, class_t'(c))] = 1'b0;
+      end
+    end
+  end
+
+  assign map_en = commit_valid_q || vs_update || clear_valid || !rst_ni;
+
+  lfa_clk_gate u_map_gate (
+      .clk_i    (clk_i),
+      .en_i     (map_en),
+      .test_en_i(1'b0),
+      .gclk_o   (map_clk)
+  );
+
+  always_ff @(posedge map_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       hungry_q     <= '0;
       sent_known_q <= '0;
     end else begin
-      if (commit_valid_q) begin
-        hungry_q[commit_ctx_q] <= commit_hungry;
-      end
-
-      if (vs_update) begin
-        hungry_q[vs1_ctx]     <= vs_hungry;
-        sent_known_q[vs1_ctx] <= 1'b1;
-      end
-
-      if (clear_valid) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          hungry_q[voq_of(clear_node, class_t'(c))]     <= 1'b0;
-          sent_known_q[voq_of(clear_node, class_t'(c))] <= 1'b0;
-        end
-      end
+      hungry_q     <= hungry_d;
+      sent_known_q <= sent_known_d;
     end
   end
 
@@ -652,6 +673,8 @@ module lfa_egrant
 
   // Lint counts the disable-iff term of an assertion as a synchronous use of the reset
   // verilator lint_off SYNCASYNCNET
+  `LFA_ASSERT(a_map_gate, !map_en |-> (hungry_d == hungry_q) && (sent_known_d == sent_known_q),
+              clk_i, rst_ni)
   `LFA_ASSERT(a_eg_free_held, free_valid_q |-> free_held_before != '0, clk_i, rst_ni)
   `LFA_ASSERT(a_eg_commit_reason, commit_valid_q |-> commit_reason, clk_i, rst_ni)
   `LFA_ASSERT(a_eg_pick_live, (pick_valid && !take_inject) |-> node_live[voq_node(pick_ctx)],

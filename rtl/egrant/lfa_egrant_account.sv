@@ -149,35 +149,65 @@ module lfa_egrant_account
 
   assign commit_hungry_o = seq_lt({acct_edge_o, 2'b00}, commit_demand);
 
-  // Forwarding register and known bits
+  // Forwarding register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acct_wr_valid_q <= 1'b0;
       acct_wr_ctx_q   <= '0;
       acct_wr_edge_q  <= '0;
       acct_wr_held_q  <= '0;
-      grant_known_q   <= '0;
-      held3_q         <= '0;
     end else begin
       acct_wr_valid_q <= acct_we_o;
       if (acct_we_o) begin
-        acct_wr_ctx_q <= acct_ctx_o;
+        acct_wr_ctx_q  <= acct_ctx_o;
         acct_wr_edge_q <= acct_edge_o;
         acct_wr_held_q <= acct_held_o;
-        grant_known_q[acct_ctx_o] <= 1'b1;
       end
+    end
+  end
 
-      if (acct_we_o && voq_class(acct_ctx_o) == TOP) begin
-        held3_q[voq_node(acct_ctx_o)] <= (acct_held_o > held_t'(HELD3_MAX)) ?
-            STANDING_W'(HELD3_MAX) : STANDING_W'(acct_held_o);
-      end
+  // Known bits and class-3 chunks held, clocked on a write or a clear
+  logic [NUM_CTX-1:0] grant_known_d;
+  logic [NUM_NODES-1:0][STANDING_W-1:0] held3_d;
+  logic known_en;
+  logic known_clk;
 
-      if (clear_valid_i) begin
-        held3_q[clear_node_i] <= '0;
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          grant_known_q[voq_of(clear_node_i, class_t'(c))] <= 1'b0;
-        end
+  always_comb begin
+    grant_known_d = grant_known_q;
+    held3_d = held3_q;
+    if (acct_we_o) begin
+      grant_known_d[acct_ctx_o] = 1'b1;
+    end
+
+    if (acct_we_o && voq_class(acct_ctx_o) == TOP) begin
+      held3_d[voq_node(acct_ctx_o)] = (acct_held_o > held_t'(HELD3_MAX)) ? STANDING_W'(HELD3_MAX) :
+          STANDING_W'(acct_held_o);
+    end
+
+    if (clear_valid_i) begin
+      held3_d[clear_node_i] = '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        grant_known_d[voq_of(clear_node_i, class_t'(c))] = 1'b0;
       end
+    end
+  end
+
+  assign known_en = acct_we_o || clear_valid_i || !rst_ni;
+
+  lfa_clk_gate u_known_gate (
+      .clk_i    (clk_i),
+      .en_i     (known_en),
+      .test_en_i(1'b0),
+      .gclk_o   (known_clk)
+  );
+
+  always_ff @(posedge known_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_known_q <= '0;
+      held3_q       <= '0;
+    end else begin
+      grant_known_q <= grant_known_d;
+      held3_q       <= held3_d;
     end
   end
 
@@ -230,6 +260,8 @@ module lfa_egrant_account
 `endif
 
   // verilator lint_off SYNCASYNCNET
+  `LFA_ASSERT(a_known_gate, !known_en |-> (grant_known_d == grant_known_q) && (held3_d == held3_q),
+              clk_i, rst_ni)
   `LFA_ASSERT(a_acct_single, !(commit_valid_i && free_valid_i), clk_i, rst_ni)
   `LFA_ASSERT(a_acct_read, stage_valid |-> read_q && read_ctx_q == stage_ctx, clk_i, rst_ni)
   `LFA_ASSERT(a_acct_forward, stage_valid |-> record_match, clk_i, rst_ni)

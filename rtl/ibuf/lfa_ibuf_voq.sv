@@ -165,17 +165,17 @@ module lfa_ibuf_voq
   // An entry reads as an empty VOQ until its writer first writes it. The
   // dequeue bit covers the head record too, because D2 writes it one cycle after D1
   // and every read in between takes it from the forwarding path.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enq_known_q <= '0;
-      deq_known_q <= '0;
-    end else begin
-      if (e1_valid_q) begin
-        enq_known_q[e1_voq_q] <= 1'b1;
-      end
-      if (d1_valid_q) begin
-        deq_known_q[d1_voq_q] <= 1'b1;
-      end
+  logic       [    NUM_VOQ-1:0] enq_known_d;
+  logic       [    NUM_VOQ-1:0] deq_known_d;
+
+  always_comb begin
+    enq_known_d = enq_known_q;
+    deq_known_d = deq_known_q;
+    if (e1_valid_q) begin
+      enq_known_d[e1_voq_q] = 1'b1;
+    end
+    if (d1_valid_q) begin
+      deq_known_d[d1_voq_q] = 1'b1;
     end
   end
 
@@ -444,13 +444,30 @@ module lfa_ibuf_voq
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The four bitmaps share one gate that opens for any request or pipeline stage
+  logic map_en;
+  logic map_clk;
+
+  assign map_en = enq_valid_i || deq_valid_i || flush_fire || e1_valid_q || d1_valid_q || !rst_ni;
+
+  lfa_clk_gate u_map_gate (
+      .clk_i    (clk_i),
+      .en_i     (map_en),
+      .test_en_i(1'b0),
+      .gclk_o   (map_clk)
+  );
+
+  always_ff @(posedge map_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       nonempty_q <= '0;
       multi_q <= '0;
+      enq_known_q <= '0;
+      deq_known_q <= '0;
     end else begin
       nonempty_q <= nonempty_d;
       multi_q <= multi_d;
+      enq_known_q <= enq_known_d;
+      deq_known_q <= deq_known_d;
     end
   end
 
@@ -564,6 +581,10 @@ module lfa_ibuf_voq
   end
 
   // Assertions
+  `LFA_ASSERT(
+      a_map_gate,
+      !map_en |-> (nonempty_d == nonempty_q) && (multi_d == multi_q) && (enq_known_d == enq_known_q) && (deq_known_d == deq_known_q),
+      clk_i, rst_ni)
   `LFA_ASSERT_HANDSHAKE(flush, flush_valid_i, flush_ready_o, flush_voq_i, clk_i, rst_ni)
   `LFA_ASSERT(deq_nonempty, deq_valid_i |-> nonempty_q[deq_voq_i], clk_i, rst_ni)
   `LFA_ASSERT(deq_has_cell, d1_deq |-> d1_count != '0, clk_i, rst_ni)
