@@ -94,11 +94,138 @@ Every gate is also open during reset, so that the flops behind it are reset
 in simulation even when ``rst_ni`` never falls. The 24 bits of the park
 pipeline (sample, link counts, target and park requests) run ungated.
 
+Gating in the data path units
+-----------------------------
+
+The data path units gate their pipeline registers, FIFOs, bitmaps and
+counters in groups. Each group has one ``lfa_clk_gate`` whose enable is the
+condition under which any flop of the group can change, such as a valid in
+the stage before a pipeline register, an event for a counter, or a write
+strobe for a FIFO. Each enable is ORed with ``!rst_ni``, as in
+``lfa_pwr_csr``. The next value of every group is computed in
+combinational logic, and a concurrent assertion next to the gate checks that
+it equals the current value whenever the gate is closed. A gate that closes
+too early therefore fails any test that drives the unit.
+
+The bit counts below are for the large build and come from the flop count of
+``make power-idle``. A count given per link or per stream is repeated for
+each link or stream.
+
+``lfa_seg``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bits
+     - gate open when
+   * - cell memory write data (``wr_data_o``)
+     - 256
+     - a host beat is written
+
+``lfa_ibuf``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bits
+     - gate open when
+   * - read data of each stream
+     - 256 per stream
+     - the stream's read is two cycles from its grant (``rd_valid_q``)
+   * - ``nonempty_q``, ``multi_q``, ``enq_known_q`` and ``deq_known_q``
+     - 1,024
+     - an enqueue, dequeue or flush is requested, or the E1 or D1 stage is
+       valid
+
+``lfa_egrant``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bits
+     - gate open when
+   * - ``hungry_q`` and ``sent_known_q``
+     - 512
+     - the commit stage is valid, a VOQ_STATE updates a context, or a peer is
+       cleared
+   * - ``grant_known_q`` and the class-3 chunks held per node
+     - 448
+     - the account table is written or a peer is cleared
+   * - answer time of each peer (``ack_time_q``)
+     - 1,280
+     - a repeated RESTART is answered, or a restart of an enabled peer ends
+
+``lfa_ltx``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bits
+     - gate open when
+   * - request stage, carry, CRC and output words of the frame
+     - 398 per link
+     - a word is requested or the request stage is valid
+   * - commit queue entries
+     - 244 per link
+     - a cell is committed to the link
+   * - link credit counters, room and allocation
+     - 345 per link
+     - a LINK_CREDIT arrives, a cell is committed or started, LINK_CREDIT is
+       sent, the room changes, or the link is cleared
+   * - rest of the link (sequencer, park state)
+     - 101 per link
+     - the link is not parked, or it is finishing a park handshake
+   * - job entries of each read stream
+     - 704 per stream
+     - a job is pushed
+
+``lfa_lrx``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bits
+     - gate open when
+   * - port word
+     - 64 per link
+     - a word is accepted from the gasket
+   * - previous word, CRCs, payload row and header of the cell
+     - 520 per link
+     - a registered word is valid and the link is up
+   * - granule accounting and receive limits
+     - 316 per link
+     - a cell is accounted or released, a control cell is popped, a
+       LINK_SYNC arrives, a return or shortfall is pending, or a limit moves
+   * - rest of the link (ring pointers, descriptor FIFO)
+     - 215 per link
+     - the link is not parked, a word arrives, or the link is busy
+   * - output FIFO of each write stream
+     - 1,180 per stream
+     - read data arrives from a link buffer
+   * - cell headers of each write stream
+     - 74 per stream
+     - a cell is picked or a row is read
+
+Every gate in these units takes the free-running clock. The gates inside a
+link (frame, commit queue, credit counters and granule accounting) also AND
+in the enable of the parked-link gate of that link, so that no gate is fed
+by the output of another gate and each monitor counts against the whole
+window.
+
+A few counters must run at idle and stay ungated: the time base of the
+restart sequencer of ``lfa_egrant`` (``now_q``, which times the guard and
+resync periods) and the ``LINK_SYNC`` and ``LINK_INIT`` repeat timers of
+``lfa_ltx``.
+
 Results
 -------
 
-The figures below were measured with ``make power-idle`` on the design as it
-stands, with gating only in ``lfa_pwr_csr``.
+The figures below were measured with ``make power-idle``.
 
 .. list-table::
    :header-rows: 1
@@ -108,14 +235,14 @@ stands, with gating only in ``lfa_pwr_csr``.
      - measured
    * - flop bits with a running clock per idle cycle, large build
      - under 5%
-     - 98.2% (128,647 of 130,954 bits)
+     - 46.77% (22,128 of 47,312 bits)
    * - flop bits behind clock gates
      -
-     - 2,339 behind 58 gates, all in ``lfa_pwr_csr``
+     - 27,911 behind 135 gates
 
-The target is missed because no unit other than ``lfa_pwr_csr`` gates its
-flops yet, and it is listed as a known issue. The flop bits per unit, and
-how many of them run every idle cycle, were:
+The target is missed, and it stays in the known-issues list. The flop bits
+per unit, how many of them run ungated, and how many see an open clock in an
+average idle cycle, were:
 
 .. list-table::
    :header-rows: 1
@@ -123,46 +250,52 @@ how many of them run every idle cycle, were:
    * - unit
      - flop bits
      - ungated
+     - enabled per cycle
      - largest ungated groups (bits)
-   * - ``lfa_ltx``
-     - 45,236
-     - 45,236
-     - transmit buffers and frame rows of each link (256 per read port)
-   * - ``lfa_icred``
-     - 22,568
-     - 22,568
-     - ``seq_q`` 4,096, ``ldem_q`` 4,096, ``gedge_q`` 3,584, ``stamp_q``
-       3,328, ``icnt_q`` 2,816
    * - ``lfa_rob``
-     - 21,342
-     - 21,342
-     - ``e_q`` 4,096, ``ev_q`` 4,096, ``ct_chunk_q``, ``head_q`` and
-       ``tail_q`` 1,792 each
+     - 8,612
+     - 8,612
+     - 8,612
+     - ``ct_chunk_q`` 1,792, ``state_q`` 1,536, ``u_out.fifo_q`` 1,196
+   * - ``lfa_icred``
+     - 6,650
+     - 6,650
+     - 6,650
+     - ``u_dest.gstamp_q`` 1,344, ``u_pick.avail_q`` 512, ``u_pick.cred_q`` 512
    * - ``lfa_egrant``
-     - 15,398
-     - 15,398
-     - ``demand_q`` 4,096, ``grant_edge_q`` 3,584, ``held_q`` 2,048,
-       ``cap_q`` 1,280, ``ack_time_q`` 1,280
-   * - ``lfa_ibuf``
-     - 11,745
-     - 11,745
-     - VOQ ``count_q`` 2,816, ``head_q``, ``head_next_q`` and ``tail_q``
-       2,560 each, read data 512
+     - 4,279
+     - 2,039
+     - 2,039
+     - ``u_queue.ctx_q`` 256, ``u_restart.epoch_q`` 128, ``u_restart.req_epoch_q`` 128
    * - ``lfa_lrx``
-     - 11,573
-     - 11,573
-     - stream output registers 1,180 per stream, frame rows 256 per link
+     - 11,597
+     - 169
+     - 1,972
+     - ``u_vs.body_q`` 59, ``u_grant.body_q`` 26, ``g_stream[0].u_stream.row_q`` 6
+   * - ``lfa_ltx``
+     - 10,988
+     - 876
+     - 1,768
+     - ``u_dispatch.commit_entry_q`` 122, ``u_dispatch.ahead_q`` 64, ``init_count_q`` 20
+   * - ``lfa_ibuf``
+     - 2,094
+     - 558
+     - 558
+     - ``u_free.pf_q`` 80, ``u_free.stage_q`` 80, ``occ_q`` 44
    * - ``lfa_seg``
      - 727
-     - 727
-     - write data 256, descriptor FIFO 168
+     - 471
+     - 471
+     - ``fifo_desc_q`` 168, ``fifo_voq_q`` 64, ``pkt_beats_q`` 48
    * - ``lfa_pwr_csr``
      - 2,363
      - 24
-     - park pipeline (see above)
+     - 56
+     - ``u_park.park_req_q`` 8, ``u_load.links_down_q`` 4, ``u_load.links_up_q`` 4
 
-Most of the per-context tables in this list are due to move into register
-files, which takes them out of the flop count. In an idle window the gates
-of ``lfa_pwr_csr`` pass 56 bits a cycle on average, of which 32 are the load
-accumulator, because the link maintenance cells (``LINK_SYNC`` and
-``LINK_CREDIT``) keep the load average above zero.
+The per-context bitmaps and tables of ``lfa_icred`` and ``lfa_rob`` are not
+gated yet and make up most of what is left. In the other units the gates
+are closed in almost every idle cycle. The parked-link gates of ``lfa_ltx``
+and ``lfa_lrx`` stay open, because the window is measured with every link
+unparked, and the periodic ``LINK_SYNC`` and ``LINK_CREDIT`` cells open the
+frame and counter gates of each link for a few cycles now and then.

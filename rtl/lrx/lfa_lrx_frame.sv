@@ -13,6 +13,8 @@ module lfa_lrx_frame
   import lfa_lrx_pkg::*;
 (
     input  logic                                    clk_i,
+    input  logic                                    free_clk_i,
+    input  logic                                    clk_en_i,
     input  logic                                    rst_ni,
     input  logic                                    enable_i,
     input  node_t                                   node_id_i,
@@ -99,16 +101,17 @@ module lfa_lrx_frame
     end
   end
 
-  // Port word register
+  // Port word register. The gates here take the free-running clock and the
+  // link clock enable, so that no clock gate is fed by another one.
   logic [LINK_W-1:0] word_d;
   logic word_en;
   logic word_clk;
 
-  assign word_en = (rx_valid_i && ready_q && link_up_i) || !rst_ni;
+  assign word_en = (clk_en_i && rx_valid_i && ready_q && link_up_i) || !rst_ni;
   assign word_d  = (rx_valid_i && ready_q && link_up_i) ? rx_data_i : word_q;
 
   lfa_clk_gate u_word_gate (
-      .clk_i    (clk_i),
+      .clk_i    (free_clk_i),
       .en_i     (word_en),
       .test_en_i(1'b0),
       .gclk_o   (word_clk)
@@ -364,10 +367,10 @@ module lfa_lrx_frame
     end
   end
 
-  assign path_en = (word_valid_q && !abandon_q) || !rst_ni;
+  assign path_en = (clk_en_i && word_valid_q && !abandon_q) || !rst_ni;
 
   lfa_clk_gate u_path_gate (
-      .clk_i    (clk_i),
+      .clk_i    (free_clk_i),
       .en_i     (path_en),
       .test_en_i(1'b0),
       .gclk_o   (path_clk)

@@ -120,6 +120,8 @@ module lfa_lrx_link
 
   lfa_lrx_frame u_frame (
       .clk_i             (gclk),
+      .free_clk_i        (clk_i),
+      .clk_en_i          (gate_en),
       .rst_ni            (rst_ni),
       .enable_i          (enable_i),
       .node_id_i         (node_id_i),

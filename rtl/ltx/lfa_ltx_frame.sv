@@ -12,6 +12,8 @@ module lfa_ltx_frame
   import lfa_ltx_pkg::*;
 (
     input  logic                   clk_i,
+    input  logic                   free_clk_i,
+    input  logic                   clk_en_i,
     input  logic                   rst_ni,
     input  logic                   link_up_i,
     // word requests
@@ -74,17 +76,18 @@ module lfa_ltx_frame
     end
   end
 
-  // Word path clock
+  // Word path clock, from the free-running clock and the link clock enable so
+  // that no clock gate is fed by another one
   word_req_t s1_req_d;
   logic [31:0] carry_d;
   logic [31:0] crc_d;
   logic word_en;
   logic word_clk;
 
-  assign word_en = req_valid_i || s1_valid_q || !rst_ni;
+  assign word_en = (clk_en_i && (req_valid_i || s1_valid_q)) || !rst_ni;
 
   lfa_clk_gate u_word_gate (
-      .clk_i    (clk_i),
+      .clk_i    (free_clk_i),
       .en_i     (word_en),
       .test_en_i(1'b0),
       .gclk_o   (word_clk)

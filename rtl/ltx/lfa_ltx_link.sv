@@ -705,6 +705,8 @@ module lfa_ltx_link
 
   lfa_ltx_frame u_frame (
       .clk_i      (gclk),
+      .free_clk_i (clk_i),
+      .clk_en_i   (gate_en),
       .rst_ni     (rst_ni),
       .link_up_i  (link_up_i),
       .req_valid_i(emit),
