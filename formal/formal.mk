@@ -14,6 +14,7 @@ FORMAL_SIM_SEEDS ?= 1 2 3
 FORMAL_TASKS := \
   lfa_rob:core \
   lfa_egrant:core \
+  lfa_egrant:space \
   lfa_rob:egress
 
 FORMAL_SIM_SRC := \
@@ -21,21 +22,32 @@ FORMAL_SIM_SRC := \
   rtl/rob/lfa_rob_pkg.sv \
   rtl/common/lfa_ram_1r1w.sv \
   rtl/common/lfa_ram_sp.sv \
+  rtl/common/lfa_clk_gate.sv \
   $(filter-out rtl/rob/lfa_rob_pkg.sv,$(wildcard rtl/rob/lfa_rob_*.sv)) \
   rtl/rob/lfa_rob.sv \
   $(wildcard rtl/egrant/lfa_egrant_*.sv) \
   rtl/egrant/lfa_egrant.sv \
   formal/lfa_rob_props.sv \
   formal/lfa_egrant_props.sv \
+  formal/lfa_rob_out_props.sv \
+  formal/lfa_gate_props.sv \
   formal/lfa_rob_bind.sv \
   formal/lfa_egrant_bind.sv \
   formal/lfa_formal_tb.sv
 
 .PHONY: formal formal-one formal-sim
 
-# Only a PASS status counts, so FAIL, ERROR, UNKNOWN, TIMEOUT and a task that never ran all fail
+# The proofs replace each clock gate by a wire, which is sound only while every gate of
+# rob and egrant has a bound lfa_gate_props checker, so a gate without one fails here.
+# Only a PASS status counts, so FAIL, ERROR, UNKNOWN, TIMEOUT and a task that never ran all fail.
 formal:
 	@mkdir -p $(FORMAL_DIR)
+	@gates=$$(cat rtl/rob/*.sv rtl/egrant/*.sv | grep -c '^ *lfa_clk_gate\b'); \
+	checks=$$(cat formal/lfa_rob_bind.sv formal/lfa_egrant_bind.sv | grep -c 'lfa_gate_props'); \
+	if [ "$$gates" -ne "$$checks" ]; then \
+	  echo "formal: $$gates clock gates in rob and egrant, $$checks gate checkers bound"; \
+	  echo "formal: FAILED"; exit 1; \
+	fi
 	@printf '%s\n' $(FORMAL_TASKS) | xargs -P $(FORMAL_JOBS) -I{} \
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-one FORMAL_RUN={}; \
 	fail=0; \
@@ -51,6 +63,7 @@ formal:
 formal-one:
 	@file=$${FORMAL_RUN%%:*}; task=$${FORMAL_RUN#*:}; \
 	dir=$(FORMAL_DIR)/$${file}_$$task; \
+	rm -rf $$dir $$dir.log; \
 	cd formal && nice -n 10 $(SBY) -f -d $$dir $$file.sby $$task > $$dir.log 2>&1; \
 	echo "formal: $(FORMAL_RUN) finished with $$?"
 

@@ -1,23 +1,31 @@
 [tasks]
 core
+space
 
 [options]
 core: mode bmc
 core: depth 20
+space: mode prove
+space: depth 6
 timeout 300
 
 [engines]
 core: smtbmc yices
+space: smtbmc yices
 
 [script]
-read_slang -D LFA_TINY -D SYNTHESIS -D FORMAL -I . --top lfa_egrant lfa_pkg.sv lfa_ram_1r1w.sv lfa_egrant_account.sv lfa_egrant_cap.sv lfa_egrant_owner.sv lfa_egrant_pacer.sv lfa_egrant_pool.sv lfa_egrant_queue.sv lfa_egrant_restart.sv lfa_egrant_rr.sv lfa_egrant_vs.sv lfa_egrant.sv lfa_egrant_props.sv lfa_egrant_bind.sv
+read_slang -D LFA_TINY -D SYNTHESIS -D FORMAL -I . --top lfa_egrant lfa_pkg.sv lfa_ram_1r1w.sv lfa_clk_gate_abstract.sv lfa_gate_props.sv lfa_egrant_account.sv lfa_egrant_cap.sv lfa_egrant_owner.sv lfa_egrant_pacer.sv lfa_egrant_pool.sv lfa_egrant_queue.sv lfa_egrant_restart.sv lfa_egrant_rr.sv lfa_egrant_vs.sv lfa_egrant.sv lfa_egrant_props.sv lfa_egrant_bind.sv
 prep -top lfa_egrant
+space: chformal -assert -remove lfa_egrant/c:*p_eg_* lfa_egrant/c:*p_eg_space_* lfa_egrant/c:*p_eg_alloc_free_chunk %u lfa_egrant/c:*p_eg_outstanding %u %d
+core: chformal -assert -remove lfa_egrant/c:*p_eg_space_*
 
 [files]
 ../rtl/include/lfa_assert.svh
 lfa_formal.svh
 ../rtl/pkg/lfa_pkg.sv
 ../rtl/common/lfa_ram_1r1w.sv
+lfa_clk_gate_abstract.sv
+lfa_gate_props.sv
 ../rtl/egrant/lfa_egrant_account.sv
 ../rtl/egrant/lfa_egrant_cap.sv
 ../rtl/egrant/lfa_egrant_owner.sv

@@ -39,7 +39,9 @@ module lfa_egrant_props
     input logic         [  NUM_NODES-1:0] top_req,
     input logic                           top_valid,
     input logic                           owner_valid,
-    input logic                           take_inject
+    input logic                           take_inject,
+    input logic                           free_valid_q,
+    input chunk_free_t                    free_q
 );
 
   localparam int unsigned COUNT_W = PCHUNK_CNT_W + 1;
@@ -276,6 +278,52 @@ module lfa_egrant_props
   // reorder space
   `LFA_PROVE(p_eg_alloc_free_chunk, !alloc_valid_o || !owned_q[alloc_o.pchunk])
   `LFA_PROVE(p_eg_outstanding, outstanding_q <= count_t'(ROB_CHUNKS))
+
+  // Reorder space, inductive form. Every chunk is in exactly one place: placed in rob,
+  // on its way in (alloc_o) or out (free_q), or in the free list, which holds the
+  // never-used chunks from fresh_q up, its buffer, the read in flight and the list RAM.
+  // The counts of the free list are tied to the chunk count and its flags.
+  `LFA_PROVE(
+      p_eg_space_total,
+      32'(outstanding_q) + 32'(u_pool.count_q) + 32'(alloc_valid_o) + 32'(free_valid_q) == ROB_CHUNKS)
+  `LFA_PROVE(p_eg_space_owned, 32'($countones(owned_q)) == 32'(outstanding_q))
+  `LFA_PROVE(p_eg_space_take, !commit_valid_q || u_pool.count_q != '0)
+  `LFA_PROVE(p_eg_space_one, !u_pool.one_q || 32'(u_pool.count_q) >= 1)
+  `LFA_PROVE(p_eg_space_two, !u_pool.two_q || 32'(u_pool.count_q) >= 2)
+  `LFA_PROVE(
+      p_eg_space_list,
+      32'(u_pool.count_q) == ROB_CHUNKS - 32'(u_pool.fresh_q) + 32'(u_pool.buf_count_q) + 32'(u_pool.read_q) + 32'(u_pool.ram_count_q))
+  `LFA_PROVE(p_eg_space_fresh, 32'(u_pool.fresh_q) <= ROB_CHUNKS)
+  `LFA_PROVE(p_eg_space_buffer, u_pool.buf_count_q <= 2'd2)
+  `LFA_PROVE(p_eg_space_read, !u_pool.read_q || u_pool.buf_count_q != '0)
+  `LFA_PROVE(p_eg_space_ahead,
+             u_pool.ram_count_q == '0 || 32'(u_pool.buf_count_q) + 32'(u_pool.read_q) >= 2)
+  `LFA_PROVE(p_eg_space_ring, u_pool.tail_q == u_pool.head_q + PCHUNK_W'(u_pool.ram_count_q))
+
+  // The list RAM is read by name, which is possible where it is held in flops
+  if (ROB_CHUNKS < 32) begin : g_space_chunks
+    for (genvar p = 0; p < ROB_CHUNKS; p++) begin : g_chunk
+      int unsigned places;
+
+      always_comb begin
+        places = 32'(owned_q[p]);
+        places += 32'(alloc_valid_o && alloc_o.pchunk == pchunk_t'(p));
+        places += 32'(free_valid_q && free_q.pchunk == pchunk_t'(p));
+        places += 32'(32'(p) >= 32'(u_pool.fresh_q));
+        for (int b = 0; b < 2; b++) begin
+          places += 32'(32'(b) < 32'(u_pool.buf_count_q) && u_pool.buf_q[b] == pchunk_t'(p));
+        end
+        places += 32'(u_pool.read_q && u_pool.read_data == pchunk_t'(p));
+        for (int r = 0; r < ROB_CHUNKS; r++) begin
+          places += 32'(32'(r) < 32'(u_pool.ram_count_q)
+              && u_pool.u_list_ram.g_flops.mem_q[pchunk_t'(u_pool.head_q + pchunk_t'(r))]
+              == pchunk_t'(p));
+        end
+      end
+
+      `LFA_PROVE(p_eg_space_place, places == 1)
+    end
+  end
 
   // chunk numbers and GRANT edges
   `LFA_PROVE(p_eg_alloc_in_order, !alloc_valid_o || alloc_o.chunk_no == next_q[alloc_ctx])

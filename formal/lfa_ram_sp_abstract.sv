@@ -12,7 +12,10 @@ module lfa_ram_sp #(
     output logic [        WIDTH-1:0] rdata_o
 );
 
-  // The proofs check control only, so payload is tied off to keep the model small
-  assign rdata_o = '0;
+  // Read data is free in every cycle, which covers any contents the macros could
+  // hold and keeps the payload out of the state the solver carries
+  (* anyseq *) logic [WIDTH-1:0] free_data;
+
+  assign rdata_o = free_data;
 
 endmodule

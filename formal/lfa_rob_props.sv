@@ -255,11 +255,10 @@ module lfa_rob_props
 
   `LFA_ASSUME(m_cfg_static, !live_q || cfg_i == cfg_q)
 
-  // The proof leaves out the restart path and the payload, which the harness still drives
+  // The proof leaves out the restart path, which the harness still drives
 `ifdef FORMAL
   `LFA_ASSUME(m_no_flush, !flush_valid_i)
   `LFA_ASSUME(m_peers_synced, &peer_sync_i)
-  `LFA_ASSUME(m_no_payload, rxs_data_i == '0)
 `endif
   `LFA_ASSUME(
       m_weights,
