@@ -10,11 +10,15 @@ FORMAL_JOBS ?= 2
 FORMAL_SIM_CYCLES ?= 6000
 FORMAL_SIM_SEEDS ?= 1 2 3
 
-# sby file:task, one proof each
+# sby file:task, one proof, bounded check or cover run each
 FORMAL_TASKS := \
   lfa_rob:core \
+  lfa_rob:reach \
+  lfa_egrant:bound \
   lfa_egrant:core \
+  lfa_egrant:reach \
   lfa_egrant:space \
+  lfa_egrant:pool \
   lfa_rob:egress
 
 FORMAL_SIM_SRC := \

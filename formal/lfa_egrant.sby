@@ -1,23 +1,38 @@
 [tasks]
+reach
 core
+bound
 space
+pool
 
 [options]
+reach: mode cover
+reach: depth 40
 core: mode bmc
 core: depth 20
+bound: mode bmc
+bound: depth 34
 space: mode prove
 space: depth 6
-timeout 300
+pool: mode prove
+pool: depth 6
+timeout 900
 
 [engines]
+reach: smtbmc yices
 core: smtbmc yices
 space: smtbmc yices
+pool: smtbmc yices
+bound: smtbmc yices
 
 [script]
 read_slang -D LFA_TINY -D SYNTHESIS -D FORMAL -I . --top lfa_egrant lfa_pkg.sv lfa_ram_1r1w.sv lfa_clk_gate_abstract.sv lfa_gate_props.sv lfa_egrant_account.sv lfa_egrant_cap.sv lfa_egrant_owner.sv lfa_egrant_pacer.sv lfa_egrant_pool.sv lfa_egrant_queue.sv lfa_egrant_restart.sv lfa_egrant_rr.sv lfa_egrant_vs.sv lfa_egrant.sv lfa_egrant_props.sv lfa_egrant_bind.sv
 prep -top lfa_egrant
+reach: chformal -assert -remove
 space: chformal -assert -remove lfa_egrant/c:*p_eg_* lfa_egrant/c:*p_eg_space_* lfa_egrant/c:*p_eg_alloc_free_chunk %u lfa_egrant/c:*p_eg_outstanding %u %d
-core: chformal -assert -remove lfa_egrant/c:*p_eg_space_*
+core: chformal -assert -remove lfa_egrant/c:*p_eg_space_* lfa_egrant/c:*p_eg_pool_* %u lfa_egrant/c:*_pick_bound %u
+bound: chformal -assert -remove lfa_egrant/c:*p_eg_* lfa_egrant/c:*_pick_bound %d
+pool: chformal -assert -remove lfa_egrant/c:*p_eg_* lfa_egrant/c:*p_eg_space_* lfa_egrant/c:*p_eg_pool_* %u lfa_egrant/c:*p_eg_class_pool %u %d
 
 [files]
 ../rtl/include/lfa_assert.svh

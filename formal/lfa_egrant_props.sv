@@ -7,41 +7,45 @@ module lfa_egrant_props
 #(
     parameter int unsigned PICK_BOUND = 2 * NUM_CTX + 2
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input cfg_t                           cfg_i,
-    input logic                           vs_valid_i,
-    input logic                           vs_ready_o,
-    input vs_msg_t                        vs_i,
-    input logic                           grant_valid_o,
-    input logic                           grant_ready_i,
-    input grant_msg_t                     grant_o,
-    input logic                           alloc_valid_o,
-    input chunk_alloc_t                   alloc_o,
-    input logic                           free_valid_i,
-    input chunk_free_t                    free_i,
-    input logic                           flush_valid_o,
-    input node_t                          flush_src_o,
-    input logic                           flush_done_i,
-    input epoch_t       [  NUM_NODES-1:0] peer_epoch_o,
-    input logic         [  NUM_NODES-1:0] peer_sync_o,
-    input logic         [NUM_CLASSES-1:0] owner_valid_i,
-    input node_t        [NUM_CLASSES-1:0] owner_node_i,
+    input logic                                             clk_i,
+    input logic                                             rst_ni,
+    input cfg_t                                             cfg_i,
+    input logic                                             vs_valid_i,
+    input logic                                             vs_ready_o,
+    input vs_msg_t                                          vs_i,
+    input logic                                             grant_valid_o,
+    input logic                                             grant_ready_i,
+    input grant_msg_t                                       grant_o,
+    input logic                                             alloc_valid_o,
+    input chunk_alloc_t                                     alloc_o,
+    input logic                                             free_valid_i,
+    input chunk_free_t                                      free_i,
+    input logic                                             flush_valid_o,
+    input node_t                                            flush_src_o,
+    input logic                                             flush_done_i,
+    input epoch_t       [  NUM_NODES-1:0]                   peer_epoch_o,
+    input logic         [  NUM_NODES-1:0]                   peer_sync_o,
+    input logic         [NUM_CLASSES-1:0]                   owner_valid_i,
+    input node_t        [NUM_CLASSES-1:0]                   owner_node_i,
     // named internal state
-    input logic                           vs_update,
-    input vs_msg_t                        vs1_q,
-    input ctx_t                           vs1_ctx,
-    input logic                           clear_valid,
-    input node_t                          clear_node,
-    input logic                           commit_valid_q,
-    input ctx_t                           commit_ctx_q,
-    input logic         [    NUM_CTX-1:0] other_req,
-    input logic         [  NUM_NODES-1:0] top_req,
-    input logic                           top_valid,
-    input logic                           owner_valid,
-    input logic                           take_inject,
-    input logic                           free_valid_q,
-    input chunk_free_t                    free_q
+    input logic                                             vs_update,
+    input vs_msg_t                                          vs1_q,
+    input ctx_t                                             vs1_ctx,
+    input logic                                             clear_valid,
+    input node_t                                            clear_node,
+    input logic                                             commit_valid_q,
+    input ctx_t                                             commit_ctx_q,
+    input logic         [    NUM_CTX-1:0]                   other_req,
+    input logic         [  NUM_NODES-1:0]                   top_req,
+    input logic                                             top_valid,
+    input logic                                             owner_valid,
+    input logic                                             take_inject,
+    input logic                                             free_valid_q,
+    input chunk_free_t                                      free_q,
+    input class_t                                           commit_class,
+    input logic         [            2:0][PCHUNK_CNT_W-1:0] class_held_q,
+    input logic         [            2:0]                   class_one_q,
+    input logic         [            2:0]                   class_two_q
 );
 
   localparam int unsigned COUNT_W = PCHUNK_CNT_W + 1;
@@ -83,6 +87,7 @@ module lfa_egrant_props
   // ---------------------------------------------------------------------------
 
   logic [ROB_CHUNKS-1:0] owned_q;
+  logic [ROB_CHUNKS-1:0] used_q;
   ctx_t [ROB_CHUNKS-1:0] owner_q;
   count_t outstanding_q;
   count_t [NUM_CTX-1:0] held_q;
@@ -159,6 +164,7 @@ module lfa_egrant_props
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owned_q <= '0;
+      used_q <= '0;
       owner_q <= '0;
       outstanding_q <= '0;
       held_q <= '0;
@@ -184,6 +190,7 @@ module lfa_egrant_props
       end
       if (alloc_valid_o) begin
         owned_q[alloc_o.pchunk] <= 1'b1;
+        used_q[alloc_o.pchunk]  <= 1'b1;
         owner_q[alloc_o.pchunk] <= alloc_ctx;
       end
       for (int i = 0; i < NUM_CTX; i++) begin
@@ -324,6 +331,42 @@ module lfa_egrant_props
       `LFA_PROVE(p_eg_space_place, places == 1)
     end
   end
+
+  // Class pools, inductive form. The pool counters of the design run one cycle ahead
+  // of the checker on a take and one behind it on a free, and a take always finds room.
+  for (genvar c = 0; c < NUM_CLASSES - 1; c++) begin : g_pool
+    logic [31:0] ahead;
+    logic [31:0] pool;
+
+    assign ahead = 32'(alloc_valid_o && alloc_class == class_t'(c)) + 32'(free_valid_q && voq_class(
+        free_q.ctx
+    ) == class_t'(c));
+    assign pool = 32'(cfg_i.class_pool[c]);
+
+    `LFA_PROVE(p_eg_pool_count, 32'(class_held_q[c]) == 32'(class_held[c]) + ahead)
+    `LFA_PROVE(p_eg_pool_one, !class_one_q[c] || 32'(class_held_q[c]) + 1 <= pool)
+    `LFA_PROVE(p_eg_pool_two, !class_two_q[c] || 32'(class_held_q[c]) + 2 <= pool)
+    `LFA_PROVE(p_eg_pool_take,
+               !(commit_valid_q && commit_class == class_t'(c)) || 32'(class_held_q[c]) + 1 <= pool)
+  end
+  for (genvar i = 0; i < NUM_CTX; i++) begin : g_held
+    int unsigned chunks;
+
+    always_comb begin
+      chunks = 0;
+      for (int p = 0; p < ROB_CHUNKS; p++) begin
+        chunks += 32'(owned_q[p] && owner_q[p] == ctx_t'(i));
+      end
+    end
+
+    `LFA_PROVE(p_eg_pool_held, 32'(held_q[i]) == chunks)
+  end
+
+  // events that the BMC depth must reach
+  `LFA_REACH(c_eg_grant, grant_valid_o && grant_ready_i && !grant_o.restart && !grant_o.restart_ack)
+  `LFA_REACH(c_eg_all_held, outstanding_q == count_t'(ROB_CHUNKS))
+  `LFA_REACH(c_eg_list_ram, u_pool.ram_count_q != '0)
+  `LFA_REACH(c_eg_reuse, alloc_valid_o && used_q[alloc_o.pchunk])
 
   // chunk numbers and GRANT edges
   `LFA_PROVE(p_eg_alloc_in_order, !alloc_valid_o || alloc_o.chunk_no == next_q[alloc_ctx])

@@ -10,6 +10,8 @@
   name: assert property (@(posedge clk_i) !rst_ni || !live_q || (expr));
 `define LFA_ASSUME(name, expr) \
   name: assume property (@(posedge clk_i) !rst_ni || (expr));
+`define LFA_REACH(name, expr) \
+  name: cover property (@(posedge clk_i) rst_ni && live_q && (expr));
 `else
 `define LFA_PROVE(name, expr) \
   name: assert property (@(posedge clk_i) disable iff (!rst_ni || !live_q) (expr)) \
@@ -18,6 +20,8 @@
 `define LFA_ASSUME(name, expr) \
   name: assert property (@(posedge clk_i) disable iff (!rst_ni) (expr)) \
     else $error("%m: stimulus broke %s", `"name`");
+`define LFA_REACH(name, expr) \
+  name: cover property (@(posedge clk_i) disable iff (!rst_ni || !live_q) (expr));
 `endif
 
 `endif

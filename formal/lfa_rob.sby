@@ -1,8 +1,11 @@
 [tasks]
+reach
 egress
 core
 
 [options]
+reach: mode cover
+reach: depth 11
 egress: mode prove
 core: mode bmc
 core: depth 11
@@ -10,12 +13,15 @@ egress: depth 6
 timeout 600
 
 [engines]
+reach: smtbmc bitwuzla
 egress: smtbmc yices
 core: smtbmc bitwuzla
 
 [script]
 read_slang -D LFA_TINY -D SYNTHESIS -D FORMAL -I . --top lfa_rob lfa_pkg.sv lfa_rob_pkg.sv lfa_ram_1r1w.sv lfa_ram_sp_abstract.sv lfa_clk_gate_abstract.sv lfa_gate_props.sv lfa_rob_arb.sv lfa_rob_arrive.sv lfa_rob_cellmem.sv lfa_rob_check.sv lfa_rob_edge.sv lfa_rob_flush.sv lfa_rob_out.sv lfa_rob_release.sv lfa_rob_sweep.sv lfa_rob.sv lfa_rob_props.sv lfa_rob_out_props.sv lfa_rob_bind.sv
 prep -top lfa_rob
+reach: chformal -assert -remove
+reach: chformal -cover -remove lfa_rob/c:*c_rob_free lfa_rob/c:*c_rob_release_lost %u lfa_rob/c:*c_rob_egress_fifo_full %u
 egress: chformal -assert -remove lfa_rob/c:*p_rob_* lfa_rob/c:*p_rob_egress_* %d
 core: chformal -assert -remove lfa_rob/c:*p_rob_egress_* lfa_rob/c:*p_rob_release_bound %u
 

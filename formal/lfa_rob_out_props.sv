@@ -28,5 +28,6 @@ module lfa_rob_out_props (
   // head entry is never overwritten while it is shown
   `LFA_PROVE(p_rob_egress_fifo_room, 32'(fifo_count_q) + 32'(pipe_valid_q) <= FIFO_DEPTH)
   `LFA_PROVE(p_rob_egress_fifo_pointers, fifo_wr_q == fifo_rd_q + fifo_count_q[1:0])
+  `LFA_REACH(c_rob_egress_fifo_full, fifo_count_q == 3'(FIFO_DEPTH))
 
 endmodule

@@ -333,6 +333,14 @@ module lfa_rob_props
       !fr_valid || (state_q[{fr_pchunk, 2'd0}] != SLOT_FILLING && state_q[{fr_pchunk, 2'd1}] != SLOT_FILLING && state_q[{fr_pchunk, 2'd2}] != SLOT_FILLING && state_q[{fr_pchunk, 2'd3}] != SLOT_FILLING))
   `LFA_PROVE(p_rob_lost_below_grant, !sw_mark || seq_lt(sw_e, {grant_q[sw_ctx], 2'b00}))
 
+  // events that the BMC depth must reach
+  `LFA_REACH(c_rob_release_data, b_push && b_entry.op == OUT_DATA)
+  `LFA_REACH(c_rob_release_lost, b_step && b_state == SLOT_LOST)
+  `LFA_REACH(c_rob_free, free_valid_o)
+  `LFA_REACH(c_rob_lost, sw_mark)
+  `LFA_REACH(c_rob_drop, drop_prev_q)
+  `LFA_REACH(c_rob_out_last, m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o)
+
   // egress handshake
   `LFA_PROVE(
       p_rob_egress_hold,
