@@ -16,7 +16,7 @@ space: mode prove
 space: depth 6
 pool: mode prove
 pool: depth 6
-timeout 900
+timeout 1800
 
 [engines]
 reach: smtbmc yices

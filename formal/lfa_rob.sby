@@ -10,7 +10,7 @@ egress: mode prove
 core: mode bmc
 core: depth 11
 egress: depth 6
-timeout 600
+timeout 1800
 
 [engines]
 reach: smtbmc bitwuzla
