@@ -141,7 +141,7 @@ harness.
      - BMC 11
    * - ``p_rob_data_arrived``
      - only an arrived slot is sent to egress as data
-     - BMC 11
+     - proof
    * - ``p_rob_table_owner``
      - a valid table entry is a chunk that egrant allocated and rob has not
        freed, with the context it was allocated to
@@ -161,17 +161,17 @@ harness.
    * - ``p_rob_settle_counted``
      - a committed arrived cell goes to egress or is counted as
        ``orphan_drop``
-     - BMC 11
+     - proof
    * - ``p_rob_free_settled``
      - a chunk is freed only after every cell accepted into it was committed
      - BMC 11, no free reached
    * - ``p_rob_drop_counted``
      - a header that is not accepted raises one of the drop events
-     - BMC 11
+     - proof
    * - ``p_rob_lost_not_filling``
      - the sweep never marks a filling slot lost, nor the slot a header takes
        in the same cycle
-     - BMC 11
+     - proof
    * - ``p_rob_free_not_filling``
      - a chunk with a filling slot is never freed
      - BMC 11, no free reached
@@ -197,6 +197,12 @@ harness.
        egress ready and no other class-3 context ready, commits within 160
        cycles
      - harness
+
+Four of the rob rows (``p_rob_data_arrived``, ``p_rob_settle_counted``,
+``p_rob_drop_counted`` and ``p_rob_lost_not_filling``) follow from a few
+cycles of the design and close by k-induction without helpers. The other
+rows marked BMC 11 did not close that way (``p_rob_free_not_filling`` and
+``p_rob_release_settled`` were still open after 5 minutes at depth 10).
 
 The two egress helpers are what the hold needs. While the head beat is
 shown and not taken, the count stays at least one, so the only write that
@@ -297,46 +303,54 @@ results were taken on.
      - rob rows marked BMC 11
      - smtbmc bitwuzla, BMC depth 11
      - PASS
-     - 143 s
+     - 141 s
+   * - ``lfa_rob`` ``local``
+     - the four rob rows about releases, drops and loss marks that are
+       marked proof
+     - smtbmc yices, k-induction, depth 4
+     - PASS, proof
+     - 5 s
    * - ``lfa_rob`` ``egress``
-     - rob rows marked proof
+     - rob egress rows marked proof
      - smtbmc yices, k-induction, depth 6
      - PASS, proof
-     - 8 s
+     - 7 s
    * - ``lfa_rob`` ``reach``
      - rob events below
      - smtbmc bitwuzla, cover depth 11
      - PASS
-     - 179 s
+     - 172 s
    * - ``lfa_egrant`` ``space``
      - reorder space rows and their helpers, gate checks
      - smtbmc yices, k-induction, depth 6
      - PASS, proof
-     - 6 s
+     - 5 s
    * - ``lfa_egrant`` ``pool``
      - class pool rows and their helpers, with the space helpers, gate checks
      - smtbmc yices, k-induction, depth 6
      - PASS, proof
-     - 18 s
+     - 143 s
    * - ``lfa_egrant`` ``core``
      - egrant rows marked BMC 20, gate checks
      - smtbmc yices, BMC depth 20
      - PASS
-     - 85 s
+     - 157 s
    * - ``lfa_egrant`` ``bound``
      - the two pick bounds, gate checks
      - smtbmc yices, BMC depth 34
      - PASS
-     - 128 s
+     - 191 s
    * - ``lfa_egrant`` ``reach``
      - egrant events below
      - smtbmc yices, cover depth 40
      - PASS
-     - 27 s
+     - 26 s
 
 CPU time is that of the solver processes of one task. The machine was
-shared, so wall-clock times were two to three times as long, and the whole
-``make formal`` took 12 minutes.
+shared and heavily loaded, so CPU times vary by up to a factor of two between
+runs (the ``pool`` task took 18 s in an earlier run), and the whole
+``make formal`` took 12 minutes in an earlier run and 34 minutes in the
+last.
 
 What the bounds cover
 ---------------------

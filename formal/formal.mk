@@ -19,6 +19,7 @@ FORMAL_TASKS := \
   lfa_egrant:reach \
   lfa_egrant:space \
   lfa_egrant:pool \
+  lfa_rob:local \
   lfa_rob:egress
 
 FORMAL_SIM_SRC := \

@@ -1,6 +1,7 @@
 [tasks]
 reach
 egress
+local
 core
 
 [options]
@@ -10,11 +11,14 @@ egress: mode prove
 core: mode bmc
 core: depth 11
 egress: depth 6
+local: mode prove
+local: depth 4
 timeout 1800
 
 [engines]
 reach: smtbmc bitwuzla
 egress: smtbmc yices
+local: smtbmc yices
 core: smtbmc bitwuzla
 
 [script]
@@ -23,7 +27,8 @@ prep -top lfa_rob
 reach: chformal -assert -remove
 reach: chformal -cover -remove lfa_rob/c:*c_rob_free lfa_rob/c:*c_rob_release_lost %u lfa_rob/c:*c_rob_egress_fifo_full %u
 egress: chformal -assert -remove lfa_rob/c:*p_rob_* lfa_rob/c:*p_rob_egress_* %d
-core: chformal -assert -remove lfa_rob/c:*p_rob_egress_* lfa_rob/c:*p_rob_release_bound %u
+local: chformal -assert -remove lfa_rob/c:*p_rob_* lfa_rob/c:*p_rob_data_arrived lfa_rob/c:*p_rob_settle_counted %u lfa_rob/c:*p_rob_drop_counted %u lfa_rob/c:*p_rob_lost_not_filling %u %d
+core: chformal -assert -remove lfa_rob/c:*p_rob_egress_* lfa_rob/c:*p_rob_release_bound %u lfa_rob/c:*p_rob_data_arrived lfa_rob/c:*p_rob_settle_counted %u lfa_rob/c:*p_rob_drop_counted %u lfa_rob/c:*p_rob_lost_not_filling %u %u
 
 [files]
 ../rtl/include/lfa_assert.svh

@@ -140,15 +140,16 @@ Each line names the issue and its reason.
   it holds 28 rows until a later draw adds two. M27 is waived without a
   killing test (`mutants/waivers.tsv`), next to M18, which is equivalent.
   CI is estimated at over 30 minutes, most of it in `make mutants`.
-- Proofs (`make formal`): the lfa_rob egress hold and the lfa_egrant reorder
-  space (no chunk allocated while held, outstanding grants never above the
-  free chunks) and class pools are unbounded proofs by k-induction. The other
-  lfa_rob properties are bounded checks to depth 11, which reaches no chunk
-  free, and the other lfa_egrant properties to depth 20 (pick bounds 34),
-  which reaches no chunk reuse. The rob checks leave out the restart flush.
-  The checkers run in simulation in `make formal-sim` only, not yet in the
-  unit and top-level tests (Formal checks of the reorder buffer and egress
-  grant).
+- Proofs (`make formal`): the lfa_rob egress hold and four of its release,
+  drop and loss properties, and the lfa_egrant reorder space (no chunk
+  allocated while held, outstanding grants never above the free chunks) and
+  class pools, are unbounded proofs by k-induction. The other lfa_rob
+  properties (release order, chunk table, frees) are bounded checks to depth
+  11, which reaches no chunk free, and the other lfa_egrant properties to
+  depth 20 (pick bounds 34), which reaches no chunk reuse. The rob checks
+  leave out the restart flush. The checkers run in simulation in
+  `make formal-sim` only, not yet in the unit and top-level tests (Formal
+  checks of the reorder buffer and egress grant).
 - Counters: restart-flushed packets have no counter of their own (they count
   as `CUT_SHORT`), and there is no per-class count of packets sent. A park
   change raises the `LINK` interrupt cause.
