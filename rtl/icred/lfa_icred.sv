@@ -542,53 +542,83 @@ module lfa_icred
   // Per-VOQ flags
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic [NUM_VOQ-1:0] open_d;
+  logic [NUM_VOQ-1:0] drop_d;
+  logic [NUM_VOQ-1:0] vs_pend_d;
+  logic [NUM_VOQ-1:0] chk_d;
+  logic flag_en;
+  logic flag_clk;
+
+  always_comb begin
+    voq_t v;
+    v         = '0;
+    open_d    = open_q;
+    drop_d    = drop_q;
+    vs_pend_d = vs_pend_q;
+    chk_d     = chk_q;
+
+    // Commit
+    if (cm_send) begin
+      open_d[cm_voq] = !cm_last;
+    end
+    if (cm_drop && peer_en_q[cm_node]) begin
+      drop_d[cm_voq] = !cm_last;
+      open_d[cm_voq] = 1'b0;
+    end
+
+    // Report requests: taken by the report stage, set again by any new trigger
+    if (take_voq) begin
+      vs_pend_d[sel_voq] = 1'b0;
+      chk_d[sel_voq] = 1'b0;
+    end
+    if (enq_valid_i) begin
+      chk_d[enq_voq_i] = 1'b1;
+    end
+    if (p_report) begin
+      vs_pend_d[p_report_voq] = 1'b1;
+    end
+    if (cm_chunk && peer_en_q[cm_node] && sync_q[cm_node]) begin
+      vs_pend_d[cm_voq] = 1'b1;
+    end
+    if (g_last_chunk) begin
+      vs_pend_d[g_voq] = 1'b1;
+    end
+    if (repend) begin
+      vs_pend_d[repend_voq] = 1'b1;
+    end
+
+    // Destination-wide change, last so that it wins
+    if (ap_valid) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        v = voq_of(ap_node, class_t'(cls));
+        open_d[v] = 1'b0;
+        drop_d[v] = (ap_kind != APPLY_DISABLE) && (drop_q[v] || open_q[v]);
+        vs_pend_d[v] = (ap_kind == APPLY_ADOPT) && (avail[v] != '0);
+      end
+    end
+  end
+
+  assign flag_en = cm_send || cm_drop || take_voq || enq_valid_i || p_report || cm_chunk ||
+      g_last_chunk || repend || ap_valid || !rst_ni;
+
+  lfa_clk_gate u_flag_gate (
+      .clk_i    (clk_i),
+      .en_i     (flag_en),
+      .test_en_i(1'b0),
+      .gclk_o   (flag_clk)
+  );
+
+  always_ff @(posedge flag_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q    <= '0;
       drop_q    <= '0;
       vs_pend_q <= '0;
       chk_q     <= '0;
     end else begin
-      // Commit
-      if (cm_send) begin
-        open_q[cm_voq] <= !cm_last;
-      end
-      if (cm_drop && peer_en_q[cm_node]) begin
-        drop_q[cm_voq] <= !cm_last;
-        open_q[cm_voq] <= 1'b0;
-      end
-
-      // Report requests: taken by the report stage, set again by any new trigger
-      if (take_voq) begin
-        vs_pend_q[sel_voq] <= 1'b0;
-        chk_q[sel_voq] <= 1'b0;
-      end
-      if (enq_valid_i) begin
-        chk_q[enq_voq_i] <= 1'b1;
-      end
-      if (p_report) begin
-        vs_pend_q[p_report_voq] <= 1'b1;
-      end
-      if (cm_chunk && peer_en_q[cm_node] && sync_q[cm_node]) begin
-        vs_pend_q[cm_voq] <= 1'b1;
-      end
-      if (g_last_chunk) begin
-        vs_pend_q[g_voq] <= 1'b1;
-      end
-      if (repend) begin
-        vs_pend_q[repend_voq] <= 1'b1;
-      end
-
-      // Destination-wide change, last so that it wins
-      if (ap_valid) begin
-        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          voq_t v;
-          v = voq_of(ap_node, class_t'(cls));
-          open_q[v] <= 1'b0;
-          drop_q[v] <= (ap_kind != APPLY_DISABLE) && (drop_q[v] || open_q[v]);
-          vs_pend_q[v] <= (ap_kind == APPLY_ADOPT) && (avail[v] != '0);
-        end
-      end
+      open_q    <= open_d;
+      drop_q    <= drop_d;
+      vs_pend_q <= vs_pend_d;
+      chk_q     <= chk_d;
     end
   end
 
@@ -638,6 +668,10 @@ module lfa_icred
   // Assertions
   // ---------------------------------------------------------------------------
 
+  `LFA_ASSERT(
+      a_flag_gate,
+      !flag_en |-> (open_d == open_q) && (drop_d == drop_q) && (vs_pend_d == vs_pend_q) && (chk_d == chk_q),
+      clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_deq_known, deq_valid_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_vs_known, vs_valid_o, clk_i, rst_ni)
 

@@ -164,88 +164,173 @@ module lfa_icred_dest
   assign peer_fall = peer_en_q & ~peer_mask_i;
   assign peer_rise = ~peer_en_q & peer_mask_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic [NUM_NODES-1:0] peer_en_d;
+  now_t holdoff_d;
+  logic holdoff_done_d;
+  logic [NUM_NODES-1:0] sync_d;
+  epoch_t [NUM_NODES-1:0] epoch_d;
+  logic [NUM_NODES-1:0] rst_pend_d;
+  logic [NUM_NODES-1:0] guard_on_d;
+  now_t [NUM_NODES-1:0] gstamp_d;
+  logic [NUM_NODES-1:0] dis_pend_d;
+  logic [NUM_NODES-1:0] flush_pend_d;
+  flight_t [NUM_NODES-1:0] flight_d;
+  logic flush_take;
+  logic flush_mark;
+
+  assign flush_take = !flush_active_q && flush_found;
+  // Checked against the live mask, as seg is, because our copy lags a cycle
+  assign flush_mark = enq_valid_i && !peer_mask_i[voq_node(enq_voq_i)];
+
+  always_comb begin
+    peer_en_d = peer_mask_i;
+
+    // Hold-off after our own reset
+    holdoff_d = holdoff_q;
+    holdoff_done_d = holdoff_done_q;
+    if (!holdoff_done_q) begin
+      holdoff_d = holdoff_q + now_t'(1);
+      if (holdoff_q >= {guard_time_i, 1'b0}) begin
+        holdoff_done_d = 1'b1;
+      end
+    end
+
+    // Cells between pick and commit
+    for (int node = 0; node < NUM_NODES; node++) begin
+      flight_d[node] = flight_q[node] +
+          flight_t'(pick_valid_i && (pick_node == node_t'(node))) -
+          flight_t'(cm_valid_i && (cm_node == node_t'(node)));
+    end
+
+    // Peers enabled and disabled
+    sync_d       = sync_q & ~peer_fall;
+    dis_pend_d   = (dis_pend_q | peer_fall) & ~peer_rise;
+    rst_pend_d   = (rst_pend_q & ~peer_fall) | peer_rise;
+    guard_on_d   = guard_on_q;
+    flush_pend_d = flush_pend_q;
+    epoch_d      = epoch_q;
+    gstamp_d     = gstamp_q;
+
+    if (kill_i) begin
+      sync_d[grant_node_i] = 1'b0;
+    end
+    if (restart_taken_i) begin
+      rst_pend_d[taken_node_i] = 1'b0;
+    end
+    if (walk_restart_i) begin
+      rst_pend_d[walk_node_i] = 1'b1;
+    end
+    if (restart_again_i) begin
+      rst_pend_d[restart_node_i] = 1'b1;
+    end
+    if (walk_guard_end_i) begin
+      guard_on_d[walk_node_i] = 1'b0;
+    end
+    if (flush_take) begin
+      flush_pend_d[flush_pick] = 1'b0;
+    end
+    if (flush_mark) begin
+      flush_pend_d[voq_node(enq_voq_i)] = 1'b1;
+    end
+
+    if (ap_valid_o) begin
+      case (ap_kind_o)
+        APPLY_ADOPT: begin
+          sync_d[ap_node_o]     = 1'b1;
+          epoch_d[ap_node_o]    = grant_epoch_i;
+          guard_on_d[ap_node_o] = 1'b1;
+          gstamp_d[ap_node_o]   = now_i;
+          rst_pend_d[ap_node_o] = 1'b0;
+        end
+        APPLY_RESTART: begin
+          sync_d[ap_node_o]     = 1'b0;
+          guard_on_d[ap_node_o] = 1'b0;
+          rst_pend_d[ap_node_o] = 1'b1;
+        end
+        default: begin
+          sync_d[ap_node_o]       = 1'b0;
+          guard_on_d[ap_node_o]   = 1'b0;
+          rst_pend_d[ap_node_o]   = 1'b0;
+          dis_pend_d[ap_node_o]   = 1'b0;
+          flush_pend_d[ap_node_o] = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // Three gates: the hold-off counter until it ends, the epoch and stamp of an
+  // adopt, and the flags and flight counts on any event that can move them
+  logic holdoff_en;
+  logic holdoff_clk;
+  logic stamp_en;
+  logic stamp_clk;
+  logic flag_en;
+  logic flag_clk;
+
+  assign holdoff_en = !holdoff_done_q || !rst_ni;
+  assign stamp_en = (ap_valid_o && (ap_kind_o == APPLY_ADOPT)) || !rst_ni;
+  assign flag_en = (peer_mask_i != peer_en_q) || pick_valid_i || cm_valid_i || kill_i ||
+      restart_taken_i || walk_restart_i || restart_again_i || walk_guard_end_i || flush_take ||
+      flush_mark || ap_valid_o || !rst_ni;
+
+  lfa_clk_gate u_holdoff_gate (
+      .clk_i    (clk_i),
+      .en_i     (holdoff_en),
+      .test_en_i(1'b0),
+      .gclk_o   (holdoff_clk)
+  );
+
+  lfa_clk_gate u_stamp_gate (
+      .clk_i    (clk_i),
+      .en_i     (stamp_en),
+      .test_en_i(1'b0),
+      .gclk_o   (stamp_clk)
+  );
+
+  lfa_clk_gate u_flag_gate (
+      .clk_i    (clk_i),
+      .en_i     (flag_en),
+      .test_en_i(1'b0),
+      .gclk_o   (flag_clk)
+  );
+
+  always_ff @(posedge holdoff_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      peer_en_q      <= '0;
       holdoff_q      <= '0;
       holdoff_done_q <= 1'b0;
-      sync_q         <= '0;
-      epoch_q        <= '0;
-      rst_pend_q     <= '0;
-      guard_on_q     <= '0;
-      gstamp_q       <= '0;
-      dis_pend_q     <= '0;
-      flush_pend_q   <= '0;
-      flight_q       <= '0;
     end else begin
-      peer_en_q <= peer_mask_i;
+      holdoff_q      <= holdoff_d;
+      holdoff_done_q <= holdoff_done_d;
+    end
+  end
 
-      // Hold-off after our own reset
-      if (!holdoff_done_q) begin
-        holdoff_q <= holdoff_q + now_t'(1);
-        if (holdoff_q >= {guard_time_i, 1'b0}) begin
-          holdoff_done_q <= 1'b1;
-        end
-      end
+  always_ff @(posedge stamp_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q  <= '0;
+      gstamp_q <= '0;
+    end else begin
+      epoch_q  <= epoch_d;
+      gstamp_q <= gstamp_d;
+    end
+  end
 
-      // Cells between pick and commit
-      for (int node = 0; node < NUM_NODES; node++) begin
-        flight_q[node] <= flight_q[node] +
-            flight_t'(pick_valid_i && (pick_node == node_t'(node))) -
-            flight_t'(cm_valid_i && (cm_node == node_t'(node)));
-      end
-
-      // Peers enabled and disabled
-      sync_q     <= sync_q & ~peer_fall;
-      dis_pend_q <= (dis_pend_q | peer_fall) & ~peer_rise;
-      rst_pend_q <= (rst_pend_q & ~peer_fall) | peer_rise;
-
-      if (kill_i) begin
-        sync_q[grant_node_i] <= 1'b0;
-      end
-      if (restart_taken_i) begin
-        rst_pend_q[taken_node_i] <= 1'b0;
-      end
-      if (walk_restart_i) begin
-        rst_pend_q[walk_node_i] <= 1'b1;
-      end
-      if (restart_again_i) begin
-        rst_pend_q[restart_node_i] <= 1'b1;
-      end
-      if (walk_guard_end_i) begin
-        guard_on_q[walk_node_i] <= 1'b0;
-      end
-      if (!flush_active_q && flush_found) begin
-        flush_pend_q[flush_pick] <= 1'b0;
-      end
-      // Checked against the live mask, as seg is, because our copy lags a cycle
-      if (enq_valid_i && !peer_mask_i[voq_node(enq_voq_i)]) begin
-        flush_pend_q[voq_node(enq_voq_i)] <= 1'b1;
-      end
-
-      if (ap_valid_o) begin
-        case (ap_kind_o)
-          APPLY_ADOPT: begin
-            sync_q[ap_node_o]     <= 1'b1;
-            epoch_q[ap_node_o]    <= grant_epoch_i;
-            guard_on_q[ap_node_o] <= 1'b1;
-            gstamp_q[ap_node_o]   <= now_i;
-            rst_pend_q[ap_node_o] <= 1'b0;
-          end
-          APPLY_RESTART: begin
-            sync_q[ap_node_o]     <= 1'b0;
-            guard_on_q[ap_node_o] <= 1'b0;
-            rst_pend_q[ap_node_o] <= 1'b1;
-          end
-          default: begin
-            sync_q[ap_node_o]       <= 1'b0;
-            guard_on_q[ap_node_o]   <= 1'b0;
-            rst_pend_q[ap_node_o]   <= 1'b0;
-            dis_pend_q[ap_node_o]   <= 1'b0;
-            flush_pend_q[ap_node_o] <= 1'b1;
-          end
-        endcase
-      end
+  always_ff @(posedge flag_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_en_q    <= '0;
+      sync_q       <= '0;
+      rst_pend_q   <= '0;
+      guard_on_q   <= '0;
+      dis_pend_q   <= '0;
+      flush_pend_q <= '0;
+      flight_q     <= '0;
+    end else begin
+      peer_en_q    <= peer_en_d;
+      sync_q       <= sync_d;
+      rst_pend_q   <= rst_pend_d;
+      guard_on_q   <= guard_on_d;
+      dis_pend_q   <= dis_pend_d;
+      flush_pend_q <= flush_pend_d;
+      flight_q     <= flight_d;
     end
   end
 
@@ -258,6 +343,15 @@ module lfa_icred_dest
   assign drained_o = drained;
   assign rst_req_o = rst_req;
 
+  `LFA_ASSERT(a_holdoff_gate,
+              !holdoff_en |-> (holdoff_d == holdoff_q) && (holdoff_done_d == holdoff_done_q),
+              clk_i, rst_ni)
+  `LFA_ASSERT(a_stamp_gate, !stamp_en |-> (epoch_d == epoch_q) && (gstamp_d == gstamp_q), clk_i,
+              rst_ni)
+  `LFA_ASSERT(
+      a_flag_gate,
+      !flag_en |-> (peer_en_d == peer_en_q) && (sync_d == sync_q) && (rst_pend_d == rst_pend_q) && (guard_on_d == guard_on_q) && (dis_pend_d == dis_pend_q) && (flush_pend_d == flush_pend_q) && (flight_d == flight_q),
+      clk_i, rst_ni)
   `LFA_ASSERT_HANDSHAKE(a_flush_hs, flush_valid_o, flush_ready_i, flush_voq_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_flush_known, flush_valid_o, clk_i, rst_ni)
   `LFA_ASSERT(a_apply_quiet, ap_valid_o |-> drained[ap_node_o], clk_i, rst_ni)

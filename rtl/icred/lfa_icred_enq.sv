@@ -54,15 +54,40 @@ module lfa_icred_enq
     if (!rst_ni) begin
       e2_valid_q <= 1'b0;
       e2_voq_q   <= '0;
-      zero_q     <= '1;
     end else begin
       e2_valid_q <= enq_valid_i;
       if (enq_valid_i) begin
         e2_voq_q <= enq_voq_i;
       end
-      if (e2_valid_q) begin
-        zero_q[e2_voq_q] <= 1'b0;
-      end
+    end
+  end
+
+  // Zero flags
+  logic [NUM_VOQ-1:0] zero_d;
+  logic zero_en;
+  logic zero_clk;
+
+  always_comb begin
+    zero_d = zero_q;
+    if (e2_valid_q) begin
+      zero_d[e2_voq_q] = 1'b0;
+    end
+  end
+
+  assign zero_en = e2_valid_q || !rst_ni;
+
+  lfa_clk_gate u_zero_gate (
+      .clk_i    (clk_i),
+      .en_i     (zero_en),
+      .test_en_i(1'b0),
+      .gclk_o   (zero_clk)
+  );
+
+  always_ff @(posedge zero_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_q <= '1;
+    end else begin
+      zero_q <= zero_d;
     end
   end
 
@@ -74,6 +99,7 @@ module lfa_icred_enq
   assign zero_o = zero_q;
   assign rdata_o = rdata[2:1];
 
+  `LFA_ASSERT(a_zero_gate, !zero_en |-> zero_d == zero_q, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_enq_known, enq_valid_i, clk_i, rst_ni)
   `LFA_COVER(c_enq_back_to_back, e2_valid_q && enq_valid_i && (enq_voq_i == e2_voq_q), clk_i,
              rst_ni)

@@ -34,7 +34,20 @@ module lfa_icred_fifo #(
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + PTR_W'(1);
   endfunction
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The whole FIFO moves only on a push or a pop
+  logic fifo_en;
+  logic fifo_clk;
+
+  assign fifo_en = push_i || pop_i || !rst_ni;
+
+  lfa_clk_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (fifo_en),
+      .test_en_i(1'b0),
+      .gclk_o   (fifo_clk)
+  );
+
+  always_ff @(posedge fifo_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_ptr_q <= '0;
       wr_ptr_q <= '0;
@@ -50,7 +63,7 @@ module lfa_icred_fifo #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge fifo_clk) begin
     if (push_i) begin
       mem_q[wr_ptr_q] <= data_i;
     end

@@ -174,25 +174,44 @@ module lfa_icred_grant
   );
 
   // Edges read as zero after a restart or disable until the next grant writes them
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      edge_zero_q <= '1;
-    end else begin
-      if (edge_we_o) begin
-        edge_zero_q[edge_waddr_o] <= 1'b0;
-      end
-      if (ap_valid_i) begin
-        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          if (!((ap_kind_i == APPLY_ADOPT) && (cls == 3))) begin
-            edge_zero_q[voq_of(ap_node_i, class_t'(cls))] <= 1'b1;
-          end
+  logic [NUM_VOQ-1:0] edge_zero_d;
+  logic zero_en;
+  logic zero_clk;
+
+  always_comb begin
+    edge_zero_d = edge_zero_q;
+    if (edge_we_o) begin
+      edge_zero_d[edge_waddr_o] = 1'b0;
+    end
+    if (ap_valid_i) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (!((ap_kind_i == APPLY_ADOPT) && (cls == 3))) begin
+          edge_zero_d[voq_of(ap_node_i, class_t'(cls))] = 1'b1;
         end
       end
     end
   end
 
+  assign zero_en = edge_we_o || ap_valid_i || !rst_ni;
+
+  lfa_clk_gate u_zero_gate (
+      .clk_i    (clk_i),
+      .en_i     (zero_en),
+      .test_en_i(1'b0),
+      .gclk_o   (zero_clk)
+  );
+
+  always_ff @(posedge zero_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_zero_q <= '1;
+    end else begin
+      edge_zero_q <= edge_zero_d;
+    end
+  end
+
   assign edge_zero_o = edge_zero_q;
 
+  `LFA_ASSERT(a_zero_gate, !zero_en |-> edge_zero_d == edge_zero_q, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_grant_ready_known, grant_ready_o, clk_i, rst_ni)
   // Only the adopt's own class-3 edge is written while a destination's flags are set
   `LFA_ASSERT(a_zero_no_write, (ap_valid_i && edge_we_o && (voq_node(edge_waddr_o

@@ -265,36 +265,63 @@ module lfa_icred_pick
   // the grant's edge), then a destination-wide change.
   sat_t [NUM_VOQ-1:0] avail_q;
   sat_t [NUM_VOQ-1:0] cred_q;
+  sat_t [NUM_VOQ-1:0] avail_d;
+  sat_t [NUM_VOQ-1:0] cred_d;
+  logic [NUM_VOQ-1:0] word_zero_d;
+  logic [NUM_VOQ-1:0] seq_zero_d;
+  logic map_en;
+  logic map_clk;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_comb begin
+    voq_t v;
+    v           = '0;
+    avail_d     = avail_q;
+    cred_d      = cred_q;
+    word_zero_d = word_zero_q;
+    seq_zero_d  = seq_zero_q;
+    if (enq_valid_i && (avail_q[enq_voq_i] != 2'd3)) begin
+      avail_d[enq_voq_i] = avail_q[enq_voq_i] + sat_t'(1);
+    end
+    if (grant_cred_we_i) begin
+      cred_d[grant_cred_voq_i] = grant_cred_i;
+    end
+
+    if (p2_valid_q) begin
+      avail_d[p2_voq_q]     = saturate(left);
+      cred_d[p2_voq_q]      = credit_left(dseq_out, edge_in);
+      word_zero_d[p2_voq_q] = 1'b0;
+      seq_zero_d[p2_voq_q]  = 1'b0;
+    end
+
+    if (ap_valid_i) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        v = voq_of(ap_node_i, class_t'(cls));
+        seq_zero_d[v] = 1'b1;
+        cred_d[v] = ((ap_kind_i == APPLY_ADOPT) && (cls == 3)) ? credit_left('0, ap_edge_i) : '0;
+      end
+    end
+  end
+
+  assign map_en = enq_valid_i || grant_cred_we_i || p2_valid_q || ap_valid_i || !rst_ni;
+
+  lfa_clk_gate u_map_gate (
+      .clk_i    (clk_i),
+      .en_i     (map_en),
+      .test_en_i(1'b0),
+      .gclk_o   (map_clk)
+  );
+
+  always_ff @(posedge map_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       avail_q     <= '0;
       cred_q      <= '0;
       word_zero_q <= '1;
       seq_zero_q  <= '0;
     end else begin
-      if (enq_valid_i && (avail_q[enq_voq_i] != 2'd3)) begin
-        avail_q[enq_voq_i] <= avail_q[enq_voq_i] + sat_t'(1);
-      end
-      if (grant_cred_we_i) begin
-        cred_q[grant_cred_voq_i] <= grant_cred_i;
-      end
-
-      if (p2_valid_q) begin
-        avail_q[p2_voq_q]     <= saturate(left);
-        cred_q[p2_voq_q]      <= credit_left(dseq_out, edge_in);
-        word_zero_q[p2_voq_q] <= 1'b0;
-        seq_zero_q[p2_voq_q]  <= 1'b0;
-      end
-
-      if (ap_valid_i) begin
-        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          voq_t v;
-          v = voq_of(ap_node_i, class_t'(cls));
-          seq_zero_q[v] <= 1'b1;
-          cred_q[v] <= ((ap_kind_i == APPLY_ADOPT) && (cls == 3)) ? credit_left('0, ap_edge_i) : '0;
-        end
-      end
+      avail_q     <= avail_d;
+      cred_q      <= cred_d;
+      word_zero_q <= word_zero_d;
+      seq_zero_q  <= seq_zero_d;
     end
   end
 
@@ -303,6 +330,10 @@ module lfa_icred_pick
   assign dseq_zero_o = word_zero_q | seq_zero_q;
   assign deq_zero_o  = word_zero_q;
 
+  `LFA_ASSERT(
+      a_map_gate,
+      !map_en |-> (avail_d == avail_q) && (cred_d == cred_q) && (word_zero_d == word_zero_q) && (seq_zero_d == seq_zero_q),
+      clk_i, rst_ni)
   `LFA_ASSERT(a_p1_one_source, !(pick_valid_i && aux_valid_q), clk_i, rst_ni)
   `LFA_ASSERT(a_aux_one_source, !(flush_load_i && ret_load_i), clk_i, rst_ni)
   // A pick takes a cell that is there and, unless it is dropped, a number inside the grant

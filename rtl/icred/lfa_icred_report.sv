@@ -309,10 +309,9 @@ module lfa_icred_report
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ret_req_q  <= 1'b0;
-      ret_voq_q  <= '0;
-      ret_seq_q  <= '0;
-      dem_zero_q <= '1;
+      ret_req_q <= 1'b0;
+      ret_voq_q <= '0;
+      ret_seq_q <= '0;
     end else begin
       if (give_back) begin
         ret_req_q <= 1'b1;
@@ -321,14 +320,40 @@ module lfa_icred_report
       end else if (ret_accept_i) begin
         ret_req_q <= 1'b0;
       end
-      if (word_we) begin
-        dem_zero_q[v] <= 1'b0;
+    end
+  end
+
+  // Demand edges read as zero after a destination-wide change until written
+  logic [NUM_VOQ-1:0] dem_zero_d;
+  logic zero_en;
+  logic zero_clk;
+
+  always_comb begin
+    dem_zero_d = dem_zero_q;
+    if (word_we) begin
+      dem_zero_d[v] = 1'b0;
+    end
+    if (ap_valid_i) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        dem_zero_d[voq_of(ap_node_i, class_t'(cls))] = 1'b1;
       end
-      if (ap_valid_i) begin
-        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          dem_zero_q[voq_of(ap_node_i, class_t'(cls))] <= 1'b1;
-        end
-      end
+    end
+  end
+
+  assign zero_en = word_we || ap_valid_i || !rst_ni;
+
+  lfa_clk_gate u_zero_gate (
+      .clk_i    (clk_i),
+      .en_i     (zero_en),
+      .test_en_i(1'b0),
+      .gclk_o   (zero_clk)
+  );
+
+  always_ff @(posedge zero_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dem_zero_q <= '1;
+    end else begin
+      dem_zero_q <= dem_zero_d;
     end
   end
 
@@ -383,6 +408,7 @@ module lfa_icred_report
   assign vs_valid_o = vs_valid_q;
   assign vs_o = vs_q;
 
+  `LFA_ASSERT(a_zero_gate, !zero_en |-> dem_zero_d == dem_zero_q, clk_i, rst_ni)
   `LFA_ASSERT_HANDSHAKE(a_vs_hs, vs_valid_o, vs_ready_i, vs_o, clk_i, rst_ni)
   `LFA_ASSERT(a_nothing_when_off, !enable_i |-> !build && !ret_pop && !give_back, clk_i, rst_ni)
   `LFA_ASSERT(a_restart_after_holdoff, restart_sent_o |-> holdoff_done_i, clk_i, rst_ni)

@@ -35,11 +35,18 @@ module lfa_icred_table #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      waddr_q <= waddr_i;
-      wdata_q <= wdata_i;
-    end
+  logic write_clk;
+
+  lfa_clk_gate u_write_gate (
+      .clk_i    (clk_i),
+      .en_i     (we_i),
+      .test_en_i(1'b0),
+      .gclk_o   (write_clk)
+  );
+
+  always_ff @(posedge write_clk) begin
+    waddr_q <= waddr_i;
+    wdata_q <= wdata_i;
   end
 
   for (genvar k = 0; k < READERS; k++) begin : g_copy
@@ -59,10 +66,17 @@ module lfa_icred_table #(
         .rdata_o(ram_rdata)
     );
 
-    always_ff @(posedge clk_i) begin
-      if (re_i[k]) begin
-        raddr_q <= raddr_i[k];
-      end
+    logic read_clk;
+
+    lfa_clk_gate u_read_gate (
+        .clk_i    (clk_i),
+        .en_i     (re_i[k]),
+        .test_en_i(1'b0),
+        .gclk_o   (read_clk)
+    );
+
+    always_ff @(posedge read_clk) begin
+      raddr_q <= raddr_i[k];
     end
 
     assign rdata_o[k] = (we_q && (waddr_q == raddr_q)) ? wdata_q : ram_rdata;
