@@ -225,28 +225,44 @@ module lfa_icred_commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cell_valid_q <= 1'b0;
-      cell_q       <= '0;
       res_hi_q     <= '0;
       res_lo_q     <= '0;
     end else begin
       if (cm_send) begin
         cell_valid_q <= 1'b1;
-        cell_q <= '{
-            slot: cm_entry.desc.slot,
-            dst: cm_node,
-            cls: voq_class(cm_voq),
-            epoch: epoch_i[cm_node],
-            seq: cm_entry.seq,
-            len_m1: cm_entry.desc.len_m1,
-            first: cm_entry.desc.first,
-            last: cm_entry.desc.last,
-            aborted: cm_entry.desc.aborted
-        };
       end else if (cell_ready_i) begin
         cell_valid_q <= 1'b0;
       end
       res_hi_q <= res_hi_q + RES_W'(take_hi_i) - RES_W'(hi_pop);
       res_lo_q <= res_lo_q + RES_W'(take_lo_i) - RES_W'(lo_pop);
+    end
+  end
+
+  // Cell register, clocked only when a cell is sent
+  logic cell_clk;
+
+  lfa_clk_gate u_cell_gate (
+      .clk_i    (clk_i),
+      .en_i     (cm_send || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (cell_clk)
+  );
+
+  always_ff @(posedge cell_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_q <= '0;
+    end else begin
+      cell_q <= '{
+          slot: cm_entry.desc.slot,
+          dst: cm_node,
+          cls: voq_class(cm_voq),
+          epoch: epoch_i[cm_node],
+          seq: cm_entry.seq,
+          len_m1: cm_entry.desc.len_m1,
+          first: cm_entry.desc.first,
+          last: cm_entry.desc.last,
+          aborted: cm_entry.desc.aborted
+      };
     end
   end
 

@@ -226,7 +226,7 @@ module lfa_icred_dest
     if (walk_guard_end_i) begin
       guard_on_d[walk_node_i] = 1'b0;
     end
-    if (flush_take) begin
+    if (!flush_active_q && flush_found) begin
       flush_pend_d[flush_pick] = 1'b0;
     end
     if (flush_mark) begin
@@ -259,7 +259,9 @@ module lfa_icred_dest
   end
 
   // Three gates: the hold-off counter until it ends, the epoch and stamp of an
-  // adopt, and the flags and flight counts on any event that can move them
+  // adopt, and the flags and flight counts on any event that can move them. The
+  // walker reports a guard end on every class-0 visit, so only one that clears a
+  // guard opens the gate.
   logic holdoff_en;
   logic holdoff_clk;
   logic stamp_en;
@@ -270,7 +272,8 @@ module lfa_icred_dest
   assign holdoff_en = !holdoff_done_q || !rst_ni;
   assign stamp_en = (ap_valid_o && (ap_kind_o == APPLY_ADOPT)) || !rst_ni;
   assign flag_en = (peer_mask_i != peer_en_q) || pick_valid_i || cm_valid_i || kill_i ||
-      restart_taken_i || walk_restart_i || restart_again_i || walk_guard_end_i || flush_take ||
+      restart_taken_i || walk_restart_i || restart_again_i ||
+      (walk_guard_end_i && guard_on_q[walk_node_i]) || flush_take ||
       flush_mark || ap_valid_o || !rst_ni;
 
   lfa_clk_gate u_holdoff_gate (

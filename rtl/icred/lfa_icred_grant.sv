@@ -125,15 +125,28 @@ module lfa_icred_grant
   assign grant_ready_o = !grant_valid_q || g_done;
   assign g_adopt = g_apply && g_ack_new;
 
+  logic load_clk;
+
+  lfa_clk_gate u_load_gate (
+      .clk_i    (clk_i),
+      .en_i     ((grant_ready_o && grant_valid_i) || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (load_clk)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_valid_q <= 1'b0;
-      grant_q       <= '0;
     end else if (grant_ready_o) begin
       grant_valid_q <= grant_valid_i;
-      if (grant_valid_i) begin
-        grant_q <= grant_i;
-      end
+    end
+  end
+
+  always_ff @(posedge load_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= '0;
+    end else begin
+      grant_q <= grant_i;
     end
   end
 

@@ -380,7 +380,17 @@ module lfa_icred_report
 
   assign ret_pop = ret_valid && vs_free && enable_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Message register, clocked when a message loads or leaves
+  logic vs_clk;
+
+  lfa_clk_gate u_vs_gate (
+      .clk_i    (clk_i),
+      .en_i     (ret_pop || build || restart_build || vs_ready_i || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (vs_clk)
+  );
+
+  always_ff @(posedge vs_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       vs_valid_q <= 1'b0;
       vs_q       <= '0;

@@ -111,7 +111,20 @@ module lfa_icred_sched
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Turn, deficits and pick registers move only on a pick, a rotation or a charge
+  logic sched_en;
+  logic sched_clk;
+
+  assign sched_en = pick || rotate || charge_valid_i || pick_valid_o || !rst_ni;
+
+  lfa_clk_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (sched_en),
+      .test_en_i(1'b0),
+      .gclk_o   (sched_clk)
+  );
+
+  always_ff @(posedge sched_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       current_q    <= '0;
       deficit_q    <= '0;
@@ -129,6 +142,8 @@ module lfa_icred_sched
     end
   end
 
+  `LFA_ASSERT(a_sched_gate, !sched_en |-> (current_d == current_q) && (deficit_d == deficit_q),
+              clk_i, rst_ni)
   `LFA_ASSERT(a_current_range, current_q < 2'd3, clk_i, rst_ni)
   `LFA_ASSERT(a_pick_eligible, pick |-> elig_i[pick_class][winner[pick_class]], clk_i, rst_ni)
   `LFA_ASSERT(a_class3_first, (pick && ready[3]) |-> (pick_class == 2'd3), clk_i, rst_ni)
