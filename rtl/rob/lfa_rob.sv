@@ -554,23 +554,85 @@ module lfa_rob
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // One gate per table, open on any request that writes it
+  logic state_en;
+  logic state_clk;
+  logic table_en;
+  logic table_clk;
+  logic expect_en;
+  logic expect_clk;
+  logic ready_en;
+  logic ready_clk;
+
+  assign state_en = h_accept || (|ws_complete) || sw_mark || (|e2_ret) || fr_valid || !rst_ni;
+  assign table_en = fr_valid || alloc_valid_i || !rst_ni;
+  assign expect_en = fr_valid || b_step || alloc_valid_i || fl_reset || !rst_ni;
+  assign ready_en = (|ws_complete) || sw_mark || (|e2_ret) || b_step || fl_free || fl_reset ||
+      !rst_ni;
+
+  lfa_clk_gate u_state_gate (
+      .clk_i    (clk_i),
+      .en_i     (state_en),
+      .test_en_i(1'b0),
+      .gclk_o   (state_clk)
+  );
+
+  lfa_clk_gate u_table_gate (
+      .clk_i    (clk_i),
+      .en_i     (table_en),
+      .test_en_i(1'b0),
+      .gclk_o   (table_clk)
+  );
+
+  lfa_clk_gate u_expect_gate (
+      .clk_i    (clk_i),
+      .en_i     (expect_en),
+      .test_en_i(1'b0),
+      .gclk_o   (expect_clk)
+  );
+
+  lfa_clk_gate u_ready_gate (
+      .clk_i    (clk_i),
+      .en_i     (ready_en),
+      .test_en_i(1'b0),
+      .gclk_o   (ready_clk)
+  );
+
+  always_ff @(posedge state_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '{default: SLOT_EMPTY};
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge table_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ct_valid_q <= '0;
-      ct_ctx_q <= '0;
+      ct_ctx_q   <= '0;
       ct_chunk_q <= '0;
-      state_q <= '{default: SLOT_EMPTY};
-      expect_q <= '0;
-      ready_q <= '0;
-      head_missing_q <= '1;
     end else begin
       ct_valid_q <= ct_valid_d;
-      ct_ctx_q <= ct_ctx_d;
+      ct_ctx_q   <= ct_ctx_d;
       ct_chunk_q <= ct_chunk_d;
-      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge expect_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_q <= '0;
+      head_missing_q <= '1;
+    end else begin
       expect_q <= expect_d;
-      ready_q <= ready_d;
       head_missing_q <= head_missing_d;
+    end
+  end
+
+  always_ff @(posedge ready_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= ready_d;
     end
   end
 
@@ -622,6 +684,15 @@ module lfa_rob
     `LFA_ASSERT_HANDSHAKE(a_rxs_data, rxs_valid_i[w], rxs_ready_o[w], rxs_data_i[w], clk_i, rst_ni)
   end
 
+  `LFA_ASSERT(a_state_gate, !state_en |-> state_d == state_q, clk_i, rst_ni)
+  `LFA_ASSERT(
+      a_table_gate,
+      !table_en |-> (ct_valid_d == ct_valid_q) && (ct_ctx_d == ct_ctx_q) && (ct_chunk_d == ct_chunk_q),
+      clk_i, rst_ni)
+  `LFA_ASSERT(a_expect_gate,
+              !expect_en |-> (expect_d == expect_q) && (head_missing_d == head_missing_q), clk_i,
+              rst_ni)
+  `LFA_ASSERT(a_ready_gate, !ready_en |-> ready_d == ready_q, clk_i, rst_ni)
   `LFA_ASSERT(a_alloc_unused, !alloc_valid_i || !ct_valid_q[alloc_i.pchunk], clk_i, rst_ni)
   `LFA_ASSERT(a_free_valid, !fr_valid || ct_valid_q[fr_pchunk], clk_i, rst_ni)
   `LFA_ASSERT(a_free_not_filling, !fr_valid || (state_q[slot_of(fr_pchunk, 2'd0

@@ -77,7 +77,16 @@ module lfa_rob_arrive
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  logic check_clk;
+
+  lfa_clk_gate u_check_gate (
+      .clk_i    (clk_i),
+      .en_i     (pick_valid_o),
+      .test_en_i(1'b0),
+      .gclk_o   (check_clk)
+  );
+
+  always_ff @(posedge check_clk) begin
     if (pick_valid_o) begin
       check_stream_q <= pick_stream;
       check_hdr_q <= pick_hdr;

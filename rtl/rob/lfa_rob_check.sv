@@ -258,36 +258,99 @@ module lfa_rob_check
   assign used_write.pchunk = cam_q.pchunk;
   assign used_write.value = h_used + used_bytes_t'(hdr.len_m1) + used_bytes_t'(1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Forwarding registers, clocked while a write is valid or its valid bit has to clear
+  logic fwd_clk;
+
+  lfa_clk_gate u_fwd_gate (
+      .clk_i(clk_i),
+      .en_i     (e_write_i.valid || evidence_write.valid || used_write.valid || e_fwd_q.valid ||
+          evidence_fwd_q.valid || used_fwd_q.valid || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o(fwd_clk)
+  );
+
+  always_ff @(posedge fwd_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       e_fwd_q <= '0;
       evidence_fwd_q <= '0;
       used_fwd_q <= '0;
-      evidence_clear_q <= '1;
-      e_clear_q <= '1;
-      fresh_q <= '0;
     end else begin
       e_fwd_q <= e_write_i;
       evidence_fwd_q <= evidence_write;
       used_fwd_q <= used_write;
-      if (evidence_write.valid) begin
-        evidence_clear_q[evidence_write.ctx] <= 1'b0;
-      end
-      if (e_write_i.valid) begin
-        e_clear_q[e_write_i.ctx] <= 1'b0;
-      end
-      if (clear_valid_i) begin
-        evidence_clear_q[clear_ctx_i] <= 1'b1;
-        e_clear_q[clear_ctx_i] <= 1'b1;
-      end
-      if (used_write.valid) begin
-        fresh_q[used_write.pchunk] <= 1'b0;
-      end
-      if (alloc_valid_i) begin
-        fresh_q[alloc_pchunk_i] <= 1'b1;
-      end
     end
   end
+
+  // Clear and fresh flags
+  logic [NUM_CTX-1:0] evidence_clear_d;
+  logic [NUM_CTX-1:0] e_clear_d;
+  logic [ROB_CHUNKS-1:0] fresh_d;
+  logic clear_en;
+  logic clear_clk;
+  logic fresh_en;
+  logic fresh_clk;
+
+  always_comb begin
+    evidence_clear_d = evidence_clear_q;
+    e_clear_d = e_clear_q;
+    fresh_d = fresh_q;
+    if (evidence_write.valid) begin
+      evidence_clear_d[evidence_write.ctx] = 1'b0;
+    end
+    if (e_write_i.valid) begin
+      e_clear_d[e_write_i.ctx] = 1'b0;
+    end
+    if (clear_valid_i) begin
+      evidence_clear_d[clear_ctx_i] = 1'b1;
+      e_clear_d[clear_ctx_i] = 1'b1;
+    end
+    if (used_write.valid) begin
+      fresh_d[used_write.pchunk] = 1'b0;
+    end
+    if (alloc_valid_i) begin
+      fresh_d[alloc_pchunk_i] = 1'b1;
+    end
+  end
+
+  assign clear_en = evidence_write.valid || e_write_i.valid || clear_valid_i || !rst_ni;
+  assign fresh_en = used_write.valid || alloc_valid_i || !rst_ni;
+
+  lfa_clk_gate u_clear_gate (
+      .clk_i    (clk_i),
+      .en_i     (clear_en),
+      .test_en_i(1'b0),
+      .gclk_o   (clear_clk)
+  );
+
+  lfa_clk_gate u_fresh_gate (
+      .clk_i    (clk_i),
+      .en_i     (fresh_en),
+      .test_en_i(1'b0),
+      .gclk_o   (fresh_clk)
+  );
+
+  always_ff @(posedge clear_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evidence_clear_q <= '1;
+      e_clear_q <= '1;
+    end else begin
+      evidence_clear_q <= evidence_clear_d;
+      e_clear_q <= e_clear_d;
+    end
+  end
+
+  always_ff @(posedge fresh_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else begin
+      fresh_q <= fresh_d;
+    end
+  end
+
+  `LFA_ASSERT(a_clear_gate,
+              !clear_en |-> (evidence_clear_d == evidence_clear_q) && (e_clear_d == e_clear_q),
+              clk_i, rst_ni)
+  `LFA_ASSERT(a_fresh_gate, !fresh_en |-> fresh_d == fresh_q, clk_i, rst_ni)
 
   // Reads for the sweep and the chunk free
   always_ff @(posedge clk_i) begin

@@ -69,10 +69,31 @@ module lfa_rob_edge
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  logic e1_clk;
+
+  lfa_clk_gate u_e1_gate (
+      .clk_i    (clk_i),
+      .en_i     (edge_valid_i),
+      .test_en_i(1'b0),
+      .gclk_o   (e1_clk)
+  );
+
+  logic e2_clk;
+
+  lfa_clk_gate u_e2_gate (
+      .clk_i    (clk_i),
+      .en_i     (e1_valid_q),
+      .test_en_i(1'b0),
+      .gclk_o   (e2_clk)
+  );
+
+  always_ff @(posedge e1_clk) begin
     if (edge_valid_i) begin
       e1_q <= edge_i;
     end
+  end
+
+  always_ff @(posedge e2_clk) begin
     if (e1_valid_q) begin
       e2_ctx_q   <= e1_q.ctx;
       e2_chunk_q <= e1_q.skip[SEQ_W-1:2];
@@ -124,20 +145,56 @@ module lfa_rob_edge
   assign sent_write.ctx   = e1_q.ctx;
   assign sent_write.value = seq_max(e1_sent, e1_q.sent);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic fwd_clk;
+
+  lfa_clk_gate u_fwd_gate (
+      .clk_i    (clk_i),
+      .en_i     (sent_write.valid || sent_fwd_q.valid || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (fwd_clk)
+  );
+
+  always_ff @(posedge fwd_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_fwd_q   <= '0;
-      sent_clear_q <= '1;
+      sent_fwd_q <= '0;
     end else begin
       sent_fwd_q <= sent_write;
-      if (sent_write.valid) begin
-        sent_clear_q[sent_write.ctx] <= 1'b0;
-      end
-      if (clear_valid_i) begin
-        sent_clear_q[clear_ctx_i] <= 1'b1;
-      end
     end
   end
+
+  // Sent edges read as zero after a clear until written
+  logic [NUM_CTX-1:0] sent_clear_d;
+  logic clear_en;
+  logic clear_clk;
+
+  always_comb begin
+    sent_clear_d = sent_clear_q;
+    if (sent_write.valid) begin
+      sent_clear_d[sent_write.ctx] = 1'b0;
+    end
+    if (clear_valid_i) begin
+      sent_clear_d[clear_ctx_i] = 1'b1;
+    end
+  end
+
+  assign clear_en = sent_write.valid || clear_valid_i || !rst_ni;
+
+  lfa_clk_gate u_clear_gate (
+      .clk_i    (clk_i),
+      .en_i     (clear_en),
+      .test_en_i(1'b0),
+      .gclk_o   (clear_clk)
+  );
+
+  always_ff @(posedge clear_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_clear_q <= '1;
+    end else begin
+      sent_clear_q <= sent_clear_d;
+    end
+  end
+
+  `LFA_ASSERT(a_clear_gate, !clear_en |-> sent_clear_d == sent_clear_q, clk_i, rst_ni)
 
   always_ff @(posedge clk_i) begin
     sweep_ctx_q <= sweep_ctx_i;

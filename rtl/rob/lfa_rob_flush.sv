@@ -63,7 +63,17 @@ module lfa_rob_flush
   assign reset_o = (state_q == FL_RESET);
   assign flush_done_o = done_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Idle with nothing pending, the sequencer holds still
+  logic flush_clk;
+
+  lfa_clk_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     ((state_q != FL_IDLE) || (|pend_q) || flush_valid_i || done_q || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (flush_clk)
+  );
+
+  always_ff @(posedge flush_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= FL_IDLE;
       src_q   <= '0;

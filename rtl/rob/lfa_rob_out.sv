@@ -92,7 +92,19 @@ module lfa_rob_out
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Queue, meta and FIFO entries are clocked only when written
+  logic queue_clk;
+  logic meta_clk;
+  logic fifo_clk;
+
+  lfa_clk_gate u_queue_gate (
+      .clk_i    (clk_i),
+      .en_i     (push_valid_i),
+      .test_en_i(1'b0),
+      .gclk_o   (queue_clk)
+  );
+
+  always_ff @(posedge queue_clk) begin
     if (push_valid_i) begin
       queue_q[queue_wr_q] <= push_i;
     end
@@ -142,7 +154,14 @@ module lfa_rob_out
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  lfa_clk_gate u_meta_gate (
+      .clk_i    (clk_i),
+      .en_i     (step),
+      .test_en_i(1'b0),
+      .gclk_o   (meta_clk)
+  );
+
+  always_ff @(posedge meta_clk) begin
     if (step) begin
       pipe_meta_q <= step_meta;
     end
@@ -170,7 +189,14 @@ module lfa_rob_out
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  lfa_clk_gate u_fifo_gate (
+      .clk_i    (clk_i),
+      .en_i     (fifo_push),
+      .test_en_i(1'b0),
+      .gclk_o   (fifo_clk)
+  );
+
+  always_ff @(posedge fifo_clk) begin
     if (fifo_push) begin
       fifo_q[fifo_wr_q] <= fifo_in;
     end

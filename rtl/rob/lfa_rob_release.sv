@@ -258,7 +258,17 @@ module lfa_rob_release
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Idle counters run only while a class has an owner, or to clear once it ends
+  logic idle_clk;
+
+  lfa_clk_gate u_idle_gate (
+      .clk_i    (clk_i),
+      .en_i     ((|own_valid_q) || (idle_cnt_q != '0) || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (idle_clk)
+  );
+
+  always_ff @(posedge idle_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       idle_cnt_q <= '0;
     end else begin

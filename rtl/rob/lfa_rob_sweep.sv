@@ -117,18 +117,40 @@ module lfa_rob_sweep
   assign stamp_we = waiting && !mark_o && !same_wait;
 
   // A stamp is only trusted after this sweep wrote it, and a grant forgets it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The sweep rewrites one flag a cycle, so the gate opens only when that flag changes
+  logic [ROB_CHUNKS-1:0] stamped_d;
+  logic stamped_en;
+  logic stamped_clk;
+
+  always_comb begin
+    stamped_d = stamped_q;
+    if (v1_valid_q) begin
+      stamped_d[v1_pchunk_q] = waiting && !mark_o;
+    end
+    if (alloc_valid_i) begin
+      stamped_d[alloc_pchunk_i] = 1'b0;
+    end
+  end
+
+  assign stamped_en = (v1_valid_q && (stamped_q[v1_pchunk_q] != (waiting && !mark_o))) ||
+      alloc_valid_i || !rst_ni;
+
+  lfa_clk_gate u_stamped_gate (
+      .clk_i    (clk_i),
+      .en_i     (stamped_en),
+      .test_en_i(1'b0),
+      .gclk_o   (stamped_clk)
+  );
+
+  always_ff @(posedge stamped_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       stamped_q <= '0;
     end else begin
-      if (v1_valid_q) begin
-        stamped_q[v1_pchunk_q] <= waiting && !mark_o;
-      end
-      if (alloc_valid_i) begin
-        stamped_q[alloc_pchunk_i] <= 1'b0;
-      end
+      stamped_q <= stamped_d;
     end
   end
+
+  `LFA_ASSERT(a_stamped_gate, !stamped_en |-> stamped_d == stamped_q, clk_i, rst_ni)
 
   `LFA_ASSERT(a_one_expected, $onehot0(bits), clk_i, rst_ni)
   `LFA_ASSERT(a_stamp_ports, !v1_valid_q || ptr_q != v1_pchunk_q, clk_i, rst_ni)
