@@ -172,22 +172,36 @@ module lfa_egrant
     if (!rst_ni) begin
       ready_q         <= 1'b0;
       free_valid_q    <= 1'b0;
-      free_q          <= '0;
       owner_valid_q   <= '0;
       owner_node_q    <= '0;
       owner_changed_q <= '0;
     end else begin
       ready_q      <= 1'b1;
       free_valid_q <= free_valid_i;
-      if (free_valid_i) begin
-        free_q <= free_i;
-      end
       for (int c = 0; c < 3; c++) begin
         owner_valid_q[c] <= owner_valid_i[c];
         owner_node_q[c] <= owner_node_i[c];
         owner_changed_q[c] <= (owner_valid_i[c] != owner_valid_q[c]) ||
             (owner_valid_i[c] && owner_node_i[c] != owner_node_q[c]);
       end
+    end
+  end
+
+  // Freed chunk, clocked only when one arrives
+  logic free_clk;
+
+  lfa_clk_gate u_free_gate (
+      .clk_i    (clk_i),
+      .en_i     (free_valid_i || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (free_clk)
+  );
+
+  always_ff @(posedge free_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '0;
+    end else if (free_valid_i) begin
+      free_q <= free_i;
     end
   end
 
@@ -529,17 +543,31 @@ module lfa_egrant
       .owner_held_o   (owner_held)
   );
 
+  // Allocation to rob, clocked only with a commit
+  logic alloc_clk;
+
+  lfa_clk_gate u_alloc_gate (
+      .clk_i    (clk_i),
+      .en_i     (commit_valid_q || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (alloc_clk)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_valid_o <= 1'b0;
-      alloc_o       <= '0;
     end else begin
       alloc_valid_o <= commit_valid_q;
-      if (commit_valid_q) begin
-        alloc_o.ctx      <= commit_ctx_q;
-        alloc_o.chunk_no <= commit_edge;
-        alloc_o.pchunk   <= commit_pchunk;
-      end
+    end
+  end
+
+  always_ff @(posedge alloc_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_o <= '0;
+    end else if (commit_valid_q) begin
+      alloc_o.ctx      <= commit_ctx_q;
+      alloc_o.chunk_no <= commit_edge;
+      alloc_o.pchunk   <= commit_pchunk;
     end
   end
 

@@ -105,7 +105,20 @@ module lfa_egrant_cap
     read = (ram_count_q != '0) && (buf_count_d <= 2'd1);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Nothing here moves while no cap is pending and nothing is pushed
+  logic cap_en;
+  logic cap_clk;
+
+  assign cap_en = (count_q != '0) || push || !rst_ni;
+
+  lfa_clk_gate u_cap_gate (
+      .clk_i    (clk_i),
+      .en_i     (cap_en),
+      .test_en_i(1'b0),
+      .gclk_o   (cap_clk)
+  );
+
+  always_ff @(posedge cap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       capped_q    <= '0;
       now_q       <= '0;
@@ -148,6 +161,9 @@ module lfa_egrant_cap
   assign capped_o = capped_q;
 
   // verilator lint_off SYNCASYNCNET
+  `LFA_ASSERT(a_cap_gate,
+              !cap_en |-> !pop && !read && !read_q && !push_to_ram && (buf_count_d == buf_count_q),
+              clk_i, rst_ni)
   `LFA_ASSERT(a_cap_one_entry, push |-> !capped_q[commit_node_i], clk_i, rst_ni)
   `LFA_ASSERT(a_cap_head_visible, (count_q != '0) |-> buf_count_q != '0, clk_i, rst_ni)
   `LFA_ASSERT(a_cap_count, count_q == count_t'(buf_count_q) + count_t'(read_q) + ram_count_q,

@@ -59,7 +59,28 @@ module lfa_egrant_pacer
   // Headroom flags, one grant in flight
   assign after_take = take ? tokens_q - token_t'(COST) : tokens_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // A full bucket with no take or refund holds still, so the gate closes at idle
+  logic [3:0] flags_d;
+  logic pacer_en;
+  logic pacer_clk;
+
+  assign flags_d = {
+    after_take >= token_t'(COST),
+    after_take >= token_t'(2 * COST),
+    after_take >= token_t'(COST - DEBT),
+    after_take >= token_t'(2 * COST - DEBT)
+  };
+  assign pacer_en = (tokens_d != tokens_q) ||
+      (flags_d != {low_one_q, low_two_q, top_one_q, top_two_q}) || !rst_ni;
+
+  lfa_clk_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (pacer_en),
+      .test_en_i(1'b0),
+      .gclk_o   (pacer_clk)
+  );
+
+  always_ff @(posedge pacer_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       tokens_q  <= '0;
       low_one_q <= 1'b0;
@@ -67,11 +88,8 @@ module lfa_egrant_pacer
       top_one_q <= 1'b0;
       top_two_q <= 1'b0;
     end else begin
-      tokens_q  <= tokens_d;
-      low_one_q <= after_take >= token_t'(COST);
-      low_two_q <= after_take >= token_t'(2 * COST);
-      top_one_q <= after_take >= token_t'(COST - DEBT);
-      top_two_q <= after_take >= token_t'(2 * COST - DEBT);
+      tokens_q <= tokens_d;
+      {low_one_q, low_two_q, top_one_q, top_two_q} <= flags_d;
     end
   end
 

@@ -178,7 +178,17 @@ module lfa_egrant_queue
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Output and skid registers, clocked only when a message moves
+  logic out_clk;
+
+  lfa_clk_gate u_out_gate (
+      .clk_i    (clk_i),
+      .en_i     (skid_valid_q || read_valid_q || grant_valid_o || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (out_clk)
+  );
+
+  always_ff @(posedge out_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_valid_o <= 1'b0;
       grant_o       <= '0;
@@ -203,37 +213,58 @@ module lfa_egrant_queue
     end
   end
 
-  // Pending bits, where a set in the cycle of a load wins
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Pending bits, where a set in the cycle of a load wins. Besides the loads and
+  // sets, the gate opens when a bit is held for a peer or context that has gone.
+  logic [NUM_NODES-1:0] ack_d;
+  logic [NUM_NODES-1:0] restart_d;
+  logic [NUM_CTX-1:0] ctx_d;
+  logic pend_en;
+  logic pend_clk;
+
+  always_comb begin
+    ack_d     = ack_q;
+    restart_d = restart_q;
+    ctx_d     = ctx_q;
+    if (load_ack) begin
+      ack_d[ack_node] = 1'b0;
+    end
+    if (load_restart) begin
+      restart_d[restart_node] = 1'b0;
+    end
+    if (load_ctx) begin
+      ctx_d[ctx_pick] = 1'b0;
+    end
+    if (answer_valid_i) begin
+      ctx_d[answer_ctx_i] = 1'b1;
+    end
+    if (commit_valid_i) begin
+      ctx_d[commit_ctx_i] = 1'b1;
+    end
+    ack_d     = (ack_d | ack_set_i) & node_en_i;
+    restart_d = (restart_d | restart_set_i) & node_wait_i;
+    ctx_d     = ctx_d & ctx_live;
+  end
+
+  assign pend_en = load_ack || load_restart || load_ctx || answer_valid_i || commit_valid_i ||
+      (|ack_set_i) || (|restart_set_i) || (|(ack_q & ~node_en_i)) ||
+      (|(restart_q & ~node_wait_i)) || (|(ctx_q & ~ctx_live)) || !rst_ni;
+
+  lfa_clk_gate u_pend_gate (
+      .clk_i    (clk_i),
+      .en_i     (pend_en),
+      .test_en_i(1'b0),
+      .gclk_o   (pend_clk)
+  );
+
+  always_ff @(posedge pend_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_q     <= '0;
       restart_q <= '0;
       ctx_q     <= '0;
     end else begin
-      logic [NUM_NODES-1:0] ack_d;
-      logic [NUM_NODES-1:0] restart_d;
-      logic [  NUM_CTX-1:0] ctx_d;
-      ack_d     = ack_q;
-      restart_d = restart_q;
-      ctx_d     = ctx_q;
-      if (load_ack) begin
-        ack_d[ack_node] = 1'b0;
-      end
-      if (load_restart) begin
-        restart_d[restart_node] = 1'b0;
-      end
-      if (load_ctx) begin
-        ctx_d[ctx_pick] = 1'b0;
-      end
-      if (answer_valid_i) begin
-        ctx_d[answer_ctx_i] = 1'b1;
-      end
-      if (commit_valid_i) begin
-        ctx_d[commit_ctx_i] = 1'b1;
-      end
-      ack_q     <= (ack_d | ack_set_i) & node_en_i;
-      restart_q <= (restart_d | restart_set_i) & node_wait_i;
-      ctx_q     <= ctx_d & ctx_live;
+      ack_q     <= ack_d;
+      restart_q <= restart_d;
+      ctx_q     <= ctx_d;
     end
   end
 
@@ -258,6 +289,9 @@ module lfa_egrant_queue
   `LFA_ASSERT(a_queue_edge_forward, read_valid_q |-> edge_match, clk_i, rst_ni)
   `LFA_ASSERT(a_queue_one_waiting, !(read_valid_q && skid_valid_q), clk_i, rst_ni)
   // verilator lint_on SYNCASYNCNET
+  `LFA_ASSERT(a_pend_gate,
+              !pend_en |-> (ack_d == ack_q) && (restart_d == restart_q) && (ctx_d == ctx_q), clk_i,
+              rst_ni)
   `LFA_ASSERT_HANDSHAKE(a_queue_grant, grant_valid_o, grant_ready_i, grant_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_queue_valid_known, grant_valid_o, clk_i, rst_ni)
   `LFA_ASSERT(a_queue_flags_exclusive, grant_valid_o |-> !(grant_o.restart && grant_o.restart_ack),

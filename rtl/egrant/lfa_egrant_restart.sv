@@ -138,7 +138,17 @@ module lfa_egrant_restart
   assign fsm_done = (state_q == RS_DONE);
   assign restart_done_o = fsm_done && en_q[cur_q] && !cur_drop_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The sequencer is clocked only while a restart is picked or in progress
+  logic fsm_clk;
+
+  lfa_clk_gate u_fsm_gate (
+      .clk_i    (clk_i),
+      .en_i     ((state_q != RS_IDLE) || pick_valid || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (fsm_clk)
+  );
+
+  always_ff @(posedge fsm_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q    <= RS_IDLE;
       cur_q      <= '0;
@@ -196,7 +206,19 @@ module lfa_egrant_restart
   // Hold-off after our own reset
   assign holdoff_end = !holdoff_done_q && (holdoff_q >= {guard_time_i, 1'b0});
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The timers below are clocked only while they count
+  logic holdoff_clk;
+  logic resync_clk;
+  logic guard_clk;
+
+  lfa_clk_gate u_holdoff_gate (
+      .clk_i    (clk_i),
+      .en_i     (!holdoff_done_q || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (holdoff_clk)
+  );
+
+  always_ff @(posedge holdoff_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       holdoff_q      <= '0;
       holdoff_done_q <= 1'b0;
@@ -211,7 +233,14 @@ module lfa_egrant_restart
   // Resync timer for RESTART requests to unsynchronised peers
   assign resync_tick = (resync_q >= resync_period_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  lfa_clk_gate u_resync_gate (
+      .clk_i    (clk_i),
+      .en_i     ((|want_q) || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (resync_clk)
+  );
+
+  always_ff @(posedge resync_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       resync_q <= '0;
     end else if (|want_q) begin
@@ -223,7 +252,14 @@ module lfa_egrant_restart
   assign sweep_expired = guard_q[sweep_q] &&
       (timer_t'(now_q - ack_time_q[sweep_q]) >= guard_time_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  lfa_clk_gate u_guard_gate (
+      .clk_i    (clk_i),
+      .en_i     ((|guard_q) || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (guard_clk)
+  );
+
+  always_ff @(posedge guard_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       now_q   <= '0;
       sweep_q <= '0;
@@ -233,8 +269,124 @@ module lfa_egrant_restart
     end
   end
 
-  // Peer state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Peer state. The epochs have their own gate; every other flag moves only on
+  // one of the events in peer_en, or while a pulse of ack_set or restart_set ends.
+  logic [NUM_NODES-1:0] en_d;
+  logic [NUM_NODES-1:0] sync_d;
+  logic [NUM_NODES-1:0] busy_d;
+  logic [NUM_NODES-1:0] req_d;
+  logic [NUM_NODES-1:0] drop_d;
+  logic [NUM_NODES-1:0] want_d;
+  logic [NUM_NODES-1:0] guard_d;
+  epoch_t [NUM_NODES-1:0] epoch_d;
+  epoch_t [NUM_NODES-1:0] req_epoch_d;
+  logic [NUM_NODES-1:0] ack_set_d;
+  logic [NUM_NODES-1:0] restart_set_d;
+  logic peer_en;
+  logic peer_clk;
+  logic epoch_en;
+  logic epoch_clk;
+
+  always_comb begin
+    sync_d        = sync_q;
+    busy_d        = busy_q;
+    req_d         = req_q;
+    drop_d        = drop_q;
+    want_d        = want_q;
+    guard_d       = guard_q;
+    epoch_d       = epoch_q;
+    req_epoch_d   = req_epoch_q;
+    en_d          = en;
+    ack_set_d     = '0;
+    restart_set_d = '0;
+
+    if ((resync_tick && holdoff_done_q) || holdoff_end) begin
+      restart_set_d = want_q & en_q & ~busy_q;
+    end
+
+    if (sweep_expired) begin
+      guard_d[sweep_q] = 1'b0;
+    end
+
+    if (vs_unsync) begin
+      restart_set_d[vs_node_i] = 1'b1;
+    end
+
+    if (vs_repeat) begin
+      ack_set_d[vs_node_i] = 1'b1;
+    end
+
+    if (vs_start) begin
+      req_epoch_d[vs_node_i] = vs_epoch_i;
+      req_d[vs_node_i] = 1'b1;
+      busy_d[vs_node_i] = 1'b1;
+      sync_d[vs_node_i] = 1'b0;
+      want_d[vs_node_i] = 1'b0;
+    end
+
+    if (state_q == RS_IDLE && pick_valid) begin
+      req_d[pick_node]  = 1'b0;
+      drop_d[pick_node] = 1'b0;
+    end
+
+    if (clear_epoch) begin
+      epoch_d[cur_q] = next_epoch;
+    end
+
+    if (fsm_done && !cur_drop_q) begin
+      busy_d[cur_q] = 1'b0;
+      if (en_q[cur_q]) begin
+        sync_d[cur_q]    = 1'b1;
+        guard_d[cur_q]   = 1'b1;
+        ack_set_d[cur_q] = 1'b1;
+      end
+    end
+
+    // Enable edges. A disabled peer keeps only a restart already in the sequencer.
+    for (int n = 0; n < NUM_NODES; n++) begin
+      if (en[n] && !en_q[n]) begin
+        sync_d[n]        = 1'b0;
+        want_d[n]        = 1'b1;
+        restart_set_d[n] = holdoff_done_q;
+      end
+      if (!en[n] && en_q[n]) begin
+        drop_d[n] = 1'b1;
+      end
+      if (!en[n]) begin
+        sync_d[n]        = 1'b0;
+        want_d[n]        = 1'b0;
+        req_d[n]         = 1'b0;
+        guard_d[n]       = 1'b0;
+        restart_set_d[n] = 1'b0;
+        ack_set_d[n]     = 1'b0;
+        if (!(state_q != RS_IDLE && !cur_drop_q && cur_q == node_t'(n))) begin
+          busy_d[n] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign peer_en = (en != en_q) || ((resync_tick && holdoff_done_q) && (|want_q)) ||
+      holdoff_end || sweep_expired || vs_unsync || vs_repeat || vs_start ||
+      ((state_q == RS_IDLE) && pick_valid) || fsm_done || (|ack_set_o) || (|restart_set_o) ||
+      !rst_ni;
+  assign epoch_en = vs_start || clear_epoch || !rst_ni;
+
+  lfa_clk_gate u_peer_gate (
+      .clk_i    (clk_i),
+      .en_i     (peer_en),
+      .test_en_i(1'b0),
+      .gclk_o   (peer_clk)
+  );
+
+  lfa_clk_gate u_epoch_gate (
+      .clk_i    (clk_i),
+      .en_i     (epoch_en),
+      .test_en_i(1'b0),
+      .gclk_o   (epoch_clk)
+  );
+
+  always_ff @(posedge peer_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       en_q          <= '0;
       sync_q        <= '0;
@@ -243,79 +395,28 @@ module lfa_egrant_restart
       drop_q        <= '0;
       want_q        <= '0;
       guard_q       <= '0;
-      epoch_q       <= '0;
-      req_epoch_q   <= '0;
       ack_set_o     <= '0;
       restart_set_o <= '0;
     end else begin
-      en_q          <= en;
-      ack_set_o     <= '0;
-      restart_set_o <= '0;
+      en_q          <= en_d;
+      sync_q        <= sync_d;
+      busy_q        <= busy_d;
+      req_q         <= req_d;
+      drop_q        <= drop_d;
+      want_q        <= want_d;
+      guard_q       <= guard_d;
+      ack_set_o     <= ack_set_d;
+      restart_set_o <= restart_set_d;
+    end
+  end
 
-      if ((resync_tick && holdoff_done_q) || holdoff_end) begin
-        restart_set_o <= want_q & en_q & ~busy_q;
-      end
-
-      if (sweep_expired) begin
-        guard_q[sweep_q] <= 1'b0;
-      end
-
-      if (vs_unsync) begin
-        restart_set_o[vs_node_i] <= 1'b1;
-      end
-
-      if (vs_repeat) begin
-        ack_set_o[vs_node_i] <= 1'b1;
-      end
-
-      if (vs_start) begin
-        req_epoch_q[vs_node_i] <= vs_epoch_i;
-        req_q[vs_node_i] <= 1'b1;
-        busy_q[vs_node_i] <= 1'b1;
-        sync_q[vs_node_i] <= 1'b0;
-        want_q[vs_node_i] <= 1'b0;
-      end
-
-      if (state_q == RS_IDLE && pick_valid) begin
-        req_q[pick_node]  <= 1'b0;
-        drop_q[pick_node] <= 1'b0;
-      end
-
-      if (clear_epoch) begin
-        epoch_q[cur_q] <= next_epoch;
-      end
-
-      if (fsm_done && !cur_drop_q) begin
-        busy_q[cur_q] <= 1'b0;
-        if (en_q[cur_q]) begin
-          sync_q[cur_q]    <= 1'b1;
-          guard_q[cur_q]   <= 1'b1;
-          ack_set_o[cur_q] <= 1'b1;
-        end
-      end
-
-      // Enable edges. A disabled peer keeps only a restart already in the sequencer.
-      for (int n = 0; n < NUM_NODES; n++) begin
-        if (en[n] && !en_q[n]) begin
-          sync_q[n]        <= 1'b0;
-          want_q[n]        <= 1'b1;
-          restart_set_o[n] <= holdoff_done_q;
-        end
-        if (!en[n] && en_q[n]) begin
-          drop_q[n] <= 1'b1;
-        end
-        if (!en[n]) begin
-          sync_q[n]        <= 1'b0;
-          want_q[n]        <= 1'b0;
-          req_q[n]         <= 1'b0;
-          guard_q[n]       <= 1'b0;
-          restart_set_o[n] <= 1'b0;
-          ack_set_o[n]     <= 1'b0;
-          if (!(state_q != RS_IDLE && !cur_drop_q && cur_q == node_t'(n))) begin
-            busy_q[n] <= 1'b0;
-          end
-        end
-      end
+  always_ff @(posedge epoch_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q     <= '0;
+      req_epoch_q <= '0;
+    end else begin
+      epoch_q     <= epoch_d;
+      req_epoch_q <= req_epoch_d;
     end
   end
 
@@ -357,6 +458,12 @@ module lfa_egrant_restart
   assign peer_epoch_o = epoch_q;
   assign peer_sync_o = sync_q;
 
+  `LFA_ASSERT(
+      a_peer_gate,
+      !peer_en |-> (en_d == en_q) && (sync_d == sync_q) && (busy_d == busy_q) && (req_d == req_q) && (drop_d == drop_q) && (want_d == want_q) && (guard_d == guard_q) && (ack_set_d == ack_set_o) && (restart_set_d == restart_set_o),
+      clk_i, rst_ni)
+  `LFA_ASSERT(a_epoch_gate, !epoch_en |-> (epoch_d == epoch_q) && (req_epoch_d == req_epoch_q),
+              clk_i, rst_ni)
   `LFA_ASSERT(a_ack_time_gate, !ack_time_en |-> ack_time_d == ack_time_q, clk_i, rst_ni)
   `LFA_ASSERT(a_rs_holdoff_quiet,
               !holdoff_done_q |-> (ack_set_o == '0) && (restart_set_o == '0) && !vs_start, clk_i,

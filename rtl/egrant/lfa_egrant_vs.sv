@@ -55,15 +55,37 @@ module lfa_egrant_vs
 
   assign accept_ctx = voq_of(vs_i.peer, vs_i.cls);
 
+  // Message and write registers, clocked only when loaded
+  logic vs1_clk;
+  logic wr_clk;
+
+  lfa_clk_gate u_vs1_gate (
+      .clk_i    (clk_i),
+      .en_i     (vs_accept_i || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (vs1_clk)
+  );
+
+  lfa_clk_gate u_wr_gate (
+      .clk_i    (clk_i),
+      .en_i     (vs_update_i || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (wr_clk)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vs1_valid_q <= 1'b0;
-      vs1_q       <= '0;
     end else begin
       vs1_valid_q <= vs_accept_i;
-      if (vs_accept_i) begin
-        vs1_q <= vs_i;
-      end
+    end
+  end
+
+  always_ff @(posedge vs1_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vs1_q <= '0;
+    end else if (vs_accept_i) begin
+      vs1_q <= vs_i;
     end
   end
 
@@ -128,23 +150,27 @@ module lfa_egrant_vs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vs_wr_valid_q  <= 1'b0;
-      vs_wr_ctx_q    <= '0;
-      vs_wr_sent_q   <= '0;
-      vs_wr_demand_q <= '0;
-      edge_valid_o   <= 1'b0;
-      edge_o         <= '0;
+      vs_wr_valid_q <= 1'b0;
+      edge_valid_o  <= 1'b0;
     end else begin
       vs_wr_valid_q <= vs_update_i;
       edge_valid_o  <= vs_update_i;
-      if (vs_update_i) begin
-        vs_wr_ctx_q    <= vs1_ctx;
-        vs_wr_sent_q   <= sent_new;
-        vs_wr_demand_q <= demand_new_o;
-        edge_o.ctx     <= vs1_ctx;
-        edge_o.sent    <= sent_new;
-        edge_o.skip    <= skip_new;
-      end
+    end
+  end
+
+  always_ff @(posedge wr_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vs_wr_ctx_q    <= '0;
+      vs_wr_sent_q   <= '0;
+      vs_wr_demand_q <= '0;
+      edge_o         <= '0;
+    end else if (vs_update_i) begin
+      vs_wr_ctx_q    <= vs1_ctx;
+      vs_wr_sent_q   <= sent_new;
+      vs_wr_demand_q <= demand_new_o;
+      edge_o.ctx     <= vs1_ctx;
+      edge_o.sent    <= sent_new;
+      edge_o.skip    <= skip_new;
     end
   end
 
