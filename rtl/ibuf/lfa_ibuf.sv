@@ -227,7 +227,16 @@ module lfa_ibuf
   end
 
   // Class occupancy
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic occ_clk;
+
+  lfa_clk_gate u_occ_gate (
+      .clk_i    (clk_i),
+      .en_i     (free_take_i || (|ret_valid) || flush_done || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (occ_clk)
+  );
+
+  always_ff @(posedge occ_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       occ_q <= '0;
     end else begin

@@ -114,7 +114,22 @@ module lfa_ibuf_free
     stage_count_d = fill;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Staging, ring pointers and prefetch each have a gate that opens on their own moves
+  logic stage_en;
+  logic stage_clk;
+  logic ring_clk;
+  logic pf_clk;
+
+  assign stage_en = (stage_remove != '0) || (|ret_valid_i) || !rst_ni;
+
+  lfa_clk_gate u_stage_gate (
+      .clk_i    (clk_i),
+      .en_i     (stage_en),
+      .test_en_i(1'b0),
+      .gclk_o   (stage_clk)
+  );
+
+  always_ff @(posedge stage_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_q <= '0;
       stage_count_q <= '0;
@@ -144,7 +159,14 @@ module lfa_ibuf_free
       .rdata_o(ring_rdata)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  lfa_clk_gate u_ring_gate (
+      .clk_i    (clk_i),
+      .en_i     (ring_write || ring_read || ring_inflight_q || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (ring_clk)
+  );
+
+  always_ff @(posedge ring_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_rd_q <= '0;
       ring_wr_q <= '0;
@@ -162,7 +184,14 @@ module lfa_ibuf_free
   assign pf_push_count = ring_inflight_q ? pf_cnt_t'(RING_WAYS) :
       pf_cnt_t'(push_fresh || push_stage);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  lfa_clk_gate u_pf_gate (
+      .clk_i    (clk_i),
+      .en_i     (push_fresh || push_stage || ring_inflight_q || free_take_i || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (pf_clk)
+  );
+
+  always_ff @(posedge pf_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fresh_q <= '0;
       pf_q <= '0;
@@ -195,6 +224,8 @@ module lfa_ibuf_free
       (ring_inflight_q ? count_t'(RING_WAYS) : '0);
 
   // Assertions
+  `LFA_ASSERT(a_stage_gate, !stage_en |-> (stage_d == stage_q) && (stage_count_d == stage_count_q),
+              clk_i, rst_ni)
   `LFA_ASSERT(take_offered, free_take_i |-> free_valid_o, clk_i, rst_ni)
   `LFA_ASSERT(stage_no_overflow, stage_count_d <= stage_cnt_t'(STAGE_DEPTH), clk_i, rst_ni)
   `LFA_ASSERT(pf_no_overflow, pf_count_q <= pf_cnt_t'(PF_DEPTH), clk_i, rst_ni)

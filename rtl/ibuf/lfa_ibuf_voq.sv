@@ -390,7 +390,17 @@ module lfa_ibuf_voq
   end
 
   // Last writes, for the reads that missed them
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic last_clk;
+
+  lfa_clk_gate u_last_gate (
+      .clk_i(clk_i),
+      .en_i     (e1_valid_q || d1_valid_q || d2_valid_q || e_last_valid_q || d_last_valid_q ||
+          h_last_valid_q || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o(last_clk)
+  );
+
+  always_ff @(posedge last_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       e_last_valid_q <= 1'b0;
       e_last_voq_q   <= '0;
@@ -521,7 +531,16 @@ module lfa_ibuf_voq
   // Flushed chains
   assign chain_pop = !walk_active_q && (chain_used_q != '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic chain_clk;
+
+  lfa_clk_gate u_chain_gate (
+      .clk_i    (clk_i),
+      .en_i     (chain_push || chain_pop || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (chain_clk)
+  );
+
+  always_ff @(posedge chain_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       chain_head_q <= '0;
       chain_count_q <= '0;
@@ -548,7 +567,16 @@ module lfa_ibuf_voq
   assign walk_slot_o = walk_head;
   assign walk_read = walk_take_i && (walk_left_q != count_t'(1));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic walk_clk;
+
+  lfa_clk_gate u_walk_gate (
+      .clk_i    (clk_i),
+      .en_i     (chain_pop || walk_take_i || walk_wait_q || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (walk_clk)
+  );
+
+  always_ff @(posedge walk_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_active_q <= 1'b0;
       walk_wait_q   <= 1'b0;

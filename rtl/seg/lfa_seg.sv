@@ -295,8 +295,17 @@ module lfa_seg
     end
   end
 
-  // Context registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Context registers, clocked only on a beat
+  logic ctx_clk;
+
+  lfa_clk_gate u_ctx_gate (
+      .clk_i    (clk_i),
+      .en_i     (fire || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (ctx_clk)
+  );
+
+  always_ff @(posedge ctx_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
       discard_q <= '0;
@@ -360,7 +369,16 @@ module lfa_seg
   assign free_class_o = cls;
 
   // Enqueue stage, one cycle behind the write
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic stage_clk;
+
+  lfa_clk_gate u_stage_gate (
+      .clk_i    (clk_i),
+      .en_i     (close_valid || done_valid || close_valid_q || done_valid_q || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (stage_clk)
+  );
+
+  always_ff @(posedge stage_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       close_valid_q <= 1'b0;
       close_voq_q <= '0;
@@ -388,7 +406,16 @@ module lfa_seg
   assign fifo_count_d = fifo_count_q + (ENQ_PTR_W + 1)'(fifo_push_count) -
       (ENQ_PTR_W + 1)'(fifo_pop);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic fifo_clk;
+
+  lfa_clk_gate u_fifo_gate (
+      .clk_i    (clk_i),
+      .en_i     (close_valid_q || done_valid_q || fifo_pop || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (fifo_clk)
+  );
+
+  always_ff @(posedge fifo_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fifo_voq_q <= '0;
       fifo_desc_q <= '0;
