@@ -23,7 +23,6 @@ module lfa_lrx
     // link state from ltx, link-local cells and receive credit to ltx
     input  logic       [ NUM_LINKS-1:0]                              link_clear_i,
     input  logic       [ NUM_LINKS-1:0]                              link_ready_i,
-    input  logic       [ NUM_LINKS-1:0]                              link_parked_i,
     output logic       [ NUM_LINKS-1:0]                              link_msg_valid_o,
     output link_msg_t  [ NUM_LINKS-1:0]                              link_msg_o,
     output logic       [ NUM_LINKS-1:0][NUM_CLASSES-1:0][LCNT_W-1:0] rx_limit_o,
@@ -68,7 +67,6 @@ module lfa_lrx
         .rx_data_i   (rx_data_i[link]),
         .link_clear_i(link_clear_i[link]),
         .link_ready_i(link_ready_i[link]),
-        .parked_i    (link_parked_i[link]),
         .head_valid_o(head_valid[link]),
         .head_o      (head[link]),
         .pop_i       (data_pop[link] || vs_pop[link] || grant_pop[link]),

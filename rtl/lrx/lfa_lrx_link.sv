@@ -4,7 +4,7 @@
 // a descriptor queue in arrival order. We count granules per class as they
 // are committed, buffered, returned and settled by LINK_SYNC, and publish the
 // cumulative limit (allocation plus granules returned) for LINK_CREDIT.
-// While the link is parked and idle, all of this stops on a gated clock.
+// While the link is idle, parked or not, all of this stops on a gated clock.
 
 `include "lfa_assert.svh"
 
@@ -23,7 +23,6 @@ module lfa_lrx_link
     input  logic      [     LINK_W-1:0]             rx_data_i,
     input  logic                                    link_clear_i,
     input  logic                                    link_ready_i,
-    input  logic                                    parked_i,
     output logic                                    head_valid_o,
     output lrx_desc_t                               head_o,
     input  logic                                    pop_i,
@@ -76,9 +75,10 @@ module lfa_lrx_link
   logic sync;
   logic [NUM_CLASSES-1:0][LCNT_W-1:0] sync_count;
 
-  // Parked link clock. The far end sends nothing after PARK_ACK, but the gate
-  // still opens in the cycle a word arrives and stays open while the frame
-  // pipeline holds it, so a LINK_INIT from a far end that reset is answered.
+  // Link clock. It opens in the cycle a word arrives and stays open while the
+  // frame pipeline holds it or a cell or count is pending, so an idle link,
+  // parked or not, stops between control cells. A parked link still answers
+  // a LINK_INIT from a far end that reset.
   localparam int unsigned WAKE_CYCLES = 4;
 
   logic [NUM_CLASSES-1:0] limit_moves;
@@ -95,7 +95,8 @@ module lfa_lrx_link
 
   assign busy = head_valid_o || inflight_q || (return_add_q != '0) || (shortfall_q != '0) ||
       (limit_moves != '0);
-  assign gate_en = !parked_i || !link_up_i || rx_valid_i || link_clear_i || (wake_q != '0) || busy;
+  assign gate_en = !link_up_i || !rx_ready_o || rx_valid_i || link_clear_i || (wake_q != '0) ||
+      busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

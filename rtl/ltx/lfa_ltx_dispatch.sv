@@ -124,7 +124,30 @@ module lfa_ltx_dispatch
   // Link order by backlog, registered to keep the compares off the decision
   // path. It is one cycle old, but a backlog only jumps at a commit, and that
   // link is held out for the next two cycles anyway.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The order is clocked only when it changes, which at idle is almost never.
+  logic [NUM_LINKS-1:0][NUM_LINKS-1:0] ahead_d;
+  logic ahead_en;
+  logic ahead_clk;
+
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      for (int other = 0; other < NUM_LINKS; other++) begin
+        ahead_d[link][other] = backlog_i[link] < backlog_i[other] ||
+            (backlog_i[link] == backlog_i[other] && link < other);
+      end
+    end
+  end
+
+  assign ahead_en = (ahead_d != ahead_q) || !rst_ni;
+
+  lfa_clk_gate u_ahead_gate (
+      .clk_i    (clk_i),
+      .en_i     (ahead_en),
+      .test_en_i(1'b0),
+      .gclk_o   (ahead_clk)
+  );
+
+  always_ff @(posedge ahead_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int link = 0; link < NUM_LINKS; link++) begin
         for (int other = 0; other < NUM_LINKS; other++) begin
@@ -132,12 +155,7 @@ module lfa_ltx_dispatch
         end
       end
     end else begin
-      for (int link = 0; link < NUM_LINKS; link++) begin
-        for (int other = 0; other < NUM_LINKS; other++) begin
-          ahead_q[link][other] <= backlog_i[link] < backlog_i[other] ||
-              (backlog_i[link] == backlog_i[other] && link < other);
-        end
-      end
+      ahead_q <= ahead_d;
     end
   end
 
@@ -306,21 +324,34 @@ module lfa_ltx_dispatch
   assign class_ok_o = class_ok_q;
 
   // Commit register
+  logic commit_clk;
+
+  lfa_clk_gate u_commit_gate (
+      .clk_i    (clk_i),
+      .en_i     (take || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (commit_clk)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      commit_valid_q  <= 1'b0;
+      commit_valid_q <= 1'b0;
+    end else begin
+      commit_valid_q <= take;
+    end
+  end
+
+  always_ff @(posedge commit_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
       commit_link_q   <= '0;
       commit_stream_q <= '0;
       commit_entry_q  <= '0;
       commit_slot_q   <= '0;
     end else begin
-      commit_valid_q <= take;
-      if (take) begin
-        commit_link_q   <= pick_link;
-        commit_stream_q <= pick_stream;
-        commit_entry_q  <= pick_entry;
-        commit_slot_q   <= cell_i.slot;
-      end
+      commit_link_q   <= pick_link;
+      commit_stream_q <= pick_stream;
+      commit_entry_q  <= pick_entry;
+      commit_slot_q   <= cell_i.slot;
     end
   end
 

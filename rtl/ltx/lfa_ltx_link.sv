@@ -186,16 +186,39 @@ module lfa_ltx_link
   assign credit_pending = state_q == LS_UP && !clear && clear_hold_q == '0 && !quiet &&
       (credit_force_q || adv_q != rx_limit_i);
 
+  // LINK_INIT numbers, clocked only when one is sent or received
+  logic init_clk;
+
+  lfa_clk_gate u_init_gate (
+      .clk_i    (clk_i),
+      .en_i     (msg_init || (start == START_INIT) || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (init_clk)
+  );
+
+  always_ff @(posedge init_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_next_q <= '0;
+      init_last_q <= '0;
+      ack_echo_q  <= '0;
+    end else begin
+      if (msg_init) begin
+        ack_echo_q <= link_msg_i.count[0];
+      end
+      if (start == START_INIT) begin
+        init_last_q <= init_next_q;
+        init_next_q <= init_next_q + LCNT_W'(1);
+      end
+    end
+  end
+
   // Link state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= LS_INIT;
       init_pending_q <= 1'b1;
       ack_pending_q  <= 1'b0;
-      init_next_q    <= '0;
-      init_last_q    <= '0;
       init_sent_q    <= 1'b0;
-      ack_echo_q     <= '0;
       credit_force_q <= 1'b0;
       sync_pending_q <= 1'b0;
       clear_hold_q   <= '0;
@@ -230,13 +253,7 @@ module lfa_ltx_link
         ack_pending_q <= 1'b0;
       end
 
-      if (msg_init) begin
-        ack_echo_q <= link_msg_i.count[0];
-      end
-
       if (start == START_INIT) begin
-        init_last_q <= init_next_q;
-        init_next_q <= init_next_q + LCNT_W'(1);
         init_sent_q <= 1'b1;
       end
 
@@ -638,7 +655,24 @@ module lfa_ltx_link
     end
   end
 
-  always_ff @(posedge gclk or negedge rst_ni) begin
+  // Cell in transmission and the backlog counters. Their gates run from the
+  // root clock and also wait for the parked link clock.
+  logic cur_en;
+  logic cur_clk;
+  logic rows_en;
+  logic rows_clk;
+
+  assign cur_en = (gate_en && (cur_active_q || (start != START_NONE && start != START_DRAIN))) ||
+      !rst_ni;
+
+  lfa_clk_gate u_cur_gate (
+      .clk_i    (clk_i),
+      .en_i     (cur_en),
+      .test_en_i(1'b0),
+      .gclk_o   (cur_clk)
+  );
+
+  always_ff @(posedge cur_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_active_q <= 1'b0;
       cur_local_q  <= 1'b0;
@@ -679,7 +713,36 @@ module lfa_ltx_link
   end
 
   // Backlog and buffer rows
-  always_ff @(posedge gclk or negedge rst_ni) begin
+  logic [BACKLOG_W-1:0] backlog_d;
+  logic [ROW_W-1:0] head_row_d;
+  logic [ROW_W-1:0] tail_row_d;
+  logic [ROW_CNT_W-1:0] rows_free_d;
+  logic [ROW_CNT_W-1:0] filled_d;
+
+  always_comb begin
+    backlog_d = backlog_q + (commit_i ? BACKLOG_W'(commit_entry_i.words) : '0) -
+        BACKLOG_W'(emit_counted) - drop_words;
+    tail_row_d = tail_row_q;
+    if (commit_i && commit_entry_i.data) begin
+      tail_row_d = tail_row_q + ROW_W'(commit_entry_i.beats);
+    end
+    head_row_d = head_row_q + ROW_W'(release_rows);
+    rows_free_d = rows_free_q + ROW_CNT_W'(release_rows) -
+        ((commit_i && commit_entry_i.data) ? ROW_CNT_W'(commit_entry_i.beats) : '0);
+    filled_d = filled_q + ROW_CNT_W'(wr_valid_i) - ROW_CNT_W'(release_rows);
+  end
+
+  assign rows_en = (gate_en && (commit_i || emit_counted || (drop_words != '0) ||
+                                (release_rows != '0) || wr_valid_i)) || !rst_ni;
+
+  lfa_clk_gate u_rows_gate (
+      .clk_i    (clk_i),
+      .en_i     (rows_en),
+      .test_en_i(1'b0),
+      .gclk_o   (rows_clk)
+  );
+
+  always_ff @(posedge rows_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       backlog_q   <= '0;
       head_row_q  <= '0;
@@ -687,15 +750,11 @@ module lfa_ltx_link
       rows_free_q <= ROW_CNT_W'(BUF_ROWS);
       filled_q    <= '0;
     end else begin
-      backlog_q <= backlog_q + (commit_i ? BACKLOG_W'(commit_entry_i.words) : '0) -
-          BACKLOG_W'(emit_counted) - drop_words;
-      if (commit_i && commit_entry_i.data) begin
-        tail_row_q <= tail_row_q + ROW_W'(commit_entry_i.beats);
-      end
-      head_row_q <= head_row_q + ROW_W'(release_rows);
-      rows_free_q <= rows_free_q + ROW_CNT_W'(release_rows) -
-          ((commit_i && commit_entry_i.data) ? ROW_CNT_W'(commit_entry_i.beats) : '0);
-      filled_q <= filled_q + ROW_CNT_W'(wr_valid_i) - ROW_CNT_W'(release_rows);
+      backlog_q   <= backlog_d;
+      head_row_q  <= head_row_d;
+      tail_row_q  <= tail_row_d;
+      rows_free_q <= rows_free_d;
+      filled_q    <= filled_d;
     end
   end
 
@@ -763,6 +822,10 @@ module lfa_ltx_link
   `LFA_ASSERT(
       a_credit_gate,
       gate_en && !credit_en |-> (sent_d == sent_q) && (limit_d == limit_q) && (started_d == started_q) && (adv_d == adv_q) && (alloc_d == alloc_q) && (alloc_valid_d == alloc_valid_q) && (room_next == room_q) && (any_credit_next == any_credit_q),
+      clk_i, rst_ni)
+  `LFA_ASSERT(
+      a_rows_gate,
+      (gate_en && !rows_en) |-> (backlog_d == backlog_q) && (head_row_d == head_row_q) && (tail_row_d == tail_row_q) && (rows_free_d == rows_free_q) && (filled_d == filled_q),
       clk_i, rst_ni)
   `LFA_ASSERT(a_queue_gate, !queue_en |-> queue_d == queue_q, clk_i, rst_ni)
   `LFA_ASSERT(a_parked_link_idle, !parked_o || (!head_valid && !usable_o), clk_i, rst_ni)

@@ -298,7 +298,6 @@ module lfa_top
       .rx_data_i       (link_rx_data_i),
       .link_clear_i    (link_clear),
       .link_ready_i    (link_ready),
-      .link_parked_i   (link_parked),
       .link_msg_valid_o(link_msg_valid),
       .link_msg_o      (link_msg),
       .rx_limit_o      (rx_limit),

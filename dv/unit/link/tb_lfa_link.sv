@@ -108,7 +108,6 @@ module tb_lfa_link;
       .rx_data_i       (rx_data),
       .link_clear_i    (link_clear),
       .link_ready_i    (link_ready),
-      .link_parked_i   (link_parked),
       .link_msg_valid_o(link_msg_valid),
       .link_msg_o      (link_msg),
       .rx_limit_o      (rx_limit),
