@@ -21,6 +21,7 @@ FORMAL_SIM_SRC := \
   rtl/rob/lfa_rob_pkg.sv \
   rtl/common/lfa_ram_1r1w.sv \
   rtl/common/lfa_ram_sp.sv \
+  rtl/common/lfa_clk_gate.sv \
   $(filter-out rtl/rob/lfa_rob_pkg.sv,$(wildcard rtl/rob/lfa_rob_*.sv)) \
   rtl/rob/lfa_rob.sv \
   $(wildcard rtl/egrant/lfa_egrant_*.sv) \
