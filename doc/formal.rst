@@ -42,6 +42,13 @@ the cleared flags are checked there. The rob proofs also leave out
 the restart flush: ``flush_valid_i`` stays low and every peer is synchronised.
 The harness does run the restart of both peers after reset.
 
+In both proofs the clock-gate wrapper is replaced by a stand-in that always
+passes the clock, so every gated group is clocked in every step. This covers
+the gated design because each group loads only under its own write condition
+and never needs a clock while its gate is closed. The hold assertions next to
+the gates check the second part in simulation (``make test`` and
+``make formal-sim``, which use the real wrapper), not in the proofs.
+
 Assumptions
 -----------
 

@@ -97,15 +97,30 @@ pipeline (sample, link counts, target and park requests) run ungated.
 Gating in the data path units
 -----------------------------
 
-The data path units gate their pipeline registers, FIFOs, bitmaps and
-counters in groups. Each group has one ``lfa_clk_gate`` whose enable is the
-condition under which any flop of the group can change, such as a valid in
-the stage before a pipeline register, an event for a counter, or a write
-strobe for a FIFO. Each enable is ORed with ``!rst_ni``, as in
-``lfa_pwr_csr``. The next value of every group is computed in
-combinational logic, and a concurrent assertion next to the gate checks that
+Every unit gates its pipeline registers, FIFOs, bitmaps and counters in
+groups. Each group has one ``lfa_clk_gate`` whose enable is the condition
+under which any flop of the group can change, such as a valid in the stage
+before a pipeline register, an event for a counter, or a write strobe for a
+FIFO. We take these from the write enables the logic already has, so no
+data path gains a cycle. Each enable is ORed with ``!rst_ni``, as in
+``lfa_pwr_csr``.
+
+Where a group is written from several places, its next value is computed in
+combinational logic and a concurrent assertion next to the gate checks that
 it equals the current value whenever the gate is closed. A gate that closes
-too early therefore fails any test that drives the unit.
+too early therefore fails any test that drives the unit. Where the enable is
+the very condition that guards every assignment of the group (a FIFO entry
+written on its push, a pipeline register loaded on its valid), the hold
+cannot fail and no assertion is added. The payload of a pipeline or
+forwarding register is loaded only with its valid, so while the valid is low
+it keeps its old contents instead of following its input, and every reader
+looks at it under the valid.
+
+A background sweep that rewrites one flag a cycle (the stamp flags of the
+loss sweep in ``lfa_rob``) opens its gate only when the flag it visits
+changes. The guard-end report of the ``lfa_icred`` walker comes on every
+class-0 visit, so it opens the destination gate only when it clears a guard
+that is on.
 
 The bit counts below are for the large build and come from the flop count of
 ``make power-idle``. A count given per link or per stream is repeated for
@@ -122,6 +137,15 @@ each link or stream.
    * - cell memory write data (``wr_data_o``)
      - 256
      - a host beat is written
+   * - class contexts
+     - 140
+     - a beat is accepted
+   * - enqueue stage
+     - 60
+     - a cell closes, or the stage holds one
+   * - enqueue FIFO
+     - 242
+     - a cell enters or leaves
 
 ``lfa_ibuf``:
 
@@ -138,8 +162,19 @@ each link or stream.
      - 1,024
      - an enqueue, dequeue or flush is requested, or the E1 or D1 stage is
        valid
+   * - class occupancy
+     - 44
+     - a slot is taken, returned or flushed
+   * - free list staging, ring pointers and prefetch FIFO
+     - 84, 26 and 101
+     - a slot is returned or staged, a ring word moves, or a slot is
+       prefetched or taken
+   * - last writes of the VOQ table, flushed chains and chain walker
+     - 80, 91 and 23
+     - a table stage is valid, a chain is pushed or popped, or the walker
+       moves
 
-``lfa_egrant``:
+``lfa_icred``:
 
 .. list-table::
    :header-rows: 1
@@ -147,16 +182,40 @@ each link or stream.
    * - group
      - bits
      - gate open when
-   * - ``hungry_q`` and ``sent_known_q``
-     - 512
-     - the commit stage is valid, a VOQ_STATE updates a context, or a peer is
-       cleared
-   * - ``grant_known_q`` and the class-3 chunks held per node
-     - 448
-     - the account table is written or a peer is cleared
-   * - answer time of each peer (``ack_time_q``)
-     - 1,280
-     - a repeated RESTART is answered, or a restart of an enabled peer ends
+   * - ``avail_q``, ``cred_q``, ``word_zero_q`` and ``seq_zero_q``
+     - 1,536
+     - an enqueue, a grant's credit, an operation in P2, or a
+       destination-wide change
+   * - ``open_q``, ``drop_q``, ``vs_pend_q`` and ``chk_q``
+     - 1,024
+     - a commit, a report taken or requested, an enqueue, or a
+       destination-wide change
+   * - epoch and guard stamp of each destination
+     - 1,472
+     - a RESTART_ACK is adopted
+   * - destination flags and cells in flight
+     - 640
+     - the peer mask changes, a cell is picked or committed, a restart is
+       requested or taken, a guard ends, a flush is marked or started, or a
+       destination-wide change
+   * - zero flags of the enqueue totals, grant edges and demand edges
+     - 256 each
+     - the table is written or a destination-wide change
+   * - commit FIFOs, return FIFO and number FIFO
+     - 195 each, 122 and 56
+     - an entry is pushed or popped
+   * - write and read registers of the per-VOQ tables
+     - 8 to 37 each
+     - the table is written, or that copy is read
+   * - scheduler turn, deficits and pick
+     - 95
+     - a pick, a turn change or a charge
+   * - cell, VOQ_STATE and GRANT registers
+     - 47, 60 and 26
+     - a cell is sent, a message loads or leaves, a GRANT loads
+   * - hold-off counter
+     - 22
+     - until the hold-off ends
 
 ``lfa_ltx``:
 
@@ -176,9 +235,22 @@ each link or stream.
      - 345 per link
      - a LINK_CREDIT arrives, a cell is committed or started, LINK_CREDIT is
        sent, the room changes, or the link is cleared
-   * - rest of the link (sequencer, park state)
-     - 101 per link
+   * - cell in transmission
+     - 61 per link
+     - a cell starts or is in transmission
+   * - backlog and buffer rows
+     - 25 per link
+     - a cell is committed, a word is sent or dropped, rows are written or
+       released
+   * - LINK_INIT numbers
+     - 48 per link
+     - a LINK_INIT is sent or received
+   * - rest of the link (queue pointers, frame output count)
+     - 15 per link
      - the link is not parked, or it is finishing a park handshake
+   * - commit register and link order of the dispatcher
+     - 136 and 64
+     - a cell is taken, or the order by backlog changes
    * - job entries of each read stream
      - 704 per stream
      - a job is pushed
@@ -201,9 +273,10 @@ each link or stream.
      - 316 per link
      - a cell is accounted or released, a control cell is popped, a
        LINK_SYNC arrives, a return or shortfall is pending, or a limit moves
-   * - rest of the link (ring pointers, descriptor FIFO)
+   * - rest of the link (framing state, ring pointers, descriptor FIFO)
      - 215 per link
-     - the link is not parked, a word arrives, or the link is busy
+     - a word arrives and for four cycles after, the link is down or
+       cleared, or a cell, return, shortfall or limit change is pending
    * - output FIFO of each write stream
      - 1,180 per stream
      - read data arrives from a link buffer
@@ -211,16 +284,100 @@ each link or stream.
      - 74 per stream
      - a cell is picked or a row is read
 
-Every gate in these units takes the free-running clock. The gates inside a
-link (frame, commit queue, credit counters and granule accounting) also AND
-in the enable of the parked-link gate of that link, so that no gate is fed
-by the output of another gate and each monitor counts against the whole
-window.
+``lfa_rob``:
 
-A few counters must run at idle and stay ungated: the time base of the
-restart sequencer of ``lfa_egrant`` (``now_q``, which times the guard and
-resync periods) and the ``LINK_SYNC`` and ``LINK_INIT`` repeat timers of
-``lfa_ltx``.
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bits
+     - gate open when
+   * - chunk table (``ct_valid_q``, ``ct_ctx_q``, ``ct_chunk_q``)
+     - 2,944
+     - a chunk is allocated or freed
+   * - slot states
+     - 1,536
+     - a header is accepted, a cell completes, a slot is marked lost or
+       returned, or a chunk is freed
+   * - expected slots and missing heads
+     - 768
+     - a chunk is allocated or freed, release steps, or a flush resets a
+       context
+   * - ready bits
+     - 256
+     - a cell completes, a slot is marked lost or returned, release steps,
+       or a flush frees or resets a context
+   * - clear flags of E and evidence, and of the sent edges
+     - 512 and 256
+     - the table is written or a context is cleared
+   * - fresh and stamp flags of the chunks
+     - 128 each
+     - a chunk is allocated or first written, or the sweep changes the flag
+       it visits
+   * - egress queue, beat metadata and output FIFO
+     - 180, 43 and 1,196
+     - an entry is pushed, or a beat is read
+   * - forwarding and edge pipeline registers
+     - 25 to 69 each
+     - a write is valid or its valid has to clear, or the stage before is
+       valid
+   * - checked header, flush sequencer and owner idle counters
+     - 38, 78 and 80
+     - a header is picked, a flush is pending or running, or a class has an
+       owner
+
+``lfa_egrant``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bits
+     - gate open when
+   * - ``hungry_q`` and ``sent_known_q``
+     - 512
+     - the commit stage is valid, a VOQ_STATE updates a context, or a peer is
+       cleared
+   * - ``grant_known_q`` and the class-3 chunks held per node
+     - 448
+     - the account table is written or a peer is cleared
+   * - answer time of each peer (``ack_time_q``)
+     - 1,280
+     - a repeated RESTART is answered, or a restart of an enabled peer ends
+   * - peer flags of the restart protocol
+     - 576
+     - a peer is enabled or disabled, a VOQ_STATE starts, repeats or asks
+       for a restart, a restart is picked or ends, a guard expires, the
+       resync period ticks for a peer that wants a restart, or a pulse to
+       the GRANT queue ends
+   * - epochs and requested epochs
+     - 256
+     - a restart starts or clears a flow
+   * - pending GRANT bits
+     - 384
+     - a GRANT is loaded or requested, or a bit is held for a peer or
+       context that has gone
+   * - restart sequencer, hold-off, resync and guard timers
+     - 33, 22, 20 and 26
+     - a restart is picked or running, until the hold-off ends, while a
+       peer wants a restart, or while a guard runs
+   * - source cap queue
+     - 168
+     - a cap is pending or pushed
+   * - pacer
+     - 24
+     - the bucket or its flags change, so it stops once full
+   * - VOQ_STATE, allocation, free and GRANT output registers
+     - 26 to 80 each
+     - a message or chunk is loaded, or a GRANT moves
+
+Every gate in these units takes the free-running clock. The gates inside a
+link of ``lfa_ltx`` (frame, commit queue, credit counters, cell, backlog)
+also AND in the enable of the parked-link gate of that link, so that no gate
+is fed by the output of another gate and each monitor counts against the
+whole window. The link gate of ``lfa_lrx`` no longer looks at the park
+state, so an idle link stops between control cells whether or not it is
+parked.
 
 Results
 -------
@@ -235,14 +392,13 @@ The figures below were measured with ``make power-idle``.
      - measured
    * - flop bits with a running clock per idle cycle, large build
      - under 5%
-     - 46.77% (22,128 of 47,312 bits)
+     - 3.93% (1,860 of 47,350 bits)
    * - flop bits behind clock gates
      -
-     - 27,911 behind 135 gates
+     - 45,897 behind 232 gates
 
-The target is missed, and it stays in the known-issues list. The flop bits
-per unit, how many of them run ungated, and how many see an open clock in an
-average idle cycle, were:
+The flop bits per unit, how many of them run ungated, and how many see an
+open clock in an average idle cycle, were:
 
 .. list-table::
    :header-rows: 1
@@ -251,51 +407,75 @@ average idle cycle, were:
      - flop bits
      - ungated
      - enabled per cycle
-     - largest ungated groups (bits)
-   * - ``lfa_rob``
-     - 8,612
-     - 8,612
-     - 8,612
-     - ``ct_chunk_q`` 1,792, ``state_q`` 1,536, ``u_out.fifo_q`` 1,196
-   * - ``lfa_icred``
-     - 6,650
-     - 6,650
-     - 6,650
-     - ``u_dest.gstamp_q`` 1,344, ``u_pick.avail_q`` 512, ``u_pick.cred_q`` 512
-   * - ``lfa_egrant``
-     - 4,279
-     - 2,039
-     - 2,039
-     - ``u_queue.ctx_q`` 256, ``u_restart.epoch_q`` 128, ``u_restart.req_epoch_q`` 128
+   * - ``lfa_ltx``
+     - 10,988
+     - 292
+     - 503
    * - ``lfa_lrx``
      - 11,597
      - 169
-     - 1,972
-     - ``u_vs.body_q`` 59, ``u_grant.body_q`` 26, ``g_stream[0].u_stream.row_q`` 6
-   * - ``lfa_ltx``
-     - 10,988
-     - 876
-     - 1,768
-     - ``u_dispatch.commit_entry_q`` 122, ``u_dispatch.ahead_q`` 64, ``init_count_q`` 20
+     - 306
+   * - ``lfa_rob``
+     - 8,612
+     - 301
+     - 301
+   * - ``lfa_egrant``
+     - 4,279
+     - 282
+     - 285
+   * - ``lfa_icred``
+     - 6,688
+     - 245
+     - 269
    * - ``lfa_ibuf``
      - 2,094
-     - 558
-     - 558
-     - ``u_free.pf_q`` 80, ``u_free.stage_q`` 80, ``occ_q`` 44
-   * - ``lfa_seg``
-     - 727
-     - 471
-     - 471
-     - ``fifo_desc_q`` 168, ``fifo_voq_q`` 64, ``pkt_beats_q`` 48
+     - 109
+     - 109
    * - ``lfa_pwr_csr``
      - 2,363
      - 24
      - 56
-     - ``u_park.park_req_q`` 8, ``u_load.links_down_q`` 4, ``u_load.links_up_q`` 4
+   * - ``lfa_seg``
+     - 727
+     - 29
+     - 29
 
-The per-context bitmaps and tables of ``lfa_icred`` and ``lfa_rob`` are not
-gated yet and make up most of what is left. In the other units the gates
-are closed in almost every idle cycle. The parked-link gates of ``lfa_ltx``
-and ``lfa_lrx`` stay open, because the window is measured with every link
-unparked, and the periodic ``LINK_SYNC`` and ``LINK_CREDIT`` cells open the
-frame and counter gates of each link for a few cycles now and then.
+What still runs at idle
+-----------------------
+
+About 1,450 flop bits stay on the free-running clock. Most of them are
+pipeline valids, arbiter pointers, event pulses and small stage registers of
+8 to 24 bits, each cheaper to clock than to gate. A few must run at idle
+because they time the periodic work of the block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bits
+     - why it runs
+   * - ``lfa_icred`` time base and resync timer
+     - 41
+     - guard times and the resync period of VOQ_STATE
+   * - ``lfa_icred`` walker and sweep pointers
+     - 16
+     - the walker visits one VOQ a cycle
+   * - ``lfa_rob`` loss sweep (pointer, stage, time base)
+     - 43
+     - the sweep visits one chunk a cycle
+   * - ``lfa_ltx`` LINK_SYNC and LINK_INIT timers
+     - 40
+     - link-local control cells are sent every period
+   * - ``lfa_lrx`` wake counters
+     - 24
+     - they hold the link gate open for four cycles after a word
+   * - ``lfa_pwr_csr`` park pipeline
+     - 24
+     - load sample, link counts, target and park requests
+
+The remaining idle activity comes from gates that open for the periodic
+control cells. The quiet state of each link (queue pointers and frame output
+count of ``lfa_ltx``, 15 bits per link) runs while the link is unparked, the
+load accumulator of ``lfa_pwr_csr`` (32 bits) runs while words move, and the
+frame, credit and granule gates of both link units open for the few cycles of
+each LINK_SYNC and LINK_CREDIT. Together these add about 400 bits per cycle.

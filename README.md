@@ -54,8 +54,8 @@ AXIS out <--| lfa_rob |<-----------------| lfa_lrx   |<--| links in   |
 - Every per-VOQ, per-context and per-slot table in register-file macros, each
   with one owning pipeline stage (`doc/units.rst`).
 - Link parking from a long load average, with the park handshake, repeats and
-  a software park mask, and clock gates on parked links and on the data paths
-  of most units (`doc/power.rst`).
+  a software park mask, and clock gates on the register groups of every unit,
+  whose enables come from the groups' own write enables (`doc/power.rst`).
 - APB4 register block with 32-bit event counters and one interrupt.
 
 The interface specification is `doc/interface.rst`, the unit connections and
@@ -105,8 +105,8 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 123 cycles after the request | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts | at most 2 | missed, 8 | `make test-long` (`park_low_load`) |
-| flop bits with a running clock per idle cycle, large build | under 5% | missed, 46.8% | `make power-idle` |
-| flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,350, of which 27,911 behind 135 clock gates | `make power-idle` |
+| flop bits with a running clock per idle cycle, large build | under 5% | 3.93% | `make power-idle` |
+| flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,350, of which 45,897 behind 232 clock gates | `make power-idle` |
 
 ## Known issues
 
@@ -120,10 +120,9 @@ Each line names the issue and its reason.
   (`make perf`, `throughput4_long`). One flow pair reaches 99.9%, so the loss
   is where several sources share a destination. The register settings the
   target assumes are not specified yet.
-- The idle enable target is missed: 46.8% of flop bits run their clock in an
-  idle cycle against 5% (`make power-idle`). lfa_icred, lfa_rob and parts of
-  lfa_egrant, lfa_seg and lfa_ibuf are not gated yet, and the measurement runs
-  with every link unparked.
+- The idle enable figure (3.93%, `make power-idle`) is measured with every
+  link unparked and without the switch-element model, so the gating of parked
+  links is not part of it.
 - The parking target is missed: `park_low_load` finds 8 links still usable
   20 us after a 10% load starts. Not analysed yet.
 - Small build: a packet lost in the fabric or at a link-down is sometimes not
@@ -136,8 +135,8 @@ Each line names the issue and its reason.
   flop tables ran over 37 minutes in mapping, and a rerun on the register-file
   design did not finish within the time it was given, so no cell count, area,
   slack or power figure exists yet.
-- Mutants: rows M25 and M29 left the table because their lines are gone, so
-  it holds 28 rows until a later draw adds two. M27 is waived without a
+- Mutants: rows M20, M25 and M29 left the table because their lines are gone,
+  so it holds 27 rows until a later draw adds three. M27 is waived without a
   killing test (`mutants/waivers.tsv`), next to M18, which is equivalent.
   CI is estimated at over 30 minutes, most of it in `make mutants`.
 - Proofs: lfa_rob holds to depth 11 with a register-file stand-in that starts
