@@ -139,8 +139,9 @@ means no test shows the case yet.
        together with parallel drains, unpark on backlog in credit.
      - park controller decisions against a model of the average, and all
        surplus links requested in one cycle (``tb_lfa_regs``,
-       ``make test-unit``), ``park_low_load`` (``make test-top``, listed
-       as a known issue)
+       ``make test-unit``), ``park_low_load`` and ``park_after_full_load``
+       (``make test-long``, listed as known issues for the class-3 p99
+       latency)
    * - R13
      - After a header check failure the hunt locks onto payload. The false
        cell fails CRC, its credit goes back to a garbage class, the

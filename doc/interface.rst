@@ -727,6 +727,56 @@ withdrawn, so the adapter sends ``UNPARK``. The answer to the second ``PARK``
 arrives next and is ignored, and the link is usable again when
 ``UNPARK_ACK`` arrives.
 
+Settings for low load
+~~~~~~~~~~~~~~~~~~~~~
+
+The reset values do not meet the power target, which asks for at most two
+active links 20 us (6,667 cycles) after a load of 10% of line rate starts,
+in packets of 64 B to 64 KB. ``T`` falls only after ``cell_wait`` has been
+low for ``UNPARK_WAIT`` cycles, and the reset value of 8,192 cycles is
+longer than the whole 20 us, and every cell that waits during the first
+packet starts that count again. Software that wants the target programs
+these values before it sets ``PARK_CTRL.auto``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+     - reason
+   * - ``MIN_LINKS``
+     - 2
+     - the target allows two active links
+   * - ``PARK_LOAD``
+     - 128
+     - ``n_down`` is 2 while ``A`` stays at or below 256. At 10% load ``A``
+       stays between 4 and 225, the peaks coming from 64 KB packets
+       (``park_low_load``, ``make test-long``).
+   * - ``UNPARK_LOAD``
+     - 192
+     - a third link comes back when ``A`` passes 384, that is when two links
+       have been 75% busy over the average, well above any burst at 10% load
+   * - ``LOAD_SHIFT``
+     - 15
+     - the average runs over 32,768 cycles, about three packet times at 10%
+       load, so a 64 KB packet moves it by about 64. It starts from below when
+       the load starts, so it need not settle within the 20 us.
+   * - ``UNPARK_WAIT``
+     - 2,048
+     - a 64 KB packet takes 2,048 cycles at line rate, so the surplus links
+       park within about 4,300 cycles even when the load starts with the
+       largest packet
+   * - ``PARK_CTRL``
+     - 1
+     - parking is off after reset
+
+Note that ``A`` counts link words, and two links move at most two words per
+cycle, so ``A`` cannot pass 512 while only two links are active. With the
+values above, two fully loaded links bring back a third only after about
+37,000 cycles of saturation. The ``cell_wait`` rule does not shorten this,
+because ``cell_wait`` is low in every cycle in which a link takes a cell, so
+it stays high for ``UNPARK_WAIT`` cycles only when no link takes any cell.
+
 End-to-end credit
 -----------------
 
@@ -949,8 +999,8 @@ Normal restart
    again every ``RESYNC_PERIOD`` cycles until it is answered.
    ``RESTART_SENT`` counts every one sent.
 2. The destination that receives it flushes the four contexts of ``s``: the
-   open egress packets from ``s`` end with a null beat and ``cut_short``,
-   buffered cells are discarded (``FLUSH_DROP``), and their chunks are freed.
+   open egress packets from ``s`` end with a null beat and ``cut_short``
+   (counted in ``CUT_SHORT`` and ``RESTART_CUT``), buffered cells are discarded (``FLUSH_DROP``), and their chunks are freed.
    It waits ``DRAIN_TIME`` cycles and clears ``E`` and ``G``. It takes as
    the new epoch its previous epoch plus one (mod 4), plus one more if that
    equals the epoch in the VOQ_STATE, so the new epoch never equals the one
@@ -1206,12 +1256,12 @@ Software changes ``NODE_ID``, ``LINK_ALLOC`` and the pools only while
    * - 0x0A0
      - ``INT_STATUS``
      - W1C
-     - 0 ``DROP``, 1 ``LOSS``, 2 ``RESTART``, 3 ``LINK``
+     - 0 ``DROP``, 1 ``LOSS``, 2 ``RESTART``, 3 ``LINK``, 4 ``PARK``
      - 0
    * - 0x0A4
      - ``INT_ENABLE``
      - RW
-     - 3:0, one bit per cause
+     - 4:0, one bit per cause
      - 0
    * - 0x0B0
      - ``PARK_CTRL``
@@ -1277,7 +1327,7 @@ Software changes ``NODE_ID``, ``LINK_ALLOC`` and the pools only while
      - one bit per peer: synchronised as a source of data to us
      - 0
    * - 0x200 + 4i
-     - ``COUNTER[i]``, i = 0..54
+     - ``COUNTER[i]``, i = 0..59
      - RO, clear on write
      - 31:0 count
      - 0
@@ -1414,15 +1464,26 @@ two links failing a CRC in one cycle add 2.
      - ``PARK_RETRY``
      - ``PARK`` or ``UNPARK`` sent again after a time-out, all links
      - none
+   * - 55
+     - ``RESTART_CUT``
+     - egress packets ended with ``cut_short`` by a restart flush (each also
+       counts in ``CUT_SHORT``)
+     - none
+   * - 56 + c
+     - ``PKT_OUT0`` + c
+     - packets sent on the links in class ``c`` (data cells with ``last``)
+     - none
 
 Interrupt
 ~~~~~~~~~
 
 An event sets its cause bit in ``INT_STATUS`` in the cycle after it
 happens, whatever ``INT_ENABLE`` holds. The ``LINK`` cause is set when any
-link enters or leaves ``UP`` (a change in ``LINK_STATUS`` bits 15:8) and when
-any link is parked or unparked (a change in ``PARK_STATUS`` bits 7:0). Writing 1 to a bit clears it, and
-writing 0 leaves it. ``irq_o`` is high while ``INT_STATUS & INT_ENABLE`` is
+link enters or leaves ``UP`` (a change in ``LINK_STATUS`` bits 15:8). The
+``PARK`` cause is set when any link is parked or unparked (a change in
+``PARK_STATUS`` bits 7:0), so software that only logs power changes need not
+take link failures with them. Writing 1 to a bit clears it, and writing 0
+leaves it. ``irq_o`` is high while ``INT_STATUS & INT_ENABLE`` is
 not zero, and it is a level.
 
 Concurrent events

@@ -114,8 +114,9 @@
 #define LFA_INT_DROP 0x1u
 #define LFA_INT_LOSS 0x2u
 #define LFA_INT_RESTART 0x4u
-#define LFA_INT_LINK 0x8u /* link up or down, parked or unparked */
-#define LFA_INT_MASK 0xFu
+#define LFA_INT_LINK 0x8u /* link up or down */
+#define LFA_INT_PARK 0x10u /* link parked or unparked */
+#define LFA_INT_MASK 0x1Fu
 
 /* Park control */
 #define LFA_PARK_CTRL_AUTO 0x1u
@@ -185,7 +186,7 @@
 #define LFA_RST_LOAD_AVG 0x00000000u
 
 /* Event counters: 32-bit, saturating, a write clears; 29 to 31 are not mapped */
-#define LFA_NUM_COUNTERS 55u
+#define LFA_NUM_COUNTERS 60u
 #define LFA_CNT_ADMIT_DROP 0u
 #define LFA_CNT_CEILING_ABORT 1u
 #define LFA_CNT_BAD_KEEP 2u
@@ -223,5 +224,7 @@
 #define LFA_CNT_PARK_DONE 52u
 #define LFA_CNT_UNPARK_DONE 53u
 #define LFA_CNT_PARK_RETRY 54u
+#define LFA_CNT_RESTART_CUT 55u
+#define LFA_CNT_PKT_OUT(c) (56u + (c))
 
 #endif

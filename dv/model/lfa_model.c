@@ -62,12 +62,14 @@ enum {
   CNT_FLUSH_DROP = 23,
   CNT_OWNER_IDLE = 24,
   CNT_ORPHAN_DROP = 25,
+  CNT_RESTART_CUT = 55,
   CNT_PKT_IN0 = 32,
   CNT_CELL_IN0 = 36,
   CNT_CELL_OUT0 = 40,
   CNT_PKT_DELIVERED0 = 44,
   CNT_CELL_DELIVERED0 = 48,
-  NUM_COUNTERS = 52
+  CNT_PKT_OUT0 = 56,
+  NUM_COUNTERS = 60
 };
 
 enum { PKT_QUEUED, PKT_SENDING, PKT_SENT, PKT_DROPPED, PKT_DELIVERED };
@@ -723,6 +725,7 @@ static int source_data_cell_ordered(int port, const header_t *header, const uint
     flow->cells_sent++;
     self->predicted[CNT_CELL_OUT0 + header->cls]++;
     self->predicted[CNT_CELL_IN0 + header->cls]++;
+    if (header->last) self->predicted[CNT_PKT_OUT0 + header->cls]++;
     return 0;
   }
 
@@ -816,6 +819,7 @@ static int source_data_cell_ordered(int port, const header_t *header, const uint
   flow->cells_sent++;
   self->predicted[CNT_CELL_OUT0 + header->cls]++;
   self->predicted[CNT_CELL_IN0 + header->cls]++;
+  if (header->last) self->predicted[CNT_PKT_OUT0 + header->cls]++;
   return check_credit(flow, port, header->dst, header->cls);
 }
 
@@ -1385,7 +1389,7 @@ int m_check_counters(int port, const svOpenArrayHandle values, int final) {
   if (strict_mode) {
     static const int zero[] = {CNT_HDR_FAIL, CNT_CRC_FAIL, CNT_HUNT_WORD, CNT_OVERRUN, CNT_OUT_OF_WINDOW, CNT_NO_CHUNK,
                                CNT_DUPLICATE, CNT_EPOCH_DROP, CNT_LATE_DROP, CNT_LOST_CELL, CNT_OWNER_IDLE, CNT_ORPHAN_DROP,
-                               CNT_TX_RESTART_DROP, CNT_RX_RESTART_DROP, CNT_FLUSH_DROP};
+                               CNT_TX_RESTART_DROP, CNT_RX_RESTART_DROP, CNT_FLUSH_DROP, CNT_RESTART_CUT};
     for (unsigned index = 0; index < sizeof(zero) / sizeof(zero[0]); index++) {
       if (counter[zero[index]] != 0) return fail("node %d error counter %d is %ld in a run without faults", self->node, zero[index], counter[zero[index]]);
     }
@@ -1398,10 +1402,11 @@ int m_check_counters(int port, const svOpenArrayHandle values, int final) {
       return fail("node %d LINK_INITS counter %ld, LINK_INIT cells delivered %ld", self->node, counter[CNT_LINK_INIT],
                   self->predicted[CNT_LINK_INIT]);
     for (int cls = 0; cls < NUM_CLASSES; cls++) {
-      static const int per_class[] = {CNT_CELL_OUT0, CNT_PKT_DELIVERED0, CNT_CELL_DELIVERED0, CNT_PKT_IN0, CNT_CELL_IN0};
-      for (int kind = 0; kind < (strict_mode ? 5 : 2); kind++) {
+      static const int per_class[] = {CNT_CELL_OUT0, CNT_PKT_OUT0, CNT_PKT_DELIVERED0, CNT_CELL_DELIVERED0, CNT_PKT_IN0,
+                                      CNT_CELL_IN0};
+      for (int kind = 0; kind < (strict_mode ? 6 : 3); kind++) {
         int id = per_class[kind] + cls;
-        long slack = per_class[kind] == CNT_CELL_OUT0 ? abandoned_cells[port][cls] : 0;
+        long slack = per_class[kind] == CNT_CELL_OUT0 || per_class[kind] == CNT_PKT_OUT0 ? abandoned_cells[port][cls] : 0;
         if (counter[id] < self->predicted[id] || counter[id] > self->predicted[id] + slack)
           return fail("node %d counter %d (class %d) is %ld, model %ld", self->node, id, cls, counter[id], self->predicted[id]);
       }

@@ -6,6 +6,8 @@ class lfa_test;
   localparam int RegParkMask = 'h0C8;
   localparam int RegParkStatus = 'h0CC;
   localparam int CntParkDone = 52;
+  localparam int IntLink = 3;
+  localparam int IntPark = 4;
 
   lfa_env env;
   string  name;
@@ -66,6 +68,26 @@ class lfa_test;
           what,
           value,
           expected
+      );
+  endtask
+
+  // LINK and PARK causes after a park change. Every link stayed up, as the switch saw it.
+  task automatic expect_causes(int port, bit park_changed, string what);
+    int status;
+    bit link_changed = 1'b0;
+    for (int link = 0; link < NUM_LINKS; link++)
+      link_changed |= env.fabric.link_enable[port][link] && !env.fabric.link_is_up[port][link];
+    env.apb[port].read(REG_INT_STATUS, status);
+    if (status[IntPark] !== park_changed || status[IntLink] !== link_changed)
+      $fatal(
+          1,
+          "%s: node %0d INT_STATUS %02x after the %s, expected PARK %0d and LINK %0d",
+          name,
+          env.node[port],
+          status,
+          what,
+          park_changed,
+          link_changed
       );
   endtask
 
@@ -1223,12 +1245,16 @@ class lfa_test;
           if (env.cycle - start > 50_000)
             $fatal(1, "%s: never saw class-3 cells on link %0d both ways", name, link);
         end
+        env.apb[0].write(REG_INT_STATUS, 'hFFFF_FFFF);
         env.apb[0].write(RegParkMask, 1 << link);
         start = env.cycle;
         do begin
           env.apb[0].read(RegParkStatus, status);
           if (env.cycle - start > 20_000) $fatal(1, "%s: link %0d never parked", name, link);
         end while (status[link] !== 1'b1);
+        if (!env.fabric.parked[0][link])
+          $fatal(1, "%s: link %0d parked before the switch took PARK", name, link);
+        expect_causes(0, 1'b1, "park");
         words_at_ack = env.fabric.tx_words[0][link];
         $display("%s: link %0d parked %0d cycles after the request", name, link, env.cycle - start);
         wait_cycles(3000);
@@ -1240,7 +1266,16 @@ class lfa_test;
               env.fabric.tx_words[0][link] - words_at_ack
           );
         expect_counter(0, CntParkDone, 1, "PARK_DONE");
+        env.apb[0].write(REG_INT_STATUS, 'hFFFF_FFFF);
         env.apb[0].write(RegParkMask, 0);
+        start = env.cycle;
+        do begin
+          env.apb[0].read(RegParkStatus, status);
+          if (env.cycle - start > 20_000) $fatal(1, "%s: link %0d never unparked", name, link);
+        end while (status[link] !== 1'b0);
+        if (env.fabric.parked[0][link])
+          $fatal(1, "%s: link %0d unparked before the switch took UNPARK", name, link);
+        expect_causes(0, 1'b1, "unpark");
         env.wait_drained();
         if (env.latencies[1][3].size() != 400 || env.latencies[0][3].size() != 400)
           $fatal(
@@ -1252,46 +1287,208 @@ class lfa_test;
           );
       end
 
-      "park_low_load": begin
-        // At 10% load automatic parking leaves at most two links active after 20 us, and class 3
-        // still meets its latency target.
-        int status;
-        int active;
-        int period = 10 * BEAT_BYTES;
-        longint load_start;
-        longint p99;
-        all_links();
+      "restart_cut": begin
+        // The host pauses a class-0 packet after five cells, and the destination delivers four (the
+        // source holds a full cell back until the next beat). The source adapter is then reset, and
+        // the restart flush ends that one packet cut short.
+        int paused_beats = 5 * BEATS_PER_CELL;
+        int delivered_beats = 4 * BEATS_PER_CELL;
+        longint start;
+        env.strict = 1'b0;
         env.start();
-        env.apb[0].write(RegParkCtrl, 1);
-        env.apb[1].write(RegParkCtrl, 1);
-        load_start = env.cycle;
-        while (env.cycle - load_start < 6660 + 20_000) begin
-          // Bursts of one mean packet every ten packet times, and a command in between
-          int length = pick_length(64, 8192);
-          env.send(0, $urandom_range(2), length);
-          env.send(0, 3, 200);
-          wait_cycles(10 * length / BEAT_BYTES);
-          if (env.cycle - load_start >= 6660 && active == 0) begin
-            env.apb[0].read(RegParkStatus, status);
-            for (int link = 0; link < NUM_LINKS; link++) active += status[8+link];
-            $display("%s: %0d links usable %0d cycles after the load started", name, active,
-                     env.cycle - load_start);
-            if (active > 2)
-              $fatal(1, "%s: %0d links active after 20 us, target at most 2", name, active);
-            env.first_beat_latencies[1][3].delete();
-          end
+        env.ingress[0].pause_at[0] = paused_beats;
+        env.send(0, 0, 40 * CELL_BYTES);
+        start = env.cycle;
+        while (env.egress[1].open_beats[0] < delivered_beats) begin
+          @(negedge env.apb_vif[0].clk);
+          if (env.cycle - start > 20_000)
+            $fatal(
+                1,
+                "%s: %0d of %0d beats delivered before the pause",
+                name,
+                env.egress[1].open_beats[0],
+                delivered_beats
+            );
         end
-        env.wait_drained();
-        p99 = env.percentile(1, 3, 99, 1'b1);
-        $display("%s: class-3 p99 latency %0d cycles with links parked", name, p99);
-        if (p99 > 90 + env.knobs.switch_latency + 80)
+        wait_cycles(500);
+        if (env.egress[1].open_beats[0] != delivered_beats)
           $fatal(
               1,
-              "%s: class-3 p99 latency %0d cycles, target %0d",
+              "%s: %0d beats delivered during the pause, expected %0d",
               name,
-              p99,
-              90 + env.knobs.switch_latency + 80
+              env.egress[1].open_beats[0],
+              delivered_beats
           );
+        env.reset_adapter(0);
+        env.ingress[0].class_paused[0] = 1'b0;
+        env.configure(0);
+        start = env.cycle;
+        while (env.egress[1].open_beats[0] != 0) begin
+          @(negedge env.apb_vif[0].clk);
+          if (env.cycle - start > 50_000) $fatal(1, "%s: the open packet never ended", name);
+        end
+        if (env.egress[1].cut_packets != 1)
+          $fatal(
+              1,
+              "%s: %0d packets cut short at egress, expected the one open at the reset",
+              name,
+              env.egress[1].cut_packets
+          );
+        env.wait_synced();
+        env.send(0, 0, 3000);
+        env.wait_drained();
+        expect_counter(1, CNT_RESTART_CUT, env.egress[1].cut_packets, "RESTART_CUT");
+        expect_counter(1, CNT_CUT_SHORT, env.egress[1].cut_packets, "CUT_SHORT");
+        expect_counter(1, CNT_LOST_CELL, 0, "LOST_CELL");
+        expect_counter(1, CNT_OWNER_IDLE, 0, "OWNER_IDLE");
+      end
+
+      "park_low_load", "park_after_full_load": begin
+        // Both adapters offer each other 10% of line rate in packets of 64 B to 64 KB, with a
+        // 200-byte command every 1,000 cycles, and automatic parking starts with the load. From
+        // 20 us (6,667 cycles) after the load starts at most two links may stay active, as the
+        // switch sees them, and class 3 keeps its latency targets. In park_after_full_load the
+        // adapters first run at full line rate on every link, so the load drops to 10% instead.
+        int settle = 6667;
+        int load_cycles = settle + 60_000;
+        int zero_load = 90 + env.knobs.switch_latency;
+        int loaded = zero_load + 80;
+        int warmup = name == "park_after_full_load" ? 4000 : 0;
+        int status;
+        int load;
+        int most[PORTS];
+        longint down_at[PORTS];
+        longint next_packet[PORTS];
+        longint next_command;
+        longint next_log;
+        longint load_start;
+        longint probe;
+        longint worst = 0;
+        bit watching = 1'b1;
+
+        // The settings that the interface specification gives for this load
+        env.extra_addr = '{
+            REG_MIN_LINKS,
+            REG_PARK_LOAD,
+            REG_UNPARK_LOAD,
+            REG_LOAD_SHIFT,
+            REG_UNPARK_WAIT
+        };
+        env.extra_data = '{2, 128, 192, 15, 2048};
+        all_links();
+        env.start();
+
+        // Full load on every link first, where asked, until both hosts have sent everything
+        for (int port = 0; port < PORTS; port++) begin
+          longint bytes = 0;
+          while (bytes < longint'(warmup) * BEAT_BYTES) begin
+            int length = pick_length(64, MAX_PKT_BYTES);
+            env.send(port, $urandom_range(2), length);
+            bytes += length;
+          end
+        end
+        while (!env.hosts_idle()) @(negedge env.apb_vif[0].clk);
+        for (int port = 0; port < PORTS; port++) env.apb[port].write(REG_PARK_CTRL, 1);
+        load_start = env.cycle;
+
+        // Active links as the switch sees them, every cycle
+        fork
+          while (watching) begin
+            @(negedge env.apb_vif[0].clk);
+            for (int port = 0; port < PORTS; port++) begin
+              int active = 0;
+              for (int link = 0; link < NUM_LINKS; link++)
+              active += env.fabric.link_is_up[port][link] && !env.fabric.parked[port][link];
+              if (active <= 2 && down_at[port] == 0) down_at[port] = env.cycle - load_start;
+              if (env.cycle - load_start >= settle && active > most[port]) most[port] = active;
+            end
+            if (env.cycle - load_start == settle)
+              for (int port = 0; port < PORTS; port++) env.first_beat_latencies[port][3].delete();
+          end
+        join_none
+
+        // Bulk packets take 9.375% of line rate and the commands the rest of the 10%
+        foreach (next_packet[port]) next_packet[port] = load_start;
+        next_command = load_start;
+        next_log = load_start;
+        while (env.cycle - load_start < load_cycles) begin
+          for (int port = 0; port < PORTS; port++)
+          if (env.cycle >= next_packet[port]) begin
+            int length = pick_length(64, MAX_PKT_BYTES);
+            env.send(port, $urandom_range(2), length);
+            next_packet[port] += length / 3;
+          end
+          if (env.cycle >= next_command) begin
+            for (int port = 0; port < PORTS; port++) env.send(port, 3, 200);
+            next_command += 1000;
+          end
+          if (env.cycle >= next_log) begin
+            env.apb[0].read(REG_PARK_STATUS, status);
+            env.apb[0].read(REG_LOAD_AVG, load);
+            $display("%s: cycle %0d, T %0d, requested %02x, usable %02x, parked %02x, load %0d",
+                     name, env.cycle - load_start, status[27:24], status[23:16], status[15:8],
+                     status[7:0], load);
+            next_log += 1024;
+          end
+          @(negedge env.apb_vif[0].clk);
+        end
+        env.wait_drained();
+
+        // Commands alone on the parked fabric
+        for (int count = 0; count < 16; count++) begin
+          longint accepted = env.ingress[0].beats_accepted;
+          int delivered = env.latencies[1][3].size();
+          env.send(0, 3, 200);
+          wait (env.ingress[0].beats_accepted > accepted);
+          probe = env.ingress[0].last_beat_cycle;
+          while (env.latencies[1][3].size() == delivered) @(negedge env.apb_vif[0].clk);
+          probe = env.egress[1].last_beat_cycle - probe + 1;
+          if (probe > worst) worst = probe;
+          wait_cycles(500);
+        end
+        watching = 1'b0;
+        $display("%s: a command alone took at most %0d cycles with links parked, target %0d", name,
+                 worst, zero_load);
+
+        for (int port = 0; port < PORTS; port++) begin
+          longint p99 = env.percentile(port, 3, 99, 1'b1);
+          int parks;
+          int unparks;
+          read_counter(port, CntParkDone, parks);
+          read_counter(port, CntParkDone + 1, unparks);
+          $display(
+              "%s: node %0d down to two links %0d cycles after the 10%% load started, at most %0d active after 20 us, %0d parks, %0d unparks",
+              name, env.node[port], down_at[port], most[port], parks, unparks);
+          $display("%s: node %0d class-3 p99 latency %0d cycles over %0d packets, target %0d",
+                   name, env.node[port], p99, env.first_beat_latencies[port][3].size(), loaded);
+          if (most[port] > 2)
+            $fatal(
+                1,
+                "%s: node %0d had %0d links active after 20 us, target at most 2",
+                name,
+                env.node[port],
+                most[port]
+            );
+          if (env.first_beat_latencies[port][3].size() < 50)
+            $fatal(
+                1,
+                "%s: node %0d received only %0d commands while links were parked",
+                name,
+                env.node[port],
+                env.first_beat_latencies[port][3].size()
+            );
+          if (p99 > loaded)
+            $fatal(
+                1,
+                "%s: node %0d class-3 p99 latency %0d cycles, target %0d",
+                name,
+                env.node[port],
+                p99,
+                loaded
+            );
+        end
+        if (worst > zero_load)
+          $fatal(1, "%s: a command alone took %0d cycles, target %0d", name, worst, zero_load);
       end
 
       default: run_extra();

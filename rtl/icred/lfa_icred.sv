@@ -627,6 +627,8 @@ module lfa_icred
     end else begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         evt_o.cell_out[cls] <= cell_valid_o && cell_ready_i && (cell_o.cls == class_t'(cls));
+        evt_o.pkt_out[cls]  <= cell_valid_o && cell_ready_i && (cell_o.cls == class_t'(cls)) &&
+            cell_o.last;
       end
       evt_o.restart_drop  <= cm_drop && peer_en_q[cm_node];
       evt_o.credit_return <= ret_push;

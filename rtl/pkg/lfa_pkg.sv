@@ -421,10 +421,11 @@ package lfa_pkg;
   localparam int unsigned INT_LOSS = 1;
   localparam int unsigned INT_RESTART = 2;
   localparam int unsigned INT_LINK = 3;
+  localparam int unsigned INT_PARK = 4;
 
   // Event counters, 32-bit saturating, at REG_COUNTER0 + 4 * index; a write clears
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER0 = 12'h200;
-  localparam int unsigned NUM_COUNTERS = 55;
+  localparam int unsigned NUM_COUNTERS = 60;
 
   typedef enum logic [5:0] {
     CNT_ADMIT_DROP      = 6'd0,
@@ -463,7 +464,9 @@ package lfa_pkg;
     CNT_CELL_DELIVERED0 = 6'd48,
     CNT_PARK_DONE       = 6'd52,
     CNT_UNPARK_DONE     = 6'd53,
-    CNT_PARK_RETRY      = 6'd54
+    CNT_PARK_RETRY      = 6'd54,
+    CNT_RESTART_CUT     = 6'd55,
+    CNT_PKT_OUT0        = 6'd56
   } counter_e;
 
   // Park controller settings
@@ -503,6 +506,7 @@ package lfa_pkg;
   } seg_evt_t;
 
   typedef struct packed {
+    logic [NUM_CLASSES-1:0] pkt_out;
     logic [NUM_CLASSES-1:0] cell_out;
     logic restart_drop;
     logic credit_return;
@@ -528,6 +532,7 @@ package lfa_pkg;
     logic late_drop;
     logic lost_cell;
     logic cut_short;
+    logic restart_cut;
     logic flush_drop;
     logic owner_idle;
     logic orphan_drop;

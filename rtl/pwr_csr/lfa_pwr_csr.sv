@@ -47,7 +47,7 @@ module lfa_pwr_csr
     output logic        [ NUM_LINKS-1:0] park_req_o
 );
 
-  localparam int unsigned NUM_INTS = 4;
+  localparam int unsigned NUM_INTS = 5;
   localparam int unsigned INC_W = $clog2(NUM_LINKS) + 1;
   localparam int unsigned CNT_IDX_W = $clog2(NUM_COUNTERS);
   localparam logic [NUM_COUNTERS-1:0] COUNTER_MAPPED = ~(NUM_COUNTERS'(7) << 29);
@@ -399,10 +399,11 @@ module lfa_pwr_csr
                           rob_evt_i.flush_drop, rob_evt_i.orphan_drop};
     int_set[INT_LOSS] = rob_evt_i.lost_cell || rob_evt_i.cut_short;
     int_set[INT_RESTART] = egrant_evt_i.restart_done;
-    int_set[INT_LINK] = (link_ready_i != link_ready_q) || (link_parked_i != link_parked_q);
+    int_set[INT_LINK] = link_ready_i != link_ready_q;
+    int_set[INT_PARK] = link_parked_i != link_parked_q;
   end
 
-  // The link flags change only together with a LINK cause
+  // The link flags change only together with a LINK or PARK cause
   assign int_en = write || (int_set != '0) || !rst_ni;
 
   lfa_clk_gate u_int_gate (
@@ -457,6 +458,7 @@ module lfa_pwr_csr
     cnt_inc[CNT_LATE_DROP] = inc_t'(rob_evt_i.late_drop);
     cnt_inc[CNT_LOST_CELL] = inc_t'(rob_evt_i.lost_cell);
     cnt_inc[CNT_CUT_SHORT] = inc_t'(rob_evt_i.cut_short);
+    cnt_inc[CNT_RESTART_CUT] = inc_t'(rob_evt_i.restart_cut);
     cnt_inc[CNT_FLUSH_DROP] = inc_t'(rob_evt_i.flush_drop);
     cnt_inc[CNT_OWNER_IDLE] = inc_t'(rob_evt_i.owner_idle);
     cnt_inc[CNT_ORPHAN_DROP] = inc_t'(rob_evt_i.orphan_drop);
@@ -470,6 +472,7 @@ module lfa_pwr_csr
       cnt_inc[int'(CNT_PKT_IN0)+cls] = inc_t'(seg_evt_i.pkt_in[cls]);
       cnt_inc[int'(CNT_CELL_IN0)+cls] = inc_t'(seg_evt_i.cell_in[cls]);
       cnt_inc[int'(CNT_CELL_OUT0)+cls] = inc_t'(icred_evt_i.cell_out[cls]);
+      cnt_inc[int'(CNT_PKT_OUT0)+cls] = inc_t'(icred_evt_i.pkt_out[cls]);
       cnt_inc[int'(CNT_PKT_DELIVERED0)+cls] = inc_t'(rob_evt_i.pkt_out[cls]);
       cnt_inc[int'(CNT_CELL_DELIVERED0)+cls] = inc_t'(rob_evt_i.cell_out[cls]);
     end

@@ -599,6 +599,7 @@ module lfa_rob
       evt_d.pkt_out[q_entry.cls] = 1'b1;
     end
     evt_d.cut_short   = (b_push && b_entry.cut) || fl_push;
+    evt_d.restart_cut = fl_push;
     evt_d.owner_idle  = b_owner_idle;
     evt_d.orphan_drop = b_orphan;
     evt_d.flush_drop  = fl_drop_cell;

@@ -177,6 +177,11 @@ int lfa_cnt_by_name(const char *name) {
       {"PARK_DONE", LFA_CNT_PARK_DONE},
       {"UNPARK_DONE", LFA_CNT_UNPARK_DONE},
       {"PARK_RETRY", LFA_CNT_PARK_RETRY},
+      {"RESTART_CUT", LFA_CNT_RESTART_CUT},
+      {"PKT_OUT0", LFA_CNT_PKT_OUT(0)},
+      {"PKT_OUT1", LFA_CNT_PKT_OUT(1)},
+      {"PKT_OUT2", LFA_CNT_PKT_OUT(2)},
+      {"PKT_OUT3", LFA_CNT_PKT_OUT(3)},
   };
   for (unsigned i = 0; i < sizeof(names) / sizeof(names[0]); i++) {
     if (strcmp(names[i].name, name) == 0) return (int)names[i].index;
@@ -190,6 +195,7 @@ int lfa_int_by_name(const char *name) {
   if (strcmp(name, "LOSS") == 0) return LFA_INT_LOSS;
   if (strcmp(name, "RESTART") == 0) return LFA_INT_RESTART;
   if (strcmp(name, "LINK") == 0) return LFA_INT_LINK;
+  if (strcmp(name, "PARK") == 0) return LFA_INT_PARK;
   return 0;
 }
 

@@ -108,6 +108,7 @@ module tb_lfa_regs;
   // ---------------------------------------------------------------------------
 
   int unsigned m_load_at_setup;
+  logic [NL-1:0] req_at_setup;
 
   task automatic apb(input bit write, input int addr, input logic [31:0] wdata,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
@@ -119,6 +120,7 @@ module tb_lfa_regs;
     pwdata = wdata;
     pstrb = strb;
     m_load_at_setup = m_load;
+    req_at_setup = park_req;
     @(negedge clk);
     penable = 1'b1;
     forever begin
@@ -336,7 +338,7 @@ module tb_lfa_regs;
   endtask
 
   // Event names and the interrupt cause the counter table gives each
-  localparam int NUM_EVENTS = 52;
+  localparam int NUM_EVENTS = 57;
 
   function automatic string event_name(int id);
     string names[NUM_EVENTS] = '{
@@ -391,7 +393,12 @@ module tb_lfa_regs;
         "CELL_DELIVERED3",
         "PARK_DONE",
         "UNPARK_DONE",
-        "PARK_RETRY"
+        "PARK_RETRY",
+        "RESTART_CUT",
+        "PKT_OUT0",
+        "PKT_OUT1",
+        "PKT_OUT2",
+        "PKT_OUT3"
     };
     return names[id];
   endfunction
@@ -399,7 +406,7 @@ module tb_lfa_regs;
   function automatic string event_cause(string name);
     case (name)
       "CREDIT_RETURN", "RESTART_SENT", "LINK_INIT", "OWNER_IDLE", "RESTART_REPEAT", "STALE_VS",
-          "PARK_DONE", "UNPARK_DONE", "PARK_RETRY":
+          "PARK_DONE", "UNPARK_DONE", "PARK_RETRY", "RESTART_CUT":
       return "none";
       "LOST_CELL", "CUT_SHORT": return "LOSS";
       "RESTART_DONE": return "RESTART";
@@ -452,6 +459,8 @@ module tb_lfa_regs;
       49: ltx_evt.park_done = links;
       50: ltx_evt.unpark_done = links;
       51: ltx_evt.park_retry = links;
+      52: rob_evt.restart_cut = 1'b1;
+      53, 54, 55, 56: icred_evt.pkt_out[id-53] = 1'b1;
       default: fail($sformatf("no event %0d", id));
     endcase
     if (id inside {[10 : 14], [49 : 51]}) adds = $countones(links);
@@ -659,9 +668,12 @@ module tb_lfa_regs;
   task automatic test_interrupt();
     int drop;
     int link_cause;
+    int park_cause;
     logic [31:0] rdata;
     drop = lfa_int_by_name("DROP");
     link_cause = lfa_int_by_name("LINK");
+    park_cause = lfa_int_by_name("PARK");
+    if (park_cause == 0 || park_cause == link_cause) fail("no interrupt cause of its own for PARK");
     wr(REG_INT_STATUS, 32'hFFFF_FFFF);
     wr(REG_INT_ENABLE, drop);
     @(negedge clk);
@@ -703,9 +715,9 @@ module tb_lfa_regs;
     link_parked = NL'(1);
     @(negedge clk);
     link_parked = '0;
-    expect_rd(REG_INT_STATUS, link_cause, "park change");
+    expect_rd(REG_INT_STATUS, park_cause, "park change");
     if (irq !== 1'b0) fail("masked cause raised irq");
-    wr(REG_INT_ENABLE, link_cause);
+    wr(REG_INT_ENABLE, park_cause);
     @(negedge clk);
     if (irq !== 1'b1) fail("enabled cause raised no irq");
     wr(REG_INT_STATUS, 32'hFFFF_FFFF);
@@ -788,6 +800,7 @@ module tb_lfa_regs;
   task automatic test_park_random();
     int density;
     int run_left;
+    int phase;
     int phase_left;
     int down_left;
     req_changes = 0;
@@ -803,14 +816,17 @@ module tb_lfa_regs;
     density = 0;
     down_left = 0;
     run_left = 0;
+    phase = 0;
     phase_left = 0;
     fork
       // Traffic and cell_wait
       for (int cycle = 0; cycle < MODEL_CYCLES; cycle++) begin
         @(negedge clk);
+        // Every other phase steps through the load levels, so every seed visits most link counts
         if (phase_left == 0) begin
-          density = $urandom_range(100);
+          density = phase % 2 == 0 ? (phase * 23) % 101 : $urandom_range(100);
           phase_left = $urandom_range(2000, 100);
+          phase++;
         end
         phase_left--;
         for (int link = 0; link < NL; link++) begin
@@ -830,16 +846,21 @@ module tb_lfa_regs;
           down_left = $urandom_range(2000, 200);
         end
       end
-      // Settings and reads
-      while (model_on) begin
+      // Settings and reads, with LOAD_AVG read at least every fourth step
+      for (int step = 0; model_on; step++) begin
         logic [31:0] rdata;
         repeat ($urandom_range(3000, 500)) @(negedge clk);
-        case ($urandom_range(
+        if (!model_on) break;
+        case (step % 4 == 3 ? 6 : $urandom_range(
             7
         ))
           0: wr(REG_PARK_LOAD, $urandom_range(160, 16));
           1: wr(REG_UNPARK_LOAD, $urandom_range(255, 64));
-          2: wr(REG_MIN_LINKS, $urandom_range(NL + 2));
+          // Out-of-range values now and then, so that T is not held at NL for long
+          2: begin
+            int links = $urandom_range(3) == 0 ? $urandom_range(NL + 2) : $urandom_range(NL - 1);
+            wr(REG_MIN_LINKS, links);
+          end
           3: wr(REG_PARK_MASK, $urandom_range(3) == 0 ? 1 << $urandom_range(NL - 1) : 0);
           4: wr(REG_LOAD_SHIFT, $urandom_range(9, 2));
           5: wr(REG_UNPARK_WAIT, $urandom_range(100));
@@ -852,7 +873,7 @@ module tb_lfa_regs;
           end
           default: begin
             rd(REG_PARK_STATUS, rdata);
-            if (rdata[23:16] !== 8'(park_req)) fail("PARK_STATUS request field");
+            if (rdata[23:16] !== 8'(req_at_setup)) fail("PARK_STATUS request field");
           end
         endcase
       end

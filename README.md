@@ -104,7 +104,9 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB | at least 97% at ingress and egress | missed, 73.0% at ingress and 77.2% at egress at the weakest adapters | `make perf` (`throughput4_long`) |
 | loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 123 cycles after the request | `make test-top` (`park_class3`) |
-| links active 20 us after a 10% load starts | at most 2 | missed, 8 | `make test-long` (`park_low_load`) |
+| links active 20 us after a 10% load starts, packets of 64 B to 64 KB, with the park settings of the interface specification | at most 2 | met, 2 on both adapters from 8 cycles after the load started, no unpark | `make test-long` (`park_low_load`) |
+| the same after 4,000 cycles of full load on every link | at most 2 | met, 2 from 3,472 cycles after the load fell | `make test-long` (`park_after_full_load`) |
+| class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | alone 88 cycles (met), p99 217 cycles against 186 (missed) | `make test-long` (`park_low_load`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | missed, 46.8% | `make power-idle` |
 | flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,350, of which 27,911 behind 135 clock gates | `make power-idle` |
 
@@ -124,8 +126,17 @@ Each line names the issue and its reason.
   idle cycle against 5% (`make power-idle`). lfa_icred, lfa_rob and parts of
   lfa_egrant, lfa_seg and lfa_ibuf are not gated yet, and the measurement runs
   with every link unparked.
-- The parking target is missed: `park_low_load` finds 8 links still usable
-  20 us after a 10% load starts. Not analysed yet.
+- Parking meets the link count only with the settings that the interface
+  specification gives (`UNPARK_WAIT` 2,048). At reset values no link can park
+  within 20 us, because `UNPARK_WAIT` (8,192 cycles) is longer.
+- With two links active at 10% load, the class-3 p99 latency misses its
+  target: 217 cycles against 186 (`park_low_load`, `make test-long`). A
+  command alone meets it (88 cycles). Not analysed further.
+- Links parked by automatic parking come back only through the load
+  average: `cell_wait` is low in every cycle in which a link takes a cell, so
+  the unpark on cells waiting in credit fires only when no link takes any
+  cell. Two saturated links bring back a third after about 37,000 cycles at
+  the recommended settings.
 - Small build: a packet lost in the fabric or at a link-down is sometimes not
   covered by `LOST_CELL` or `OWNER_IDLE` (`loss4` and `loss4_long` on
   small4).
@@ -143,9 +154,6 @@ Each line names the issue and its reason.
 - Proofs: lfa_rob holds to depth 11 with a register-file stand-in that starts
   at zero, its egress hold proof is open (abc pdr did not close in 600 s), and
   lfa_egrant holds to depth 20 (`doc/formal.rst`).
-- Counters: restart-flushed packets have no counter of their own (they count
-  as `CUT_SHORT`), and there is no per-class count of packets sent. A park
-  change raises the `LINK` interrupt cause.
 - lfa_ibuf: a VOQ flush waits while dequeues run in every cycle, and a
   dequeue of a long VOQ reads the link RAM in every cycle.
 - lfa_lrx: a GRANT or VOQ_STATE held at the head of a link's queue (icred or
