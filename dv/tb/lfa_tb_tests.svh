@@ -429,7 +429,7 @@ class lfa_test;
 
         // Read-write round trip on a field that does not disturb traffic
         env.apb[0].write(REG_INT_ENABLE, 'hFFFF_FFFF);
-        env.apb[0].expect_read(REG_INT_ENABLE, 'hF);
+        env.apb[0].expect_read(REG_INT_ENABLE, 'h1F);
         env.apb[0].write(REG_INT_ENABLE, 0);
 
         // Counters clear on write
