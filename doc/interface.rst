@@ -734,8 +734,8 @@ The reset values do not meet the power target, which asks for at most two
 active links 20 us (6,667 cycles) after a load of 10% of line rate starts,
 in packets of 64 B to 64 KB. ``T`` falls only after ``cell_wait`` has been
 low for ``UNPARK_WAIT`` cycles, and the reset value of 8,192 cycles is
-longer than the whole 20 us, and every cell that waits during the first
-packet starts that count again. Software that wants the target programs
+longer than the whole 20 us. Every cell that waits during the first packet
+also starts that count again. Software that wants the target programs
 these values before it sets ``PARK_CTRL.auto``:
 
 .. list-table::
@@ -760,7 +760,10 @@ these values before it sets ``PARK_CTRL.auto``:
      - 15
      - the average runs over 32,768 cycles, about three packet times at 10%
        load, so a 64 KB packet moves it by about 64. It starts from below when
-       the load starts, so it need not settle within the 20 us.
+       the load starts, so it need not settle within the 20 us. After 4,000
+       cycles of full load it has only reached about 250, and the links still
+       park within 3,500 cycles of the drop (``park_after_full_load``,
+       ``make test-long``).
    * - ``UNPARK_WAIT``
      - 2,048
      - a 64 KB packet takes 2,048 cycles at line rate, so the surplus links
@@ -770,8 +773,12 @@ these values before it sets ``PARK_CTRL.auto``:
      - 1
      - parking is off after reset
 
-Note that ``A`` counts link words, and two links move at most two words per
-cycle, so ``A`` cannot pass 512 while only two links are active. With the
+The long average has its price after a long period of full load. At full
+line rate each direction moves about 4.25 link words per cycle, so ``A``
+settles near 1,090, and from there it takes about 60,000 cycles to come down
+to 256. The 20 us are therefore met only when the load before was light or
+short. Note also that ``A`` counts link words, and two links move at most
+two words per cycle, so ``A`` cannot pass 512 while only two links are active. With the
 values above, two fully loaded links bring back a third only after about
 37,000 cycles of saturation. The ``cell_wait`` rule does not shorten this,
 because ``cell_wait`` is low in every cycle in which a link takes a cell, so

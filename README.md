@@ -128,7 +128,9 @@ Each line names the issue and its reason.
   with every link unparked.
 - Parking meets the link count only with the settings that the interface
   specification gives (`UNPARK_WAIT` 2,048). At reset values no link can park
-  within 20 us, because `UNPARK_WAIT` (8,192 cycles) is longer.
+  within 20 us, because `UNPARK_WAIT` (8,192 cycles) is longer. After a long
+  period of full load the average needs about 60,000 cycles to allow two
+  links, a figure worked out in the interface specification and not run.
 - With two links active at 10% load, the class-3 p99 latency misses its
   target: 217 cycles against 186 (`park_low_load`, `make test-long`). A
   command alone meets it (88 cycles). Not analysed further.
