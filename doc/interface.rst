@@ -604,6 +604,13 @@ has not started onwards and clears the park state.
   sends ``LINK_CREDIT``. Any other ``LINK_INIT_ACK`` is ignored.
 * Data and end-to-end control cells go only on ``UP`` links with credit.
 
+A clear also discards the cells that the adapter has committed to the link
+and not yet started. Their loss is recovered end to end like a cell lost in
+the fabric (loss timeout and resync). A cell already in transmission is
+finished. When an ``UP`` end clears the link on ``LINK_INIT``, its
+``LINK_INIT_ACK`` is the next cell it starts, so every cell after the answer
+counts against the new credit and every cell before it against the old.
+
 The echo of the initialisation number matters when a ``LINK_INIT`` repeat
 crosses the answer to the previous one. For example, an adapter sends
 ``LINK_INIT`` 1, times out and sends ``LINK_INIT`` 2, then gets the answer
@@ -891,6 +898,17 @@ After a lost cell, the context drops its cells up to the next cell with
 ``first`` set, and counts them in ``ORPHAN_DROP``. If the context's packet
 had started on egress, it ends with a null beat and ``cut_short``. A cell
 that arrives for a slot already marked lost is dropped as late.
+
+Missing cells in a row are marked one at a time, because the wait starts
+again when ``E`` moves. Each is marked after its own timeout and counted in
+``LOST_CELL``, also when it lies in the range dropped after an earlier loss.
+A missing first cell of the next packet is therefore counted like any other,
+so every packet that is cut short or never delivered has a ``LOST_CELL`` or
+``OWNER_IDLE`` count of its own once its context has evidence. For example,
+if the last cell of one packet and the single cell of the next are both lost
+and a later cell of the flow arrives, ``LOST_CELL`` counts 2 after about two
+loss timeouts, ``CUT_SHORT`` counts 1, and the second packet is not
+delivered.
 
 Owner idle timeout
 ~~~~~~~~~~~~~~~~~~

@@ -420,6 +420,14 @@ void m_adapter_reset(int port) {
   }
 }
 
+// The switch restarts its own link logic while link-up stays high
+void m_link_restart(int port, int link) {
+  link_t *state = &ports[port].link[link];
+  memset(state->switch_sent, 0, sizeof(state->switch_sent));
+  state->advertised_valid = 0;
+  state->switch_state = LINK_INIT_STATE;
+}
+
 void m_link_down(int port, int link) {
   link_t *state = &ports[port].link[link];
   memset(state->framer, 0, sizeof(state->framer));
@@ -792,7 +800,9 @@ static int source_data_cell_ordered(int port, const header_t *header, const uint
   }
   flow->tx_offset += header->length;
   if (header->last) {
-    packet->status = PKT_SENT;
+    // A packet the destination cut short while it was still being sent stays dropped, so it is
+    // not counted a second time as missing
+    if (packet->status == PKT_SENDING) packet->status = PKT_SENT;
     flow->tx_packet = NULL;
   }
 
@@ -929,7 +939,7 @@ static int resolve_gap(int port, flow_t *flow) {
   flow->cells_sent += gap;
   flow->next_seq = oldest->seq;
   if (flow->tx_packet) {
-    flow->tx_packet->status = PKT_SENT;
+    if (flow->tx_packet->status == PKT_SENDING) flow->tx_packet->status = PKT_SENT;
     flow->tx_packet = NULL;
   }
   flow->orphans = 1;
@@ -1020,6 +1030,10 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
     }
     if (header.type == CT_LINK_INIT_ACK) {
       uint16_t behind = (uint16_t)(state->switch_init_number - header.count[0]);
+      if (state->adapter_state == LINK_UP_STATE) {
+        memset(state->adapter_sent, 0, sizeof(state->adapter_sent));
+        memset(state->adapter_limit, 0, sizeof(state->adapter_limit));
+      }
       if (behind > 1)
         return fail("LINK_INIT_ACK from node %d link %d echoes %u, last LINK_INIT was %u", self->node, link,
                     header.count[0], state->switch_init_number);
@@ -1141,10 +1155,13 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
     }
   }
 
-  // adapter receive; an adapter in initialisation discards everything else
+  // adapter receive; an adapter in initialisation discards everything else. An adapter that is UP
+  // clears its transmit counts a few cycles later, and its LINK_INIT_ACK is the first cell after that.
   if (header.type == CT_LINK_INIT) {
-    memset(state->adapter_sent, 0, sizeof(state->adapter_sent));
-    memset(state->adapter_limit, 0, sizeof(state->adapter_limit));
+    if (state->adapter_state != LINK_UP_STATE) {
+      memset(state->adapter_sent, 0, sizeof(state->adapter_sent));
+      memset(state->adapter_limit, 0, sizeof(state->adapter_limit));
+    }
     state->advertised_valid = 0;
     state->switch_init_number = header.count[0];
     self->predicted[CNT_LINK_INIT]++;

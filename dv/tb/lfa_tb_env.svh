@@ -365,6 +365,38 @@ class lfa_env;
     end
   endtask
 
+  // Value a test programmed into a register before enable, or its reset value
+  function int programmed(int address, int reset_value);
+    foreach (extra_addr[index]) if (extra_addr[index] == address) return extra_data[index];
+    return reset_value;
+  endfunction
+
+  // A cell lost in the fabric is marked lost within the loss timeout once its context has evidence,
+  // which a resync VOQ_STATE gives at the latest. Losses are judged only after two resync periods
+  // and two loss timeouts with their sweep bound have passed since the last fault.
+  task wait_recovery();
+    longint recovery = 2 * resync_period + 2 * (programmed(REG_LOSS_TIMEOUT, 2048) + 8 * NUM_NODES);
+    while (cycle < fabric.last_fault_cycle + recovery) @(negedge apb_vif[0].clk);
+  endtask
+
+  // Link credit is judged once both ends have refreshed LINK_CREDIT after the last cell that costs
+  // credit. Credit returns and their GRANT answers still run for about IDLE_TIME after the last
+  // delivery, so we wait for the fabric to go quiet as well.
+  task wait_link_quiet();
+    int quiet = 3 * link_sync_period + 3 * knobs.switch_sync_period;
+    longint limit = cycle + 2 * idle_time + 4 * resync_period + 2 * quiet;
+    repeat (quiet) @(negedge apb_vif[0].clk);
+    while (cycle - fabric.last_cost_cycle < quiet) begin
+      if (cycle > limit)
+        $fatal(
+            1,
+            "link credit: cells that cost credit still reach the adapters at cycle %0d",
+            fabric.last_cost_cycle
+        );
+      @(negedge apb_vif[0].clk);
+    end
+  endtask
+
   task finish();
     int values[NUM_COUNTERS];
     wait_drained();
@@ -377,8 +409,8 @@ class lfa_env;
                idle_time + 2 * resync_period);
     end
 
-    // Let both ends refresh LINK_CREDIT with every cell returned
-    repeat (3 * link_sync_period + 3 * knobs.switch_sync_period) @(negedge apb_vif[0].clk);
+    if (loss_stale_cycles != 0) wait_recovery();
+    wait_link_quiet();
     // Packets never sent are admission drops, so settle them before the counters are compared
     for (int port = 0; port < PORTS; port++) model_check(m_final(port));
     for (int port = 0; port < PORTS; port++) begin

@@ -2,6 +2,8 @@
 
 localparam int FullCellWords = 2 + 2 * CELL_GRANULES;
 localparam int DroppedLink = NUM_LINKS - 1;
+localparam int RestartedLink = NUM_LINKS - 2;
+localparam int LinkRestarts = 4;
 
 // Link monitor records, per port
 int link_syncs[PORTS][NUM_LINKS];
@@ -124,8 +126,12 @@ task automatic run_extra();
 
     "link_drop": begin
       longint restored;
+      longint start;
+      int status;
       int after_restore = 0;
       env.strict = 1'b0;
+      // Cells killed in the commit queue by a clear are lost like fabric drops
+      env.loss_stale_cycles = 20_000;
       all_links();
       for (int port = 0; port < PORTS; port++) begin
         automatic int watched = port;
@@ -157,6 +163,60 @@ task automatic run_extra();
             name,
             env.node[0],
             DroppedLink
+        );
+
+      // The switch restarts the logic of another link alone near the end of a data cell from the
+      // adapter, so the adapter clears an UP link while its next cell waits in the commit queue.
+      // Every other link of the adapter is parked, so that the link runs full and always has its
+      // next cell committed. The model checks every cell the adapter sends after its
+      // LINK_INIT_ACK against the new LINK_CREDIT, and the end of the run checks the credit of
+      // every link once they are all unparked again.
+      env.apb[0].write(RegParkMask, ((1 << NUM_LINKS) - 1) & ~(1 << RestartedLink));
+      start = env.cycle;
+      do begin
+        env.apb[0].read(RegParkStatus, status);
+        if (env.cycle - start > 20_000) $fatal(1, "%s: the other links never parked", name);
+      end while ((status & ((1 << NUM_LINKS) - 1)) !=
+                 (((1 << NUM_LINKS) - 1) & ~(1 << RestartedLink)));
+      random_traffic(600, 1, 1500);
+      for (int restart = 0; restart < LinkRestarts; restart++) begin
+        wait_cycles(1000);
+        env.fabric.restart_pending[0][RestartedLink] = 1'b1;
+        start = env.cycle;
+        while (env.fabric.restart_pending[0][RestartedLink]) begin
+          @(negedge env.apb_vif[0].clk);
+          if (env.cycle - start > 20_000)
+            $fatal(1, "%s: link %0d.%0d found no cell end to restart at", name, 0, RestartedLink);
+        end
+      end
+      env.apb[0].write(RegParkMask, 0);
+      env.wait_drained();
+
+      // A link parks only once every class credit of it is back at the allocation that the first
+      // LINK_CREDIT after its last clear gave, so the restarted link must park and come back
+      env.apb[0].write(RegParkMask, 1 << RestartedLink);
+      start = env.cycle;
+      do begin
+        env.apb[0].read(RegParkStatus, status);
+        if (env.cycle - start > 20_000)
+          $fatal(1, "%s: link %0d.%0d never parked after its restarts", name, 0, RestartedLink);
+      end while (status[RestartedLink] !== 1'b1);
+      env.apb[0].write(RegParkMask, 0);
+      start = env.cycle;
+      do begin
+        env.apb[0].read(RegParkStatus, status);
+        if (env.cycle - start > 20_000)
+          $fatal(1, "%s: link %0d.%0d not usable again after its park", name, 0, RestartedLink);
+      end while (status[8+RestartedLink] !== 1'b1);
+      if (env.fabric.link_restarts != LinkRestarts)
+        $fatal(
+            1,
+            "%s: the switch restarted link %0d.%0d %0d times of %0d",
+            name,
+            0,
+            RestartedLink,
+            env.fabric.link_restarts,
+            LinkRestarts
         );
     end
 

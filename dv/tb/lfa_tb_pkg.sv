@@ -62,6 +62,10 @@ package lfa_tb_pkg;
     int port,
     int link
   );
+  import "DPI-C" function void m_link_restart(
+    int port,
+    int link
+  );
   import "DPI-C" function int m_ingress_beat(
     int port,
     bit [DPI_BEAT_W-1:0] data,

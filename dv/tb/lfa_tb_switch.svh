@@ -85,6 +85,17 @@ class lfa_switch;
   longint held_cycle;
   longint cells_dropped;
   longint cells_corrupted;
+  // Last cycle a fault was injected, and last cycle a word of a cell that costs credit reached an
+  // adapter
+  longint last_fault_cycle;
+  longint last_cost_cycle;
+  // A link whose switch-side logic restarts at its next cell boundary in both directions
+  bit restart_pending[PORTS][NUM_LINKS];
+  int link_restarts;
+  // Words still to come of the adapter's cell when the restart goes, so that the adapter takes
+  // the LINK_INIT within the last words of that cell
+  localparam int RestartWindowLow = 2;
+  localparam int RestartWindowHigh = 9;
   longint reorders;
   longint grants_seen[PORTS];
 
@@ -346,6 +357,7 @@ class lfa_switch;
         (ctype != CT_GRANT || (header[39:38] == 2'b00 && header[37:24] != 0))) begin
       drop_count--;
       cells_dropped++;
+      last_fault_cycle = cycle;
       entry.dropped = 1'b1;
       $display("%0d switch: dropped type %0d cell from port %0d, header %024x", cycle, ctype, port,
                header);
@@ -451,6 +463,7 @@ class lfa_switch;
             knobs.drop_one_in - 1
         ) == 0 && entry.ctype != CT_LINK_INIT && entry.ctype != CT_LINK_INIT_ACK) begin
       cells_dropped++;
+      last_fault_cycle = cycle;
       if (entry.cost != 0) begin
         return_credit(entry);
         backlog[port][link] -= entry.total;
@@ -463,6 +476,7 @@ class lfa_switch;
     end
     if (knobs.error_one_in != 0 && $urandom_range(knobs.error_one_in - 1) == 0) begin
       cells_corrupted++;
+      last_fault_cycle = cycle;
       error_index[port][link] = knobs.error_header_only ? $urandom_range(1) :
           $urandom_range(entry.total - 1);
       error_mask[port][link] = longint'(1) << (error_index[port][link] == 1 &&
@@ -481,7 +495,10 @@ class lfa_switch;
         bit stalled;
         lfa_sw_cell entry;
         vif[port].link_up[link] = up;
-        if (link_was_enabled[port][link] && !up) link_lost(port, link);
+        if (link_was_enabled[port][link] && !up) begin
+          link_lost(port, link);
+          last_fault_cycle = cycle;
+        end
         if (!link_was_enabled[port][link] && up) init_timer[port][link] = cycle;
         link_was_enabled[port][link] = up;
 
@@ -495,6 +512,30 @@ class lfa_switch;
         if (!up) begin
           vif[port].rx_valid[link] = 1'b0;
           continue;
+        end
+
+        // The switch's own link logic restarts while link-up stays high. Once a restart is asked
+        // for, the link starts no new cell towards the adapter, and the restart waits until the
+        // cell arriving from the adapter is near its end, when the adapter has committed its next
+        // cell to the link. It abandons that arriving cell and skips the rest of it, clears the
+        // link, which discards the cells from it that have not started onwards, and initialises
+        // the link again.
+        if (restart_pending[port][link] && sending[port][link] == null &&
+            words_in[port][link] == 0 && assembling[port][link] != null &&
+            assembling[port][link].total - assembling[port][link].words.size() inside
+            {[RestartWindowLow : RestartWindowHigh]}) begin
+          assembling[port][link].dropped = 1'b1;
+          discarding[port][link] = 1'b1;
+          discard_left[port][link] = assembling[port][link].total -
+              assembling[port][link].words.size();
+          assembling[port][link] = null;
+          restart_pending[port][link] = 1'b0;
+          link_is_up[port][link] = 1'b0;
+          clear_link(port, link);
+          init_timer[port][link] = cycle;
+          last_fault_cycle = cycle;
+          link_restarts++;
+          m_link_restart(port, link);
         end
 
         // Link initialisation and periodic credit cells
@@ -518,7 +559,8 @@ class lfa_switch;
           end
         end
 
-        if (sending[port][link] == null) start_cell(port, link, cycle);
+        if (sending[port][link] == null && !restart_pending[port][link])
+          start_cell(port, link, cycle);
 
         // Cut-through may run dry while the cell is still arriving
         entry = sending[port][link];
@@ -580,6 +622,7 @@ class lfa_switch;
           model_check(m_link_word(port, link, 1, longint'(vif[port].rx_data[link])));
           if (entry.cost != 0) begin
             e2e_words++;
+            last_cost_cycle = cycle;
             backlog[port][link]--;
           end
           if (++send_index[port][link] == entry.total) begin

@@ -126,12 +126,12 @@ Each line names the issue and its reason.
   with every link unparked.
 - The parking target is missed: `park_low_load` finds 8 links still usable
   20 us after a 10% load starts. Not analysed yet.
-- Small build: a packet lost in the fabric or at a link-down is sometimes not
-  covered by `LOST_CELL` or `OWNER_IDLE` (`loss4` and `loss4_long` on
-  small4).
-- After a link-up drop one class-3 granule of link credit is not restored on
-  one link (`link_drop`). The design and the test model are not yet told
-  apart.
+- A flow whose last data cell and the VOQ_STATE sent when its queue emptied
+  are both lost gives its destination no evidence of the missing cell until
+  the source sends again in that flow. This holds for class 3, and for
+  classes 0 to 2 whose sequence number stopped on a chunk boundary (no credit
+  return follows). The packet is then not counted and its chunk stays held.
+  The case was found by reasoning and has not been reproduced.
 - `make synth` has not finished on the final storage. Its earlier run on
   flop tables ran over 37 minutes in mapping, and a rerun on the register-file
   design did not finish within the time it was given, so no cell count, area,
