@@ -46,6 +46,8 @@ enum {
   CNT_TOO_LONG = 5,
   CNT_BAD_DEST = 6,
   CNT_TX_RESTART_DROP = 7,
+  CNT_CREDIT_RETURN = 8,
+  CNT_RESTART_SENT = 9,
   CNT_LINK_INIT = 14,
   CNT_HDR_FAIL = 10,
   CNT_CRC_FAIL = 11,
@@ -62,12 +64,17 @@ enum {
   CNT_FLUSH_DROP = 23,
   CNT_OWNER_IDLE = 24,
   CNT_ORPHAN_DROP = 25,
+  CNT_RESTART_DONE = 26,
+  CNT_RESTART_REPEAT = 27,
   CNT_PKT_IN0 = 32,
   CNT_CELL_IN0 = 36,
   CNT_CELL_OUT0 = 40,
   CNT_PKT_DELIVERED0 = 44,
   CNT_CELL_DELIVERED0 = 48,
-  NUM_COUNTERS = 52
+  CNT_PARK_DONE = 52,
+  CNT_UNPARK_DONE = 53,
+  CNT_PARK_RETRY = 54,
+  NUM_COUNTERS = 55
 };
 
 enum { PKT_QUEUED, PKT_SENDING, PKT_SENT, PKT_DROPPED, PKT_DELIVERED };
@@ -160,6 +167,7 @@ typedef struct {
 typedef struct {
   int words;
   int total;
+  int hunting;
   uint64_t buffer[2 + 2 * 16];
 } framer_t;
 
@@ -217,6 +225,20 @@ typedef struct {
   long loss_missing;
   long egress_packets;
   int answered_epoch[MAX_NODES];
+  // Since the last reset: link-up drops, receive framing that a reset cut in mid-cell, the cells
+  // and words the receive framer saw, and the park cells each way
+  long link_events;
+  long rx_cut_links;
+  long rx_data_cells;
+  long rx_unsure_cells;
+  int node_known;
+  long rx_hunts;
+  long rx_hunt_words;
+  long rx_crc_fail;
+  long park_sent;
+  long unpark_sent;
+  long park_ack_rx;
+  long unpark_ack_rx;
 } port_t;
 
 static int small_build;
@@ -248,6 +270,8 @@ static long abandoned_cells[MAX_PORTS][NUM_CLASSES];
 static long max_reorder_spread;
 static long insertions;
 static char error_text[1024];
+// The end-of-run checks of control messages, park handshakes, receive errors and cell fates
+static int event_checks;
 
 // A ghost node is enabled as a peer but never answers, so its packets only fill the ingress buffer and
 // admission, ceilings and cell counts for it follow from the host beats alone.
@@ -335,10 +359,13 @@ void m_init(int small, int strict, int port_count) {
 
 void m_set_strict(int strict) { strict_mode = strict; }
 
+void m_set_event_checks(int on) { event_checks = on; }
+
 void m_config(int port, int node, long long peer_mask, int enabled) {
   ports[port].node = node;
   ports[port].peer_mask = (uint64_t)peer_mask;
   ports[port].enabled = enabled;
+  ports[port].node_known = 1;
 }
 
 void m_set_alloc(int port, int cls, int granules) { ports[port].alloc[cls] = granules; }
@@ -394,6 +421,19 @@ void m_adapter_reset(int port) {
   self->loss_cut = 0;
   self->egress_packets = 0;
   memset(self->answered_epoch, 0, sizeof(self->answered_epoch));
+  self->link_events = 0;
+  self->rx_cut_links = 0;
+  for (int link = 0; link < MAX_LINKS; link++) self->rx_cut_links += self->link[link].framer[1].words != 0;
+  self->rx_data_cells = 0;
+  self->rx_unsure_cells = 0;
+  self->node_known = 0;
+  self->rx_hunts = 0;
+  self->rx_hunt_words = 0;
+  self->rx_crc_fail = 0;
+  self->park_sent = 0;
+  self->unpark_sent = 0;
+  self->park_ack_rx = 0;
+  self->unpark_ack_rx = 0;
 
   // flows from this adapter and towards it start again
   for (int node = 0; node < MAX_NODES; node++) {
@@ -422,6 +462,7 @@ void m_adapter_reset(int port) {
 
 void m_link_down(int port, int link) {
   link_t *state = &ports[port].link[link];
+  ports[port].link_events++;
   memset(state->framer, 0, sizeof(state->framer));
   state->adapter_state = LINK_INIT_STATE;
   state->switch_state = LINK_INIT_STATE;
@@ -1002,7 +1043,10 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
   uint32_t expected = (uint32_t)crc32(0L, bytes, length - 4);
   uint32_t carried = bytes[length - 4] | bytes[length - 3] << 8 | bytes[length - 2] << 16 | (uint32_t)bytes[length - 1] << 24;
   const char *side = direction ? "to" : "from";
-  if (expected != carried && !strict_mode) return 0;
+  if (expected != carried && !strict_mode) {
+    if (direction) self->rx_crc_fail++;
+    return 0;
+  }
   if (expected != carried)
     return fail("CRC mismatch on cell type %d %s node %d link %d: carried %08x, expected %08x", header.type, side,
                 self->node, link, carried, expected);
@@ -1062,10 +1106,18 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
         return 0;
       case CT_DATA:
         return source_data_cell(port, &header, words, count);
+      case CT_PARK:
+        self->park_sent++;
+        return 0;
+      case CT_UNPARK:
+        self->unpark_sent++;
+        return 0;
       case CT_VOQ_STATE: {
         if (header.src != self->node) return fail("VOQ_STATE from node %d carries src %d", self->node, header.src);
         if (header.dst >= MAX_NODES) return fail("VOQ_STATE to node %d", header.dst);
         flow_t *flow = &flows[port][header.dst][header.cls];
+        if (header.restart) self->predicted[CNT_RESTART_SENT]++;
+        else if (header.skip != header.sent) self->predicted[CNT_CREDIT_RETURN]++;
         if (header.restart) {
           restart_request_epoch[self->node][header.dst] = header.epoch;
           return holdoff_check(port, "VOQ_STATE restart", header.dst);
@@ -1114,6 +1166,8 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
           if (header.epoch != previous && header.epoch != next)
             return fail("node %d answered a restart of node %d with epoch %d after epoch %d", self->node, header.dst,
                         header.epoch, previous);
+          // A repeat is answered with the epoch of the last answer, a new restart never is
+          self->predicted[header.epoch == previous ? CNT_RESTART_REPEAT : CNT_RESTART_DONE]++;
           self->answered_epoch[header.dst] = header.epoch;
           for (int index = 0; index < NUM_CLASSES; index++) {
             flow_t *flow = &flows[source_port][self->node][index];
@@ -1170,7 +1224,16 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
       for (int index = 0; index < NUM_CLASSES; index++) state->adapter_limit[index] = header.count[index];
       return 0;
     case CT_DATA:
+      // Until the test has programmed NODE_ID again after a reset, a cell may count as misrouted
+      if (header.dst == self->node && self->node_known) self->rx_data_cells++;
+      if (header.dst == self->node && !self->node_known) self->rx_unsure_cells++;
       return dest_data_cell(port, &header, words);
+    case CT_PARK_ACK:
+      self->park_ack_rx++;
+      return 0;
+    case CT_UNPARK_ACK:
+      self->unpark_ack_rx++;
+      return 0;
     case CT_GRANT: {
       if (header.dst != self->node) return fail("GRANT for node %d delivered to node %d", header.dst, self->node);
       if (port_of_node(header.src) < 0) return 0;
@@ -1209,6 +1272,9 @@ int m_link_word(int port, int link, int direction, long long word) {
     if (header_check(framer->buffer) != (uint8_t)(framer->buffer[1] >> 24)) {
       // After a reset in mid-cell the receiver hunts for the next header, and so do we
       if (!strict_mode) {
+        if (direction && !framer->hunting) ports[port].rx_hunts++;
+        if (direction) ports[port].rx_hunt_words++;
+        framer->hunting = 1;
         framer->buffer[0] = framer->buffer[1];
         framer->words = 1;
         return 0;
@@ -1221,10 +1287,14 @@ int m_link_word(int port, int link, int direction, long long word) {
     header_t header;
     decode_header(framer->buffer, &header);
     if (header.type > CT_LINK_INIT_ACK && !strict_mode) {
+      if (direction && !framer->hunting) ports[port].rx_hunts++;
+      if (direction) ports[port].rx_hunt_words++;
+      framer->hunting = 1;
       framer->buffer[0] = framer->buffer[1];
       framer->words = 1;
       return 0;
     }
+    framer->hunting = 0;
     framer->total = cell_words(&header);
   }
   if (framer->words >= 2 && framer->words == framer->total) {
@@ -1362,6 +1432,75 @@ int m_egress_beat(int port, const svBitVecVal *data, int keep, int last, int tid
   return check_occupancy(port);
 }
 
+// End of run, quiet: control messages, park handshakes, receive errors and the fate of every cell.
+// A link-up drop abandons cells and discards buffered ones uncounted, so those runs skip the exact
+// checks, and so do receive errors when a reset cut the receive framing in mid-cell.
+static int check_event_counters(int port, const long *counter) {
+  port_t *self = &ports[port];
+  if (self->link_events) return 0;
+  static const int sent[] = {CNT_CREDIT_RETURN, CNT_RESTART_SENT, CNT_RESTART_DONE, CNT_RESTART_REPEAT};
+  for (unsigned index = 0; index < sizeof(sent) / sizeof(sent[0]); index++) {
+    int id = sent[index];
+    if (counter[id] != self->predicted[id])
+      return fail("node %d counter %d is %ld, control cells seen %ld", self->node, id, counter[id], self->predicted[id]);
+  }
+
+  // Every PARK or UNPARK sent opens a wait that ends with its answer, or is a repeat; at most one
+  // wait per link may still be open
+  long handshakes = counter[CNT_PARK_DONE] + counter[CNT_UNPARK_DONE] + counter[CNT_PARK_RETRY];
+  long park_cells = self->park_sent + self->unpark_sent;
+  if (handshakes > park_cells || park_cells - handshakes > MAX_LINKS)
+    return fail("node %d PARK_DONE %ld, UNPARK_DONE %ld, PARK_RETRY %ld against %ld PARK and %ld UNPARK sent",
+                self->node, counter[CNT_PARK_DONE], counter[CNT_UNPARK_DONE], counter[CNT_PARK_RETRY],
+                self->park_sent, self->unpark_sent);
+  if (counter[CNT_PARK_DONE] > self->park_ack_rx || counter[CNT_UNPARK_DONE] > self->unpark_ack_rx ||
+      (counter[CNT_PARK_RETRY] == 0 &&
+       (counter[CNT_PARK_DONE] != self->park_ack_rx || counter[CNT_UNPARK_DONE] != self->unpark_ack_rx)))
+    return fail("node %d PARK_DONE %ld and UNPARK_DONE %ld (PARK_RETRY %ld), answers received %ld and %ld",
+                self->node, counter[CNT_PARK_DONE], counter[CNT_UNPARK_DONE], counter[CNT_PARK_RETRY],
+                self->park_ack_rx, self->unpark_ack_rx);
+
+  // Receive errors as the framing of the specification finds them. Whether the first word of a
+  // failed header counts as hunted is not stated, so HUNT_WORD may be short by one per hunt.
+  if (!strict_mode && !self->rx_cut_links) {
+    if (counter[CNT_CRC_FAIL] != self->rx_crc_fail)
+      return fail("node %d CRC_FAIL %ld, cells failing CRC seen %ld", self->node, counter[CNT_CRC_FAIL],
+                  self->rx_crc_fail);
+    if (counter[CNT_HDR_FAIL] < self->rx_hunts || counter[CNT_HDR_FAIL] > self->rx_hunts + self->rx_unsure_cells)
+      return fail("node %d HDR_FAIL %ld, hunts seen %ld, cells before NODE_ID %ld", self->node, counter[CNT_HDR_FAIL],
+                  self->rx_hunts, self->rx_unsure_cells);
+    if (counter[CNT_HUNT_WORD] < self->rx_hunt_words - self->rx_hunts || counter[CNT_HUNT_WORD] > self->rx_hunt_words)
+      return fail("node %d HUNT_WORD %ld, words hunted %ld in %ld hunts", self->node, counter[CNT_HUNT_WORD],
+                  self->rx_hunt_words, self->rx_hunts);
+  }
+
+  // Every data cell that reached us whole is released or dropped for one counted cause
+  static const int dest_drops[] = {CNT_OUT_OF_WINDOW, CNT_NO_CHUNK,    CNT_DUPLICATE,   CNT_EPOCH_DROP, CNT_RX_RESTART_DROP,
+                                   CNT_LATE_DROP,     CNT_FLUSH_DROP,  CNT_ORPHAN_DROP, CNT_OVERRUN};
+  long accounted = 0;
+  for (unsigned index = 0; index < sizeof(dest_drops) / sizeof(dest_drops[0]); index++) accounted += counter[dest_drops[index]];
+  for (int cls = 0; cls < NUM_CLASSES; cls++) accounted += counter[CNT_CELL_DELIVERED0 + cls];
+  if (accounted < self->rx_data_cells - self->rx_cut_links ||
+      accounted > self->rx_data_cells + self->rx_unsure_cells)
+    return fail("node %d released and dropped %ld data cells, %ld arrived (%ld before NODE_ID)", self->node, accounted,
+                self->rx_data_cells, self->rx_unsure_cells);
+
+  // Every cell queued at the source was sent or dropped there, unless a ghost peer holds some
+  int any_ghost = 0;
+  for (int node = 0; node < MAX_NODES; node++) any_ghost |= ghost[node];
+  if (!any_ghost) {
+    long queued = 0;
+    long left = counter[CNT_TX_RESTART_DROP];
+    for (int cls = 0; cls < NUM_CLASSES; cls++) {
+      queued += counter[CNT_CELL_IN0 + cls];
+      left += counter[CNT_CELL_OUT0 + cls];
+    }
+    if (queued != left)
+      return fail("node %d queued %ld cells, sent or dropped %ld", self->node, queued, left);
+  }
+  return 0;
+}
+
 // Counter checks: at a checkpoint the inferred losses may lag, at the end they must agree
 int m_check_counters(int port, const svOpenArrayHandle values, int final) {
   port_t *self = &ports[port];
@@ -1406,6 +1545,8 @@ int m_check_counters(int port, const svOpenArrayHandle values, int final) {
           return fail("node %d counter %d (class %d) is %ld, model %ld", self->node, id, cls, counter[id], self->predicted[id]);
       }
     }
+    int status = event_checks ? check_event_counters(port, counter) : 0;
+    if (status) return status;
   }
   return 0;
 }

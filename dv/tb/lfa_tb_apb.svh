@@ -6,6 +6,7 @@ class lfa_apb_driver;
   int wait_allowed;
   int mismatches;
   int last_waited;
+  bit random_prot;
 
   function new(virtual lfa_apb_if vif);
     this.vif = vif;
@@ -23,7 +24,7 @@ class lfa_apb_driver;
 
   // With now set the setup phase starts in the current cycle, for an access in the first cycle after reset
   task automatic access (bit write, int addr, int wdata, output int rdata, output bit error,
-                         input bit now = 1'b0);
+                         input bit now = 1'b0, input bit [3:0] strobe = 4'hF);
     int waited = 0;
 
     // Setup phase
@@ -33,8 +34,8 @@ class lfa_apb_driver;
     vif.pwrite = write;
     vif.paddr = APB_ADDR_W'(addr);
     vif.pwdata = wdata;
-    vif.pstrb = write ? 4'hF : 4'h0;
-    vif.pprot = 3'b000;
+    vif.pstrb = write ? strobe : 4'h0;
+    vif.pprot = random_prot ? 3'($urandom) : 3'b000;
 
     // Access phase
     @(negedge vif.clk);
@@ -59,10 +60,11 @@ class lfa_apb_driver;
     idle();
   endtask
 
-  task automatic write(int addr, int wdata, bit expect_error = 1'b0);
+  task automatic write(int addr, int wdata, bit expect_error = 1'b0, bit now = 1'b0,
+                       bit [3:0] strobe = 4'hF);
     int unused;
     bit error;
-    access (1'b1, addr, wdata, unused, error);
+    access (1'b1, addr, wdata, unused, error, now, strobe);
     if (error != expect_error) begin
       $display("ERROR: APB write %03x: pslverr %0d, expected %0d", addr, error, expect_error);
       mismatches++;
@@ -79,9 +81,10 @@ class lfa_apb_driver;
     end
   endtask
 
-  task automatic expect_read(int addr, int expected, int mask = -1);
+  task automatic expect_read(int addr, int expected, int mask = -1, bit expect_error = 1'b0,
+                             bit now = 1'b0);
     int value;
-    read(addr, value);
+    read(addr, value, expect_error, now);
     // Register checks carry on after a mismatch so one run lists them all; the test still fails at its end.
     if ((value & mask) != (expected & mask)) begin
       $display("ERROR: APB read %03x: %08x, expected %08x (mask %08x)", addr, value, expected,

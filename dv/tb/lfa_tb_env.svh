@@ -14,6 +14,9 @@ class lfa_env;
   bit in_reset[PORTS];
   bit enabled[PORTS];
   longint reset_end[PORTS];
+  // First sampled cycle with rst_ni high, and the rst_ni value of the last sample
+  longint release_cycle[PORTS];
+  logic last_rst_n[PORTS];
   longint cycle;
   longint last_progress;
   longint progress_mark;
@@ -25,6 +28,8 @@ class lfa_env;
   int sync_timeout = 40_000;
   longint hung_since;
   bit strict = 1'b1;
+  // Control messages, park handshakes, receive errors and cell fates checked at the end of the run
+  bit event_counters;
   // Cells lost in the fabric are allowed, and a cell in flight for longer than this is taken as lost
   int loss_stale_cycles = 0;
 
@@ -108,6 +113,8 @@ class lfa_env;
       #4;
       fabric.sample(cycle);
       for (int port = 0; port < PORTS; port++) begin
+        if (apb_vif[port].rst_n === 1'b1 && last_rst_n[port] !== 1'b1) release_cycle[port] = cycle;
+        last_rst_n[port] = apb_vif[port].rst_n;
         ingress_monitor[port].sample(in_reset[port]);
         ingress[port].sample(cycle);
         egress[port].sample(cycle, in_reset[port]);
@@ -133,8 +140,24 @@ class lfa_env;
     end
   endtask
 
-  // Ready rules outside reset: tready high while enabled, rx_ready high once initialised
+  // The block stays in reset for two edges after rst_ni rises, and no port moves a transfer then
+  function bit held_in_reset(int port);
+    return apb_vif[port].rst_n !== 1'b1 || cycle - release_cycle[port] < 2;
+  endfunction
+
+  // Ready rules: nothing moves in reset, pready always high outside it, tready high while enabled,
+  // rx_ready high once initialised
   function void port_checks(int port);
+    if (held_in_reset(port)) begin
+      if (host_vif[port].in_tready !== 1'b0) $fatal(1, "ingress %0d: tready high in reset", port);
+      if (host_vif[port].out_tvalid !== 1'b0) $fatal(1, "egress %0d: tvalid high in reset", port);
+      if (apb_vif[port].pready !== 1'b0) $fatal(1, "apb %0d: pready high in reset", port);
+      for (int link = 0; link < NUM_LINKS; link++)
+      if (fabric.vif[port].tx_valid[link] !== 1'b0 || fabric.vif[port].rx_ready[link] !== 1'b0)
+        $fatal(1, "link %0d.%0d: tx_valid or rx_ready high in reset", port, link);
+      return;
+    end
+    if (apb_vif[port].pready !== 1'b1) $fatal(1, "apb %0d: pready low outside reset", port);
     if (in_reset[port]) return;
     if (enabled[port] && host_vif[port].in_tready !== 1'b1)
       $fatal(1, "ingress %0d: tready low while enabled", port);
@@ -244,6 +267,7 @@ class lfa_env;
     #1;
     m_init(int'(NUM_LINKS == 4), int'(strict), PORTS);
     m_set_loss_mode(loss_stale_cycles);
+    m_set_event_checks(int'(event_counters));
     if (ghost_node >= 0) m_set_ghost(ghost_node);
     fabric.set_init_start(knobs.switch_init_start);
     fabric.spread_links();

@@ -160,6 +160,6 @@ task automatic run_extra();
         );
     end
 
-    default: $fatal(1, "unknown test %s", name);
+    default: run_csr();
   endcase
 endtask

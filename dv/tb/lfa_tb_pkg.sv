@@ -46,6 +46,7 @@ package lfa_tb_pkg;
     int cls
   );
   import "DPI-C" function void m_set_strict(int strict);
+  import "DPI-C" function void m_set_event_checks(int on);
   import "DPI-C" function void m_config(
     int port,
     int node,
