@@ -71,10 +71,13 @@ def main():
     keyed = {f"{r[1]}:{r[2]}": r for r in rows}
     control = shuffled([k for k, r in keyed.items() if r[3] == "control"], seed)
     data = shuffled([k for k, r in keyed.items() if r[3] == "data"], seed)
+    # Each kind is topped up to half of count, so rows that left are replaced in their own kind
+    have = {kind: sum(r.split("\t")[4] == kind for r in rows_so_far) for kind in ("control", "data")}
     picks = []
     for pool in (control, data):
         for key in pool:
-            if len([p for p in picks if p[3] == keyed[key][3]]) >= count // 2:
+            kind = keyed[key][3]
+            if have[kind] + len([p for p in picks if p[3] == kind]) >= count // 2:
                 break
             unit, path, number, kind, code, op = keyed[key]
             if (path, str(number)) not in taken:
@@ -83,7 +86,8 @@ def main():
         "# Deliberate test bugs: each row is one planted RTL fault, applied only to a copy "
         "of the tree by make mutants",
         "id\tunit\tfile\tline\tkind\told\tnew\ttest"]
-    next_id = len(rows_so_far) + 1
+    # Numbers of rows that left are not given again
+    next_id = max([int(r.split("\t")[0][1:]) for r in rows_so_far], default=0) + 1
     for unit, path, number, kind, code, (old, new) in picks:
         mutated = code.replace(old, new, 1)
         lines.append("\t".join([f"M{next_id:02d}", unit, path, str(number), kind,
