@@ -10,7 +10,7 @@ RTL_F := -f rtl/lfa.f
 MACRO_F := -f rtl/macros.f
 UNITS_WITH_TB := icred rob egrant ibuf regs link
 
-.PHONY: all lint elab test test-unit test-top test-long perf power-idle model mutants clean
+.PHONY: all lint elab test test-unit test-top test-long perf power-idle coverage model mutants clean
 
 all: lint test elab
 
@@ -58,6 +58,10 @@ test-long:
 
 # Throughput, latency and loss targets at full length; the long list holds these runs
 perf: test-long
+
+# Line and branch coverage of the RTL over the unit and top-level tests, outside CI
+coverage:
+	@scripts/coverage.sh $(BUILD)/coverage $(UNITS_WITH_TB)
 
 # Share of flop bits with an open clock per idle cycle, large build, outside CI
 power-idle:

@@ -9,46 +9,21 @@ build_root=$3
 shift 3
 units=" $* "
 cores=${LFA_JOBS:-$(nproc)}
-parallel=$((cores / 2 > 0 ? cores / 2 : 1))
+source "$LFA_ROOT/scripts/lfa_build.sh"
 
 command -v ccache > /dev/null || { echo "FAIL: ccache is not installed"; exit 1; }
 command -v verilator > /dev/null || { echo "FAIL: verilator is not installed"; exit 1; }
 
-# Compiler cache
-# Every copy is built with paths relative to itself, so the generated C++ of a copy
-# differs from the reference only where its fault changed it and the rest comes from
-# the cache. The reference builds warm the cache, because CI starts from a clean clone.
-export CCACHE_DIR=$build_root/mutants/ccache
-export CCACHE_MAXSIZE=8G
-export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-
-# Build one copy of the tree for a judging test (unit:<tb>:<seed>:<build> or
-# top:<test>:<seed>:<build>), then run that test in it
-build_copy() {
-  local dir=$1 test=$2
-  local kind_of name seed build
-  IFS=: read -r kind_of name seed build <<< "$test"
-  local defs="" sources="" opt=""
-  [ "$build" = small ] && defs="+define+LFA_SMALL"
-  if [ "$kind_of" = unit ]; then
-    sources="$(cd "$dir" && ls dv/unit/"$name"/*.sv) --top-module tb_lfa_$name"
-    opt=-O2
-  else
-    sources="-f dv/dv.f"
-  fi
-  # One C++ file per output split, ungrouped, so that a fault recompiles only its own files
-  (cd "$dir" && LFA_ROOT=. verilator --binary --timing --assert -Wno-fatal $opt -j 2 --output-groups 0 \
-    -MAKEFLAGS "OBJCACHE=ccache OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
-    $defs --x-assign unique --x-initial unique -Mdir obj -o Vtb \
-    -f rtl/lfa.f -f rtl/macros.f $sources) > "$dir/build.log" 2>&1
-}
-
+# Judging test as unit:<tb>:<seed>:<build> or top:<test>:<seed>:<build>. A top-level test
+# gets its time limit from the test list, a unit testbench that of the unit runner.
 run_copy() {
   local dir=$1 test=$2 log=$1/${3:-run.log}
-  local kind_of name seed build
+  local kind_of name seed build limit
   IFS=: read -r kind_of name seed build <<< "$test"
-  (cd "$dir" && timeout 600 ./obj/Vtb +test="$name" +seed="$seed" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed") > "$log" 2>&1
+  limit=$(awk -v n="$name" -v s="$seed" -v b="$build" '$1 == n && $2 == s && $3 == b {print $4}' \
+    "$LFA_ROOT"/dv/tests.list)
+  { time (cd "$dir" && timeout "${limit:-600}" ./obj/Vtb +test="$name" +seed="$seed" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1); } 2> "$log.time"
   local rc=$?
   if [ $rc -eq 124 ]; then
     echo timeout
@@ -59,37 +34,39 @@ run_copy() {
   fi
 }
 
-fresh_copy() {
-  rm -rf "$1"
-  mkdir -p "$1"
-  cp -r rtl dv "$1/"
-}
-
-# Reference copy of each judging testbench, unmutated, shared by the tests that use it
+# Reference copy of each judging testbench, unmutated: the build folder of make test, which
+# is built again only when its copy of the tree differs from the tree
 reference_dir() {
   local kind_of name seed build
   IFS=: read -r kind_of name seed build <<< "$1"
   if [ "$kind_of" = unit ]; then
-    echo "$build_root/mutants/ref-unit-$name-$build"
+    echo "$build_root/unit-$name-$build"
   else
-    echo "$build_root/mutants/ref-top-$build"
+    echo "$build_root/top-$build"
   fi
 }
 
 reference_build() {
-  local test=$1 dir start=$SECONDS
+  local test=$1 dir kind_of name seed build
   dir=$(reference_dir "$test")
-  fresh_copy "$dir"
-  if ! build_copy "$dir" "$test"; then
+  IFS=: read -r kind_of name seed build <<< "$test"
+  if [ -x "$dir/obj/Vtb" ] && diff -rq "$LFA_ROOT"/rtl "$dir"/rtl > /dev/null &&
+    diff -rq "$LFA_ROOT"/dv "$dir"/dv > /dev/null && diff -rq "$LFA_ROOT"/sw "$dir"/sw > /dev/null; then
+    echo "reference build $(basename "$dir"): the build of make test is up to date"
+    return 0
+  fi
+  copy_tree "$dir"
+  if ! build_tree "$dir" "$kind_of" "$name" "$build"; then
     echo "FAIL reference build for $test: build error (see $dir/build.log)"
     return 1
   fi
-  echo "reference build $(basename "$dir"): $((SECONDS - start)) s"
+  echo "reference build $(basename "$dir"): $(cpu_of "$dir/build.time") s CPU"
 }
 
 reference_run() {
   local test=$1 dir result
   dir=$(reference_dir "$test")
+  rm -f "$dir/passed-${test//:/-}"
   if [ ! -x "$dir/obj/Vtb" ]; then
     echo "FAIL reference $test: no executable"
     return 1
@@ -100,7 +77,7 @@ reference_run() {
     return 1
   fi
   touch "$dir/passed-${test//:/-}"
-  echo "reference $test: passed"
+  echo "reference $test: passed, $(cpu_of "$dir/run-${test//:/-}.log.time") s CPU"
 }
 
 run_mutant() {
@@ -121,7 +98,7 @@ run_mutant() {
     return 1
   fi
 
-  fresh_copy "$dir"
+  copy_tree "$dir"
   python3 -c '
 import sys
 path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
@@ -135,7 +112,9 @@ open(path, "w").write("\n".join(lines))
     return 1
   fi
 
-  if ! build_copy "$dir" "$test"; then
+  local kind_of name seed build
+  IFS=: read -r kind_of name seed build <<< "$test"
+  if ! build_tree "$dir" "$kind_of" "$name" "$build"; then
     echo "FAIL $id ($unit): build error, which is no kill (see $dir/build.log)"
     return 1
   fi
@@ -170,11 +149,12 @@ open(path, "w").write("\n".join(lines))
       status=1
     fi
   fi
-  echo "$id $unit $kind $test: $verdict ($((SECONDS - start)) s)"
+  echo "$id $unit $kind $test: $verdict ($((SECONDS - start)) s, CPU $(cpu_of "$dir/build.time") s" \
+    "to build and $(cpu_of "$dir/run.log.time") s to run)"
   return $status
 }
-export -f build_copy run_copy fresh_copy reference_dir reference_build reference_run run_mutant
-export build_root waivers proof_dir
+export -f copy_tree build_tree cpu_of run_copy reference_dir reference_build reference_run run_mutant
+export build_root waivers proof_dir TIMEFORMAT
 
 # Rows of the requested units, top-level ones first because they build longest
 [ -f "$table" ] || { echo "FAIL: $table is missing"; exit 1; }
@@ -188,16 +168,18 @@ done
 waived=$(grep -c '^M' "$waivers")
 [ "$waived" -le 2 ] || { echo "FAIL: more than two waivers"; exit 1; }
 
+# A mutant build mostly verilates, links and runs on one core, so one runs per core
 mkdir -p "$build_root/mutants"
+ccache --zero-stats > /dev/null
 status=0
 tests=$(printf '%s\n' "$rows" | cut -f8 | sort -u)
 for test in $tests; do
   echo "$(reference_dir "$test") $test"
 done | sort -u -k1,1 | cut -d' ' -f2 |
-  xargs -P "$parallel" -I{} bash -c 'reference_build "$1"' _ {} || status=1
+  xargs -P "$((cores / 2 > 0 ? cores / 2 : 1))" -I{} bash -c 'reference_build "$1"' _ {} || status=1
 printf '%s\n' "$tests" | xargs -P "$cores" -I{} bash -c 'reference_run "$1"' _ {} || status=1
 printf '%s\n' "$rows" | tr '\t' '\037' |
-  xargs -P "$parallel" -d '\n' -I{} \
+  xargs -P "$cores" -d '\n' -I{} \
     bash -c 'IFS=$'"'"'\037'"'"' read -r -a f <<< "$1"; run_mutant "${f[@]}"' _ {} || status=1
 ccache --show-stats | grep -E '^ *(Hits|Misses)' || true
 exit $status

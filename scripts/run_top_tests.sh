@@ -7,25 +7,22 @@ build_root=$1
 list=$2
 known=$3
 cores=${LFA_JOBS:-$(nproc)}
+source "$LFA_ROOT/scripts/lfa_build.sh"
 [ -f "$list" ] || { echo "FAIL: $list is missing"; exit 1; }
 [ -f dv/dv.f ] || { echo "FAIL: dv/dv.f is missing"; exit 1; }
 builds=$(awk '!/^#/ && NF {print $3}' "$list" | sort -u)
 [ -n "$builds" ] || { echo "FAIL: $list names no test"; exit 1; }
 
+# Each build in a copy of the tree, the same as the reference copies of make mutants
 build_one() {
-  local build=$1 dir=$build_root/top-$1 defs=""
-  case $build in
-    large) ;;
-    small) defs="+define+LFA_SMALL" ;;
-    large4) defs="+define+LFA_TB_PORTS=4" ;;
-    small4) defs="+define+LFA_SMALL +define+LFA_TB_PORTS=4" ;;
-    *) echo "FAIL top $build: unknown build"; return 1 ;;
-  esac
-  mkdir -p "$dir"
-  verilator --binary --timing --assert -Wno-fatal -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" -j 4 $defs \
-    --x-assign unique --x-initial unique -Mdir "$dir/obj" -o Vtb \
-    -f rtl/lfa.f -f rtl/macros.f -f dv/dv.f > "$dir/build.log" 2>&1 ||
-    { tail -20 "$dir/build.log"; echo "FAIL top $build: build error"; }
+  local dir=$build_root/top-$1
+  copy_tree "$dir"
+  if build_tree "$dir" top top "$1"; then
+    echo "built top $1: $(cpu_of "$dir/build.time") s CPU"
+  else
+    tail -20 "$dir/build.log"
+    echo "FAIL top $1: build error"
+  fi
 }
 
 run_one() {
@@ -35,28 +32,31 @@ run_one() {
     echo "FAIL $name $build seed $seed: no executable"
     return 1
   fi
-  timeout "$limit" "$exe" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" > "$log" 2>&1
+  { time timeout "$limit" "$exe" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
+    +verilator+seed+"$seed" ${LFA_COVERAGE:+"+verilator+coverage+file+$log.dat"} > "$log" 2>&1; } \
+    2> "$log.time"
   local rc=$?
-  local listed
+  local listed cpu
   listed=$(awk -v n="$name" '$1 == n' "$known")
+  cpu="$(cpu_of "$log.time") s CPU"
   if [ $rc -eq 0 ] && tail -20 "$log" | grep -q "TEST PASSED"; then
     if [ -n "$listed" ]; then
-      echo "PASS $name $build seed $seed (listed as a known issue, now passes)"
+      echo "PASS $name $build seed $seed, $cpu (listed as a known issue, now passes)"
     else
-      echo "PASS $name $build seed $seed"
+      echo "PASS $name $build seed $seed, $cpu"
     fi
   elif [ -n "$listed" ]; then
-    echo "KNOWN $name $build seed $seed (exit $rc): listed in $known"
+    echo "KNOWN $name $build seed $seed (exit $rc), $cpu: listed in $known"
   else
     tail -8 "$log"
-    echo "FAIL $name $build seed $seed (exit $rc)"
+    echo "FAIL $name $build seed $seed (exit $rc), $cpu"
     return 1
   fi
 }
-export -f build_one run_one
-export build_root known
+export -f build_one run_one copy_tree build_tree cpu_of
+export build_root known TIMEFORMAT
 
-echo "$builds" | xargs -P 2 -L 1 bash -c 'build_one "$0"'
-awk '!/^#/ && NF {print $1, $2, $3, $4}' "$list" |
+# Longest time limit first, so that the long tests do not finish last on their own
+echo "$builds" | xargs -P $((cores / 2 > 0 ? cores / 2 : 1)) -L 1 bash -c 'build_one "$0"'
+awk '!/^#/ && NF {print $1, $2, $3, $4}' "$list" | sort -s -k4,4nr |
   xargs -P "$cores" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3"'

@@ -7,16 +7,13 @@ shift
 seeds=${UNIT_SEEDS:-"1 2"}
 cores=${LFA_JOBS:-$(nproc)}
 fail=0
+source "$LFA_ROOT/scripts/lfa_build.sh"
 
+# Each testbench in a copy of the tree, the same as the reference copies of make mutants
 build_one() {
-  local unit=$1 build=$2 dir=$build_root/unit-$1-$2 defs="" cdefs="-I$LFA_ROOT/sw"
-  [ "$build" = small ] && defs="+define+LFA_SMALL" && cdefs="$cdefs -DLFA_SMALL"
-  mkdir -p "$dir"
-  # C sources next to a testbench (DPI) are compiled with the register header
-  verilator --binary --timing --assert -Wno-fatal -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" -O2 -j 2 $defs \
-    --x-assign unique --x-initial unique -Mdir "$dir/obj" -o Vtb -CFLAGS "$cdefs" \
-    -f rtl/lfa.f -f rtl/macros.f dv/unit/"$unit"/*.sv $(ls dv/unit/"$unit"/*.c 2>/dev/null) \
-    --top-module tb_lfa_"$unit" > "$dir/build.log" 2>&1
+  local dir=$build_root/unit-$1-$2
+  copy_tree "$dir"
+  build_tree "$dir" unit "$1" "$2" && echo "built unit $1 $2: $(cpu_of "$dir/build.time") s CPU"
 }
 
 run_one() {
@@ -26,19 +23,20 @@ run_one() {
     echo "FAIL unit $unit $build seed $seed: no executable (see $dir/build.log)"
     return 1
   fi
-  timeout 600 "$dir/obj/Vtb" +seed="$seed" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" > "$log" 2>&1
+  { time timeout 600 "$dir/obj/Vtb" +seed="$seed" +verilator+rand+reset+2 \
+    +verilator+seed+"$seed" ${LFA_COVERAGE:+"+verilator+coverage+file+$log.dat"} > "$log" 2>&1; } \
+    2> "$log.time"
   local rc=$?
   if [ $rc -eq 0 ] && tail -20 "$log" | grep -q "TEST PASSED"; then
-    echo "PASS unit $unit $build seed $seed"
+    echo "PASS unit $unit $build seed $seed, $(cpu_of "$log.time") s CPU"
   else
     tail -5 "$log"
     echo "FAIL unit $unit $build seed $seed (exit $rc)"
     return 1
   fi
 }
-export -f build_one run_one
-export build_root
+export -f build_one run_one copy_tree build_tree cpu_of
+export build_root TIMEFORMAT
 
 for unit in "$@"; do
   [ -f dv/unit/$unit/tb_lfa_$unit.sv ] || { echo "FAIL unit $unit: testbench missing"; fail=1; }
@@ -49,7 +47,7 @@ for unit in "$@"; do
   for build in large small; do
     echo "$unit $build"
   done
-done | xargs -P $(( cores / 2 > 0 ? cores / 2 : 1 )) -L 1 bash -c 'build_one "$0" "$1"'
+done | xargs -P $((cores / 2 > 0 ? cores / 2 : 1)) -L 1 bash -c 'build_one "$0" "$1"'
 
 for unit in "$@"; do
   for build in large small; do
