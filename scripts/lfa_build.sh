@@ -38,9 +38,11 @@ build_tree() {
   command -v ccache > /dev/null && objcache=OBJCACHE=ccache
   [ -n "${LFA_COVERAGE:-}" ] && opt="$opt --coverage-line"
 
-  # One C++ file per output split, ungrouped, so that a change recompiles only its own files
+  # One C++ file per output split, ungrouped, so that a change recompiles only its own files.
+  # DFG is off because it numbers its temporaries across the whole model and declares them in
+  # the header that every file includes, so a fault that shifted them recompiled every file.
   { time (cd "$dir" && LFA_ROOT=. verilator --binary --timing --assert -Wno-fatal $opt -j 2 \
-    --output-groups 0 -MAKEFLAGS "$objcache OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
+    -fno-dfg --output-groups 0 -MAKEFLAGS "$objcache OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
     ${cflags:+-CFLAGS "$cflags"} $defs --x-assign unique --x-initial unique -Mdir obj -o Vtb \
     -f rtl/lfa.f -f rtl/macros.f $sources > build.log 2>&1); } 2> "$dir/build.time"
 }

@@ -79,12 +79,20 @@ CI runs these four targets in turn and prints the time each took.
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint_waivers.vlt` and next to the code, and Verible formatting of every RTL, testbench and proof source with the flags in `.verible-format` |
 | `make test` | unit testbenches of lfa_icred, lfa_rob, lfa_egrant, lfa_ibuf, the link park handshake and the registers (against `sw/lfa_regs.h`), and the top-level tests of `dv/tests.list` with two and four adapters, on fixed seeds, assertions on, random initial state |
 | `make elab` | Yosys elaboration of both builds: no latch other than the clock-gate latch, no combinational loop, no undriven or multiply driven net |
-| `make mutants` | the deliberate test bugs of `mutants/table.tsv`, every unit, each in a copy of the tree and judged by its named test |
+| `make mutants` | the 30 deliberate test bugs of `mutants/table.tsv`, half of them in control logic, each applied to its own copy of the tree and judged by the test named in its row; a survivor needs an eqy proof next to the table or one of at most two waivers with a reason (`mutants/waivers.tsv`) |
 | `make test-long`, `make perf` | longer runs of the top-level tests and the target measurements (`dv/tests_long.list`), outside CI |
+| `make coverage` | line and branch coverage of the RTL (Verilator `--coverage-line`) over the unit and top-level tests, merged with verilator_coverage and reported per file, outside CI |
 | `make power-idle` | share of flop bits with a running clock per idle cycle, large build, counted as `doc/power.rst` describes, outside CI |
 | `make model` | the Murphi models in `model/` (needs the rumur package), outside CI |
 | `make formal`, `make formal-sim` | SymbiYosys proofs of lfa_rob and lfa_egrant on the proof-size build, and the same properties in simulation, outside CI |
 | `make synth` | synthesis, timing at both corners and power of the large build on ASAP7, outside CI |
+
+Every testbench is built in its own copy of the tree under `build/`, with
+paths relative to the copy and the same flags, through ccache. `make mutants`
+takes the builds of `make test` as its reference builds while their copy
+still matches the tree, and a mutant copy recompiles only the C++ files that
+its fault changes. The runners print the CPU time of every build, test run
+and mutant row, and the top-level tests start longest first.
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, eqy, ccache and
 zlib (`zlib1g-dev`), rumur for `make model`, SymbiYosys for `make formal`, and
