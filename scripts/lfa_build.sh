@@ -11,7 +11,7 @@ TIMEFORMAT='%U %S %R'
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
-  cp -r "$LFA_ROOT"/rtl "$LFA_ROOT"/dv "$LFA_ROOT"/sw "$1"/
+  cp -r "$LFA_ROOT"/rtl "$LFA_ROOT"/dv "$LFA_ROOT"/sw "$LFA_ROOT"/scripts/lfa_build.sh "$1"/
 }
 
 # build_tree DIR unit|top NAME BUILD, for a unit testbench or a top-level build

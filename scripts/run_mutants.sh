@@ -35,7 +35,7 @@ run_copy() {
 }
 
 # Reference copy of each judging testbench, unmutated: the build folder of make test, which
-# is built again only when its copy of the tree differs from the tree
+# is built again when its copy of the tree or of the build function differs from the tree
 reference_dir() {
   local kind_of name seed build
   IFS=: read -r kind_of name seed build <<< "$1"
@@ -51,7 +51,8 @@ reference_build() {
   dir=$(reference_dir "$test")
   IFS=: read -r kind_of name seed build <<< "$test"
   if [ -x "$dir/obj/Vtb" ] && diff -rq "$LFA_ROOT"/rtl "$dir"/rtl > /dev/null &&
-    diff -rq "$LFA_ROOT"/dv "$dir"/dv > /dev/null && diff -rq "$LFA_ROOT"/sw "$dir"/sw > /dev/null; then
+    diff -rq "$LFA_ROOT"/dv "$dir"/dv > /dev/null && diff -rq "$LFA_ROOT"/sw "$dir"/sw > /dev/null &&
+    cmp -s "$LFA_ROOT"/scripts/lfa_build.sh "$dir"/lfa_build.sh; then
     echo "reference build $(basename "$dir"): the build of make test is up to date"
     return 0
   fi

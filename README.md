@@ -166,4 +166,7 @@ Each line names the issue and its reason.
 - lfa_ltx: the LINK_SYNC and LINK_INIT timers are shared by all links.
 - Per-destination restart times (lfa_icred guard stamps, lfa_egrant answer
   times) are still in flops.
-- Coverage is not measured yet.
+- Coverage has no figure yet. `make coverage` builds every testbench with
+  `--coverage-line` and reports lines and branches per RTL file, but it has
+  not been run to the end, so the 90% line and branch target is open and no
+  exclusion has been made.
