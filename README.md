@@ -144,10 +144,14 @@ Each line names the issue and its reason.
   flop tables ran over 37 minutes in mapping, and a rerun on the register-file
   design did not finish within the time it was given, so no cell count, area,
   slack or power figure exists yet.
-- Mutants: rows M25 and M29 left the table because their lines are gone, so
-  it holds 28 rows until a later draw adds two. M27 is waived without a
+- Mutants: M25 and M29 left the table because their lines are gone, and a
+  later draw added M31 and M32. M32 (the reset value of `cur_drop_q` in
+  lfa_egrant_restart) survives `unit:egrant:1:large`. Reading the code
+  suggests it is equivalent, because the register is read only outside the
+  idle state and is written on the way out of it, but an eqy run on the
+  proof-size build gave a counterexample that is not explained yet. No waiver
+  is left, so `make mutants` fails on M32. M27 is waived without a
   killing test (`mutants/waivers.tsv`), next to M18, which is equivalent.
-  CI is estimated at over 30 minutes, most of it in `make mutants`.
 - Proofs: lfa_rob holds to depth 11 with a register-file stand-in that starts
   at zero, its egress hold proof is open (abc pdr did not close in 600 s), and
   lfa_egrant holds to depth 20 (`doc/formal.rst`).
