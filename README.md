@@ -152,6 +152,11 @@ Each line names the issue and its reason.
   proof-size build gave a counterexample that is not explained yet. No waiver
   is left, so `make mutants` fails on M32. M27 is waived without a
   killing test (`mutants/waivers.tsv`), next to M18, which is equivalent.
+- CI time on the present scripts is not measured to the end. Measured in
+  CPU time: a cold top-level build takes about 480 s, the unit builds 75 to
+  115 s (lfa_rob's are larger), a top-level mutant 60 to 70 s to build and a
+  unit mutant about 15 s (`make test`, `make mutants`). M31 survives its test
+  (`top:mixed_classes:6:large`) and has no killing test yet.
 - Proofs: lfa_rob holds to depth 11 with a register-file stand-in that starts
   at zero, its egress hold proof is open (abc pdr did not close in 600 s), and
   lfa_egrant holds to depth 20 (`doc/formal.rst`).
