@@ -79,12 +79,20 @@ CI runs these four targets in turn and prints the time each took.
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint_waivers.vlt` and next to the code, and Verible formatting of every RTL, testbench and proof source with the flags in `.verible-format` |
 | `make test` | unit testbenches of lfa_icred, lfa_rob, lfa_egrant, lfa_ibuf, the link park handshake and the registers (against `sw/lfa_regs.h`), and the top-level tests of `dv/tests.list` with two and four adapters, on fixed seeds, assertions on, random initial state |
 | `make elab` | Yosys elaboration of both builds: no latch other than the clock-gate latch, no combinational loop, no undriven or multiply driven net |
-| `make mutants` | the deliberate test bugs of `mutants/table.tsv`, every unit, each in a copy of the tree and judged by its named test |
+| `make mutants` | the 30 deliberate test bugs of `mutants/table.tsv`, half of them in control logic, each applied to its own copy of the tree and judged by the test named in its row; a survivor needs an eqy proof next to the table or one of at most two waivers with a reason (`mutants/waivers.tsv`) |
 | `make test-long`, `make perf` | longer runs of the top-level tests and the target measurements (`dv/tests_long.list`), outside CI |
+| `make coverage` | line and branch coverage of the RTL (Verilator `--coverage-line`) over the unit and top-level tests, merged with verilator_coverage and reported per file, outside CI |
 | `make power-idle` | share of flop bits with a running clock per idle cycle, large build, counted as `doc/power.rst` describes, outside CI |
 | `make model` | the Murphi models in `model/` (needs the rumur package), outside CI |
 | `make formal`, `make formal-sim` | SymbiYosys proofs of lfa_rob and lfa_egrant on the proof-size build, and the same properties in simulation, outside CI |
 | `make synth` | synthesis, timing at both corners and power of the large build on ASAP7, outside CI |
+
+Every testbench is built in its own copy of the tree under `build/`, with
+paths relative to the copy and the same flags, through ccache. `make mutants`
+takes the builds of `make test` as its reference builds while their copy
+still matches the tree, and a mutant copy recompiles only the C++ files that
+its fault changes. The runners print the CPU time of every build, test run
+and mutant row, and the top-level tests start longest first.
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, eqy, ccache and
 zlib (`zlib1g-dev`), rumur for `make model`, SymbiYosys for `make formal`, and
@@ -149,10 +157,20 @@ Each line names the issue and its reason.
   flop tables ran over 37 minutes in mapping, and a rerun on the register-file
   design did not finish within the time it was given, so no cell count, area,
   slack or power figure exists yet.
-- Mutants: rows M20, M25 and M29 left the table because their lines are gone,
-  so it holds 27 rows until a later draw adds three. M27 is waived without a
+- Mutants: M20, M25 and M29 left the table because their lines are gone, and a
+  later draw added M31 and M32. M32 (the reset value of `cur_drop_q` in
+  lfa_egrant_restart) survives `unit:egrant:1:large`. Reading the code
+  suggests it is equivalent, because the register is read only outside the
+  idle state and is written on the way out of it, but an eqy run on the
+  proof-size build gave a counterexample that is not explained yet. No waiver
+  is left, so `make mutants` fails on M32. M27 is waived without a
   killing test (`mutants/waivers.tsv`), next to M18, which is equivalent.
-  CI is estimated at over 30 minutes, most of it in `make mutants`.
+- CI time on the present scripts is not measured to the end. Measured in
+  CPU time: a cold top-level build takes about 480 s, the unit builds 75 to
+  115 s (lfa_rob's are larger), a top-level mutant 60 to 70 s to build and a
+  unit mutant about 15 s (`make test`, `make mutants`). M31 survives its test
+  (`top:mixed_classes:6:large`) and has no killing test yet.
+- Proofs: lfa_rob holds to depth 11 with a register-file stand-in that starts
 - Proofs (`make formal`): the lfa_rob egress hold and four of its release,
   drop and loss properties, and the lfa_egrant reorder space (no chunk
   allocated while held, outstanding grants never above the free chunks) and
@@ -163,9 +181,6 @@ Each line names the issue and its reason.
   leave out the restart flush. The checkers run in simulation in
   `make formal-sim` only, not yet in the unit and top-level tests (Formal
   checks of the reorder buffer and egress grant).
-- Counters: restart-flushed packets have no counter of their own (they count
-  as `CUT_SHORT`), and there is no per-class count of packets sent. A park
-  change raises the `LINK` interrupt cause.
 - lfa_ibuf: a VOQ flush waits while dequeues run in every cycle, and a
   dequeue of a long VOQ reads the link RAM in every cycle.
 - lfa_lrx: a GRANT or VOQ_STATE held at the head of a link's queue (icred or
@@ -178,4 +193,7 @@ Each line names the issue and its reason.
 - lfa_ltx: the LINK_SYNC and LINK_INIT timers are shared by all links.
 - Per-destination restart times (lfa_icred guard stamps, lfa_egrant answer
   times) are still in flops.
-- Coverage is not measured yet.
+- Coverage has no figure yet. `make coverage` builds every testbench with
+  `--coverage-line` and reports lines and branches per RTL file, but it has
+  not been run to the end, so the 90% line and branch target is open and no
+  exclusion has been made.
