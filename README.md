@@ -146,7 +146,6 @@ Each line names the issue and its reason.
   the unpark on cells waiting in credit fires only when no link takes any
   cell. Two saturated links bring back a third after about 37,000 cycles at
   the recommended settings.
-- Small build: a packet lost in the fabric or at a link-down is sometimes not
 - A flow whose last data cell and the VOQ_STATE sent when its queue emptied
   are both lost gives its destination no evidence of the missing cell until
   the source sends again in that flow. This holds for class 3, and for
@@ -170,7 +169,6 @@ Each line names the issue and its reason.
   115 s (lfa_rob's are larger), a top-level mutant 60 to 70 s to build and a
   unit mutant about 15 s (`make test`, `make mutants`). M31 survives its test
   (`top:mixed_classes:6:large`) and has no killing test yet.
-- Proofs: lfa_rob holds to depth 11 with a register-file stand-in that starts
 - Proofs (`make formal`): the lfa_rob egress hold and four of its release,
   drop and loss properties, and the lfa_egrant reorder space (no chunk
   allocated while held, outstanding grants never above the free chunks) and
