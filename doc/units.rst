@@ -490,7 +490,9 @@ it knows from a D1 register.
 
 ``flush_ready`` is low while ``deq_valid`` is high, while the chain FIFO
 (four entries) would be full with the flush in D1 counted, and while an
-enqueue of the same VOQ is offered. Note that ``flush_ready`` depends on
+enqueue of the same VOQ is offered, and high in every other cycle. A dequeue
+in D1 does not count against the FIFO, so with three chains queued and a
+dequeue in D1 a flush is accepted at once. Note that ``flush_ready`` depends on
 ``deq_valid`` and ``enq_valid`` of the same cycle, so icred must not make
 either depend on ``flush_ready``.
 

@@ -855,6 +855,109 @@ module tb_lfa_ibuf;
     idle_cycles(IBUF_SLOTS / 4);
   endtask
 
+  // Three chains queued behind a long walk, then a flush offered while D1 holds a dequeue.
+  // The long chain keeps the walker busy, one slot a cycle at most, for the whole case.
+  task automatic case_flush_chain_full();
+    localparam int LONG_CELLS = 24;
+    localparam int CHAIN_ENTRIES = 4;
+    cell_t item;
+    op_t op;
+    res_t res;
+    voq_t long_voq = voq_of(node_t'(4), class_t'(0));
+    voq_t held_voq[3];
+    voq_t deq_voq_id = voq_of(node_t'(8), class_t'(1));
+    voq_t late_voq = voq_of(node_t'(9), class_t'(2));
+    voq_t last_voq = voq_of(node_t'(10), class_t'(3));
+    int chains;
+    int guard;
+
+    for (int n = 0; n < 3; n++) held_voq[n] = voq_of(node_t'(5 + n), class_t'(n + 1));
+    for (int n = 0; n < LONG_CELLS; n++) begin
+      prepare_cell(long_voq, 1, item);
+      op = enq_op(item);
+      cycle(op, res);
+    end
+    foreach (held_voq[n]) begin
+      prepare_cell(held_voq[n], 1, item);
+      op = enq_op(item);
+      cycle(op, res);
+    end
+    prepare_cell(deq_voq_id, 1, item);
+    op = enq_op(item);
+    cycle(op, res);
+    prepare_cell(late_voq, 1, item);
+    op = enq_op(item);
+    cycle(op, res);
+    prepare_cell(last_voq, 1, item);
+    op = enq_op(item);
+    cycle(op, res);
+    idle_cycles(4);
+
+    // Long chain first, taken by the idle walker
+    op = '{default: '0};
+    op.flush = 1;
+    op.flush_voq = long_voq;
+    cycle(op, res);
+    if (!res.flushed) fail("chain case: flush of the long VOQ not accepted");
+
+    // By now the idle walker has taken the long chain off the FIFO
+    idle_cycles(4);
+
+    // Chains held, queued or in D1, from the flushes of non-empty VOQs since the long one.
+    // The rule gives ready exactly when fewer than CHAIN_ENTRIES are held.
+    chains = 0;
+    foreach (held_voq[n]) begin
+      op = '{default: '0};
+      op.flush = 1;
+      op.flush_voq = held_voq[n];
+      cycle(op, res);
+      if (res.flushed != (chains < CHAIN_ENTRIES)) begin
+        fail($sformatf("chain case: flush with %0d chains held, accepted %0b", chains, res.flushed
+             ));
+      end
+      chains += res.flushed;
+    end
+
+    // Dequeue, then a flush while that dequeue is in D1
+    op = '{default: '0};
+    deq_voq(deq_voq_id, op);
+    cycle(op, res);
+    op = '{default: '0};
+    op.flush = 1;
+    op.flush_voq = late_voq;
+    cycle(op, res);
+    if (res.flushed != (chains < CHAIN_ENTRIES)) begin
+      fail($sformatf(
+           "chain case: flush with %0d chains held and a dequeue in D1, accepted %0b",
+           chains,
+           res.flushed
+           ));
+    end
+    guard = 0;
+    while (!res.flushed && guard < IBUF_SLOTS) begin
+      cycle(op, res);
+      guard++;
+    end
+    chains++;
+
+    // The next flush in the cycle after counts the one in D1
+    op.flush_voq = last_voq;
+    cycle(op, res);
+    if (res.flushed != (chains < CHAIN_ENTRIES)) begin
+      fail($sformatf(
+           "chain case: flush with %0d chains held, one in D1, accepted %0b", chains, res.flushed));
+    end
+    guard = 0;
+    while (!res.flushed && guard < IBUF_SLOTS) begin
+      cycle(op, res);
+      guard++;
+    end
+    if (!res.flushed) fail("chain case: flush never accepted once the walker drained");
+
+    idle_cycles(IBUF_SLOTS / 4);
+    release_all_out();
+  endtask
+
   // Both read streams meet the seg write in one macro, then each other
   task automatic case_column_meeting();
     cell_t r0;
@@ -1040,6 +1143,7 @@ module tb_lfa_ibuf;
     case_enq_deq_same_cycle();
     case_back_to_back();
     case_flush_after_enq();
+    case_flush_chain_full();
     case_column_meeting();
     $display("directed cases: done at cycle %0d", cyc);
 
