@@ -9,6 +9,11 @@ export SYNTH_HDL_FRONTEND = slang
 # the large build without finishing. The state registers stay as written.
 export SYNTH_ARGS = -noabc -nofsm
 export SYNTH_HIERARCHICAL = 0
+# ABC maps with the flow's area script. The speed script (five rounds of restructuring
+# and mapping) did not finish the flat large build in over an hour, and hierarchical
+# synthesis stopped on a Yosys assertion once every module was mapped. OpenSTA times
+# the area-mapped netlist at both corners.
+export ABC_AREA = 1
 
 # Expand the root at once, while this file is still the last one read
 LFA_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)

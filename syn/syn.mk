@@ -3,7 +3,8 @@
 SYN_BUILD ?= $(BUILD)/syn
 SYN_FLOW := $(SYN_BUILD)/flow
 SYN_RESULTS := $(SYN_FLOW)/results/asap7/lfa/base
-SYN_NETLIST := $(SYN_RESULTS)/1_synth.v
+# The flow keeps the Yosys netlist as 1_2_yosys.v and writes only a database as 1_synth
+SYN_NETLIST := $(SYN_RESULTS)/1_2_yosys.v
 SYN_REPORTS := $(SYN_BUILD)/reports
 SYN_ACTIVITY := $(SYN_BUILD)/activity
 SYN_THREADS ?= 2
