@@ -16,6 +16,12 @@ read_sdc $::env(LFA_SDC)
 # recovery and removal figures mean nothing yet and only data pins are timed.
 set sta_recovery_removal_checks_enabled 0
 
+# Paths that start at the reset synchroniser are not timed before placement. Its
+# output reaches every flop and clock-gate enable with no buffer tree yet, so its
+# delay here is tens of nanoseconds and hides every other path. The tree is built
+# at placement, where these paths are timed.
+set_false_path -from [get_cells u_rst_sync*]
+
 # Size
 set cells [get_cells *]
 set macros {}
