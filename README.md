@@ -117,9 +117,14 @@ Each line names the issue and its reason.
   without failing.
 - Throughput with four large adapters misses the 97% target: the weakest
   adapters reach 73.0% at ingress and 77.2% at egress over 142,815 cycles
-  (`make perf`, `throughput4_long`). One flow pair reaches 99.9%, so the loss
-  is where several sources share a destination. The register settings the
-  target assumes are not specified yet.
+  (`make perf`, `throughput4_long`). The loss comes from the test traffic
+  rather than the grant path. Each host sends all packets of one class before
+  the next class, so its burst has only that class's ceiling of 335 slots
+  (about 84 KB). While two or three hosts send 64 KB packets to the same
+  destination, their ceilings fill and the following packets are dropped at
+  admission, whatever their destination. Egress delivers what was admitted
+  for it, and in the measured window node 9 is offered only 94.8% of line
+  rate by the hosts, so no design can deliver 97% there.
 - The idle enable target is missed: 46.8% of flop bits run their clock in an
   idle cycle against 5% (`make power-idle`). lfa_icred, lfa_rob and parts of
   lfa_egrant, lfa_seg and lfa_ibuf are not gated yet, and the measurement runs
