@@ -61,8 +61,9 @@ means no test shows the case yet.
      - high
      - Slot state filling from header acceptance to the last beat. A filling
        slot is never marked lost, and its chunk is not freed.
-     - ``make formal`` (``p_rob_lost_not_filling``, ``p_rob_free_not_filling``,
-       depth 12), ``make model`` (``lfa_rob_pipe``)
+     - ``make formal`` (``p_rob_lost_not_filling`` proved by induction,
+       ``p_rob_free_not_filling`` bounded to depth 11, which reaches no chunk
+       free), ``make formal-sim``, ``make model`` (``lfa_rob_pipe``)
    * - R5
      - A class 0 VOQ empties in mid-packet because the host interleaved
        another class. Its credit return marks slots skipped, the destination

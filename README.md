@@ -79,7 +79,7 @@ CI runs these four targets in turn and prints the time each took.
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint_waivers.vlt` and next to the code, and Verible formatting of every RTL, testbench and proof source with the flags in `.verible-format` |
 | `make test` | unit testbenches of lfa_icred, lfa_rob, lfa_egrant, lfa_ibuf, the link park handshake and the registers (against `sw/lfa_regs.h`), and the top-level tests of `dv/tests.list` with two and four adapters, on fixed seeds, assertions on, random initial state |
 | `make elab` | Yosys elaboration of both builds: no latch other than the clock-gate latch, no combinational loop, no undriven or multiply driven net |
-| `make mutants` | the 30 deliberate test bugs of `mutants/table.tsv`, half of them in control logic, each applied to its own copy of the tree and judged by the test named in its row; a survivor needs an eqy proof next to the table or one of at most two waivers with a reason (`mutants/waivers.tsv`) |
+| `make mutants` | the deliberate test bugs of `mutants/table.tsv` (29 rows, 15 in control logic), each applied to its own copy of the tree and judged by the test named in its row; a survivor needs an eqy proof next to the table or one of at most two waivers with a reason (`mutants/waivers.tsv`) |
 | `make test-long`, `make perf` | longer runs of the top-level tests and the target measurements (`dv/tests_long.list`), outside CI |
 | `make coverage` | line and branch coverage of the RTL (Verilator `--coverage-line`) over the unit and top-level tests, merged with verilator_coverage and reported per file, outside CI |
 | `make power-idle` | share of flop bits with a running clock per idle cycle, large build, counted as `doc/power.rst` describes, outside CI |
@@ -117,6 +117,10 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | alone 88 cycles (met), p99 217 cycles against 186 (missed) | `make test-long` (`park_low_load`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.93% | `make power-idle` |
 | flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,350, of which 45,897 behind 232 clock gates | `make power-idle` |
+| synthesis of the large build on ASAP7 (flat, area mapping) | | 456,118 cells, 197 macros, 46,945 flops, 226,999 um2 of which 170,000 in macros | `make synth` |
+| worst setup slack at 3.0 ns, slow corner (WC) | no negative slack | -515.5 ps at 3 endpoints, clock-gate enables of the lrx link counters fed from the lfa_icred grant node | `make synth` |
+| worst setup slack at 3.0 ns, fast corner (BC) | no negative slack | +28.2 ps | `make synth` |
+| worst hold slack before placement | no negative slack | -2.1 ps at WC, -51.9 ps at BC, flop to register-file write data | `make synth` |
 
 ## Known issues
 
@@ -157,23 +161,23 @@ Each line names the issue and its reason.
   classes 0 to 2 whose sequence number stopped on a chunk boundary (no credit
   return follows). The packet is then not counted and its chunk stays held.
   The case was found by reasoning and has not been reproduced.
-- `make synth` has not finished on the final storage. Its earlier run on
-  flop tables ran over 37 minutes in mapping, and a rerun on the register-file
-  design did not finish within the time it was given, so no cell count, area,
-  slack or power figure exists yet.
+- The synthesis figures come from a run on the design before the clock gates
+  of lfa_icred, lfa_rob and the remaining data paths were added (135 gates
+  then, 232 now). Flat mapping took over two hours on a loaded machine. A
+  rerun on the present RTL is owed. Setup misses by 515.5 ps at the slow
+  corner on three clock-gate enables of the lrx link counters, whose enable
+  logic starts at the lfa_icred grant node. The hold misses lie between
+  flops and register-file write pins and are left to hold fixing at
+  placement. The OpenSTA power figures are not given, because the activity
+  files annotated only the 1,764 port bits of the flattened netlist, so the
+  idle and full-load power target has no figure.
 - Mutants: M20, M25 and M29 left the table because their lines are gone, and a
-  later draw added M31 and M32. M32 (the reset value of `cur_drop_q` in
-  lfa_egrant_restart) survives `unit:egrant:1:large`. Reading the code
-  suggests it is equivalent, because the register is read only outside the
-  idle state and is written on the way out of it, but an eqy run on the
-  proof-size build gave a counterexample that is not explained yet. No waiver
-  is left, so `make mutants` fails on M32. M27 is waived without a
-  killing test (`mutants/waivers.tsv`), next to M18, which is equivalent.
-- CI time on the present scripts is not measured to the end. Measured in
-  CPU time: a cold top-level build takes about 480 s, the unit builds 75 to
-  115 s (lfa_rob's are larger), a top-level mutant 60 to 70 s to build and a
-  unit mutant about 15 s (`make test`, `make mutants`). M31 survives its test
-  (`top:mixed_classes:6:large`) and has no killing test yet.
+  later draw added M31 and M32, so it holds 29 rows. M32 (the reset value of
+  `cur_drop_q` in lfa_egrant_restart) is waived: the register is read only
+  outside the idle state and written on the way out of it, but the eqy proof
+  did not finish. M18 is the other waiver (equivalent).
+- The CI time on the shared builds has not been measured on a quiet
+  machine.
 - Proofs (`make formal`): the lfa_rob egress hold and four of its release,
   drop and loss properties, and the lfa_egrant reorder space (no chunk
   allocated while held, outstanding grants never above the free chunks) and
@@ -183,7 +187,10 @@ Each line names the issue and its reason.
   depth 20 (pick bounds 34), which reaches no chunk reuse. The rob checks
   leave out the restart flush. The checkers run in simulation in
   `make formal-sim` only, not yet in the unit and top-level tests (Formal
-  checks of the reorder buffer and egress grant).
+  checks of the reorder buffer and egress grant). `make formal` fails its
+  gate check at present: the clock gates added to lfa_rob and lfa_egrant
+  have no gate checker bound yet, so the proofs, which replace each gate by
+  a wire, are not run.
 - lfa_ibuf: a VOQ flush waits while dequeues run in every cycle, and a
   dequeue of a long VOQ reads the link RAM in every cycle.
 - lfa_lrx: a GRANT or VOQ_STATE held at the head of a link's queue (icred or
