@@ -433,6 +433,10 @@ class lfa_env;
                idle_time + 2 * resync_period);
     end
 
+    // Faults stop here, so that control cells of an idle fabric cannot keep moving the last
+    // fault and the recovery wait ends
+    knobs.drop_one_in  = 0;
+    knobs.error_one_in = 0;
     if (loss_stale_cycles != 0) wait_recovery();
     wait_link_quiet();
     // Packets never sent are admission drops, so settle them before the counters are compared
