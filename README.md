@@ -177,7 +177,9 @@ Each line names the issue and its reason.
   outside the idle state and written on the way out of it, but the eqy proof
   did not finish. M18 is the other waiver (equivalent).
 - The CI time on the shared builds has not been measured on a quiet
-  machine.
+  machine. With warm compiler caches and 4 to 6 jobs, `make test` took 11 min
+  (25 CPU minutes) and `make mutants` 17 min (72 CPU minutes), run side by
+  side on 8 cores.
 - Proofs (`make formal`): the lfa_rob egress hold and four of its release,
   drop and loss properties, and the lfa_egrant reorder space (no chunk
   allocated while held, outstanding grants never above the free chunks) and
