@@ -155,6 +155,10 @@ Each line names the issue and its reason.
   the unpark on cells waiting in credit fires only when no link takes any
   cell. Two saturated links bring back a third after about 37,000 cycles at
   the recommended settings.
+- `csr_map` fails on both builds: the lrx assertion
+  `a_limit_is_alloc_plus_returned` fires after `LINK_ALLOC` is written while
+  the adapter is disabled and every link is down. Whether the design or the
+  test's register values break the rule is not settled yet.
 - A flow whose last data cell and the VOQ_STATE sent when its queue emptied
   are both lost gives its destination no evidence of the missing cell until
   the source sends again in that flow. This holds for class 3, and for
