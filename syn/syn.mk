@@ -3,7 +3,7 @@
 SYN_BUILD ?= $(BUILD)/syn
 SYN_FLOW := $(SYN_BUILD)/flow
 SYN_RESULTS := $(SYN_FLOW)/results/asap7/lfa/base
-# The flow keeps the Yosys netlist as 1_2_yosys.v and writes only a database as 1_synth
+# The flow keeps the Yosys netlist as 1_2_yosys.v and writes 1_synth.odb, not a netlist
 SYN_NETLIST := $(SYN_RESULTS)/1_2_yosys.v
 SYN_REPORTS := $(SYN_BUILD)/reports
 SYN_ACTIVITY := $(SYN_BUILD)/activity
