@@ -9,6 +9,10 @@ export SYNTH_HDL_FRONTEND = slang
 # the large build without finishing. The state registers stay as written.
 export SYNTH_ARGS = -noabc -nofsm
 export SYNTH_HIERARCHICAL = 0
+# lfa_clk_gate maps onto the library's integrated clock-gate cell, so that its enable is
+# checked against the rising edge like any flop input (clock-gating check), and the
+# latch and AND gate are never split apart by mapping or placement.
+export VERILOG_DEFINES = -DLFA_ASAP7_CELLS
 # ABC maps with the flow's area script. The speed script (five rounds of restructuring
 # and mapping) did not finish the flat large build in over an hour, and hierarchical
 # synthesis stopped on a Yosys assertion once every module was mapped. OpenSTA times
