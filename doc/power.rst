@@ -479,3 +479,108 @@ count of ``lfa_ltx``, 15 bits per link) runs while the link is unparked, the
 load accumulator of ``lfa_pwr_csr`` (32 bits) runs while words move, and the
 frame, credit and granule gates of both link units open for the few cycles of
 each LINK_SYNC and LINK_CREDIT. Together these add about 400 bits per cycle.
+
+Power after synthesis
+---------------------
+
+``make synth`` also reports the power of the synthesised large build, as
+OpenSTA computes it from simulated activity at idle and at full load, at the
+slow (WC) and fast (BC) corners. It runs in four steps:
+
+1. The OpenROAD flow synthesises the flat netlist (``synth-netlist``).
+2. A wrapper testbench (``syn/lfa_power_tb.sv``) runs two top-level tests of
+   the RTL in Verilator and dumps adapter 0 in one window of each
+   (``synth-sim``).
+3. ``syn/vcd_flat.py`` maps the RTL names of the dumps onto the pins of the
+   netlist and scales the 10 ns simulation clock to the 3.0 ns clock
+   (``synth-activity``).
+4. OpenSTA reads each mapped dump and writes the timing, annotation and power
+   reports of each corner into ``build/syn/reports``, and ``syn/report.py``
+   prints the figures (``synth-sta`` and ``synth-report``).
+
+The two windows are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - load
+     - test
+     - window
+   * - idle
+     - ``registers``
+     - 1,900 cycles from cycle 2,300, after both adapters have synchronised,
+       with no packet offered
+   * - full load
+     - ``mixed_long``
+     - 10,000 cycles from the first ingress beat of adapter 0
+
+The make variables ``SYN_IDLE_START``, ``SYN_IDLE_CYCLES``,
+``SYN_FULL_START`` (cycles after the first ingress beat) and
+``SYN_FULL_CYCLES`` move the windows. The testbench prints the ingress and
+egress beats and the link words it saw in each window, so the load of a
+window can be checked.
+
+Name mapping
+~~~~~~~~~~~~
+
+``read_vcd`` annotates netlist pins, not nets, and finds each one by its
+OpenSTA path name. Yosys names every flop after the register bit it holds,
+followed by the type of the cell it was mapped from, and it keeps the RTL
+names of many nets. ``vcd_flat.py`` reads the netlist and the liberty files
+and gives a value to three kinds of pin:
+
+* the output of every flop and latch, from the register bit of its name;
+* the driver pin of every net that kept an RTL name;
+* the ports of ``lfa_top``.
+
+A flop of the ``DFFASRHQN`` type has only an inverted output, so its ``QN``
+pin takes the inverted register value. Every scalar pin gets a variable of its
+own under the OpenSTA spelling of its name, with the Verilog escape dropped
+and the brackets escaped. For example, bit 0 of ``alloc_o`` in
+``lfa_egrant`` becomes:
+
+.. code-block:: text
+
+   netlist instance   \u_egrant.alloc_o[0]$_DFFE_PN0P_  (pin QN)
+   VCD variable       u_egrant.alloc_o\[0\]$_DFFE_PN0P_/QN
+
+The pins without a value, which are mostly the outputs of the gates between
+the registers, take the activity that OpenSTA propagates from the annotated
+pins through each cell's function. The output of a clock gate takes the
+activity of its clock and enable.
+
+The power step checks the mapping before it writes any power figure. It
+counts the flop outputs that took their activity from the VCD, writes the
+count into the annotation report with OpenSTA's own annotation summary, and
+fails when fewer than 90% of them did (``SYN_ANNOTATED_MIN``). The names of
+the first 100 flop outputs without VCD activity are listed there too.
+``report.py`` fails again when an annotation section, a power group or any
+other figure it prints is missing or cannot be parsed.
+
+Power on an existing netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Synthesis of the large build takes hours, while the simulation, mapping and
+OpenSTA steps take well under an hour. ``make synth-power`` runs those steps
+again on the netlist already in ``build/syn``, and ``SYN_NETLIST`` points it
+at another one:
+
+.. code-block:: text
+
+   make synth-power
+   make synth-power SYN_NETLIST=/path/to/1_2_yosys.v SYN_BUILD=build/syn-other
+
+``make synth-activity`` and ``make synth-sta`` run the halves of it alone, and
+``make synth-report`` prints the figures of the reports that are there. Note
+that the dumps must come from the same RTL as the netlist, or the share of
+mapped flop outputs falls and the power step fails.
+
+Macros
+~~~~~~
+
+The liberty models of the PDK's ``fakeram`` and ``fakeregfile`` macros charge
+a fixed energy on every rising and falling clock edge, whether or not the
+macro is enabled, and a small energy per input transition. Their share is
+therefore nearly the same at idle and at full load, and it says nothing about
+how often the RAMs are used. The standard-cell groups of the report
+(sequential, combinational and clock) are the part that follows the activity.

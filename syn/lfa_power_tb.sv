@@ -12,6 +12,7 @@ module lfa_power_tb;
   longint egress_beats;
   longint link_tx_words;
   longint link_rx_words;
+  longint first_beat;
   bit dumping;
 
   initial begin
@@ -25,17 +26,22 @@ module lfa_power_tb;
     egress_beats = 0;
     link_tx_words = 0;
     link_rx_words = 0;
+    first_beat = -1;
   end
 
   // Window start
-  // An idle window opens at a fixed cycle, a traffic window at the first beat that
-  // adapter 0 accepts. Verilator dumps the whole tree whatever the $dumpvars scope, so
-  // vcd_flat.py keeps adapter 0 only.
+  // An idle window opens at a fixed cycle, a traffic window power_start cycles after the
+  // first beat that adapter 0 accepts, so that the credit loop can fill the links first.
+  // The trace holds the whole tree whatever the $dumpvars scope, so vcd_flat.py keeps
+  // adapter 0 only.
   always @(posedge u_tb.clk) begin
     cycle <= cycle + 1;
+    if (first_beat < 0 && u_tb.g_adapter[0].u_dut.s_axis_tvalid_i &&
+        u_tb.g_adapter[0].u_dut.s_axis_tready_o)
+      first_beat <= cycle;
     if (!dumping) begin
-      if ((window == "idle" && cycle >= start_cycle) || (window == "traffic" &&
-          u_tb.g_adapter[0].u_dut.s_axis_tvalid_i && u_tb.g_adapter[0].u_dut.s_axis_tready_o)) begin
+      if ((window == "idle" && cycle >= start_cycle) ||
+          (window == "traffic" && first_beat >= 0 && cycle >= first_beat + start_cycle)) begin
         $dumpfile(vcd_file);
         $dumpvars(0, u_tb.g_adapter[0].u_dut);
         dumping <= 1'b1;

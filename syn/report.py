@@ -49,23 +49,35 @@ def worst_paths(text, name):
     return rows
 
 
-def power_total(text, name):
-    match = re.search(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)", text, re.MULTILINE)
+def power_group(text, group, name):
+    match = re.search(rf"^{group}\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)", text, re.MULTILINE)
     if not match:
-        raise ReportError(f"{name} has no total")
-    return [float(value) for value in match.groups()]
+        raise ReportError(f"{name} has no {group} line")
+    try:
+        return [float(value) for value in match.groups()]
+    except ValueError:
+        raise ReportError(f"{name} has an unparsed {group} line") from None
 
 
-def annotated(text, name):
-    counts = dict(re.findall(r"^(\w+)\s+(\d+)\s*$", text, re.MULTILINE))
-    if "unannotated" not in counts or "vcd" not in counts:
-        raise ReportError(f"{name} has no annotation counts")
-    return int(counts["vcd"]), int(counts["unannotated"])
+def annotated(text, name, minimum):
+    """Share of flop outputs that took their activity from the VCD."""
+    flops = int(field(text, r"^flop_outputs (\d+)$", f"flop output count in {name}"))
+    from_vcd = int(field(text, r"^flop_outputs_vcd (\d+)$", f"annotated flop outputs in {name}"))
+    pins = int(field(text, r"^vcd\s+(\d+)$", f"VCD pin count in {name}"))
+    if flops == 0:
+        raise ReportError(f"{name} counts no flop output")
+    share = 100.0 * from_vcd / flops
+    if share < minimum:
+        raise ReportError(f"{name}: only {share:.1f}% of flop outputs have VCD activity, "
+                          f"under {minimum}%")
+    return share, pins
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("reports", type=Path)
+    parser.add_argument("--annotated-min", type=float, required=True,
+                        help="least share of flop outputs with VCD activity, in percent")
     args = parser.parse_args()
     directory = args.reports
 
@@ -75,9 +87,11 @@ def main():
         print("Lydd-FA large build, ASAP7, 3.0 ns clock")
         cells = field(size, r"^cells (\d+)", "cell count")
         flops = field(size, r"^flops (\d+)", "flop count")
+        latches = field(size, r"^latches (\d+)", "latch count")
         macros = field(size, r"^macros (\d+)", "macro count")
         area = float(field(size, r"^area (\S+)", "area"))
-        print(f"cells {cells}, flops {flops}, macros {macros}, area {area:.1f} um2")
+        print(f"cells {cells}, flop bits {flops}, latches {latches}, macros {macros}, "
+              f"area {area:.1f} um2")
 
         # Slack per corner
         print()
@@ -105,17 +119,22 @@ def main():
 
         # Power
         print()
-        print(f"{'power mW':14}{'internal':>10}{'switching':>11}{'leakage':>10}{'total':>10}{'annotated':>11}")
+        print(f"{'power mW':14}{'internal':>10}{'switching':>11}{'leakage':>10}{'total':>10}"
+              f"{'macro':>10}{'sequential':>12}{'VCD pins':>10}{'flop outputs':>14}")
         for corner in CORNERS:
             for load in LOADS:
                 name = f"{corner}-power-{load}.rpt"
-                values = power_total(read(directory, name), name)
+                text = read(directory, name)
+                values = power_group(text, "Total", name)
+                macro = power_group(text, "Macro", name)[3]
+                sequential = power_group(text, "Sequential", name)[3]
                 activity_name = f"{corner}-activity-{load}.rpt"
-                done, missing = annotated(read(directory, activity_name), activity_name)
-                share = 100.0 * done / max(1, done + missing)
+                share, pins = annotated(read(directory, activity_name), activity_name,
+                                        args.annotated_min)
                 label = f"{corner} {load}"
-                print(f"{label:14}{values[0] * 1e3:>10.3f}{values[1] * 1e3:>11.3f}"
-                      f"{values[2] * 1e3:>10.3f}{values[3] * 1e3:>10.3f}{share:>10.1f}%")
+                print(f"{label:14}{values[0] * 1e3:>10.2f}{values[1] * 1e3:>11.2f}"
+                      f"{values[2] * 1e3:>10.2f}{values[3] * 1e3:>10.2f}{macro * 1e3:>10.2f}"
+                      f"{sequential * 1e3:>12.2f}{pins:>10}{share:>13.1f}%")
     except ReportError as error:
         print(f"synth report: {error}", file=sys.stderr)
         return 1

@@ -1,33 +1,46 @@
 # Synthesis, static timing and power of the large build on ASAP7
 
 SYN_BUILD ?= $(BUILD)/syn
-SYN_FLOW := $(SYN_BUILD)/flow
-SYN_RESULTS := $(SYN_FLOW)/results/asap7/lfa/base
+SYN_FLOW = $(SYN_BUILD)/flow
+SYN_RESULTS = $(SYN_FLOW)/results/asap7/lfa/base
 # The flow keeps the Yosys netlist as 1_2_yosys.v and writes 1_synth.odb, not a netlist
-SYN_NETLIST := $(SYN_RESULTS)/1_2_yosys.v
-SYN_REPORTS := $(SYN_BUILD)/reports
-SYN_ACTIVITY := $(SYN_BUILD)/activity
+SYN_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
+SYN_REPORTS = $(SYN_BUILD)/reports
+SYN_ACTIVITY = $(SYN_BUILD)/activity
 SYN_THREADS ?= 2
 SYN_NICE := nice -n 10
 SYN_FLOW_MAKE = $(SYN_NICE) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(LFA_ROOT)/syn/config.mk \
 	WORK_HOME=$(SYN_FLOW) NUM_CORES=$(SYN_THREADS) TMPDIR=/tmp
+SYN_WC_LIB_FILES = $(shell $(MAKE) -s -C $(FLOW_HOME) DESIGN_CONFIG=$(LFA_ROOT)/syn/config.mk \
+	WORK_HOME=$(SYN_FLOW) print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")
 
 # Activity windows
 # Idle is the register test once both adapters are synchronised (cycle 2300) and before
-# it ends, with no packets offered. Full load opens at the first ingress beat of the long
-# random test and holds every valid and ready high.
+# it ends, with no packets offered. Full load is the long random test, from the first
+# ingress beat of adapter 0 plus a warm-up.
 SYN_IDLE_TEST ?= registers
 SYN_IDLE_START ?= 2300
 SYN_IDLE_CYCLES ?= 1900
 SYN_FULL_TEST ?= mixed_long
+SYN_FULL_START ?= 0
 SYN_FULL_CYCLES ?= 10000
 SYN_SIM_PERIOD := 10000
 SYN_PERIOD := 3000
 SYN_VCD_SCOPE := lfa_power_tb.u_tb.g_adapter[0].u_dut
+# Share of flop outputs that must take their activity from the simulation
+SYN_ANNOTATED_MIN ?= 90
 
-.PHONY: synth synth-netlist synth-activity synth-sta synth-report synth-check-tools
+.PHONY: synth synth-netlist synth-sim synth-activity synth-sta synth-power synth-timing \
+	synth-report synth-check-tools synth-check-netlist
 
-synth: synth-netlist synth-activity
+# The netlist comes first because the activity is mapped onto its names
+synth: synth-netlist
+	@$(MAKE) --no-print-directory synth-activity
+	@$(MAKE) --no-print-directory synth-sta
+	@$(MAKE) --no-print-directory synth-report
+
+# Activity and power again on the netlist that is there, without synthesis
+synth-power: synth-activity
 	@$(MAKE) --no-print-directory synth-sta
 	@$(MAKE) --no-print-directory synth-report
 
@@ -37,6 +50,9 @@ synth-check-tools:
 	@for tool in yosys sta $(VERILATOR) python3; do \
 	  command -v $$tool > /dev/null || { echo "synth: $$tool is missing"; exit 1; }; \
 	done
+
+synth-check-netlist: synth-check-tools
+	@test -s $(SYN_NETLIST) || { echo "synth: $(SYN_NETLIST) is missing, run make synth-netlist"; exit 1; }
 
 # Flow synthesis
 # The stack limit is lifted because Yosys crashed with a segmentation fault in opt_clean
@@ -49,8 +65,8 @@ synth-netlist: synth-check-tools
 	echo "synth: flow synthesis took $$(( $$(date +%s) - start )) s"
 	@test -s $(SYN_NETLIST) || { echo "synth: $(SYN_NETLIST) is missing"; exit 1; }
 
-# Simulation activity
-synth-activity: synth-check-tools
+# RTL simulation
+synth-sim: synth-check-tools
 	@mkdir -p $(SYN_ACTIVITY)
 	@grep -v -- --top-module dv/dv.f > $(SYN_ACTIVITY)/dv.f
 	$(SYN_NICE) $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 -j $(SYN_THREADS) --trace \
@@ -61,29 +77,40 @@ synth-activity: synth-check-tools
 	  +power_window=idle +power_start=$(SYN_IDLE_START) +power_cycles=$(SYN_IDLE_CYCLES) \
 	  +power_vcd=idle-rtl.vcd > idle.log 2>&1 || { tail -5 idle.log; exit 1; }; grep "^power:" idle.log; ! grep -q "cut short" idle.log
 	cd $(SYN_ACTIVITY) && $(SYN_NICE) ./obj/Vpower +test=$(SYN_FULL_TEST) +seed=1 +verilator+rand+reset+2 \
-	  +power_window=traffic +power_cycles=$(SYN_FULL_CYCLES) \
+	  +power_window=traffic +power_start=$(SYN_FULL_START) +power_cycles=$(SYN_FULL_CYCLES) \
 	  +power_vcd=full-rtl.vcd > full.log 2>&1 || { tail -5 full.log; exit 1; }; grep "^power:" full.log; ! grep -q "cut short" full.log
+
+# Simulation activity on the netlist names
+synth-activity: synth-sim synth-check-netlist
 	@for load in idle full; do \
-	  python3 syn/vcd_flat.py $(SYN_ACTIVITY)/$$load-rtl.vcd $(SYN_ACTIVITY)/$$load.vcd \
-	    --scope '$(SYN_VCD_SCOPE)' --sim-period $(SYN_SIM_PERIOD) --period $(SYN_PERIOD) || exit 1; \
-	  rm -f $(SYN_ACTIVITY)/$$load-rtl.vcd; \
+	  $(SYN_NICE) python3 syn/vcd_flat.py $(SYN_ACTIVITY)/$$load-rtl.vcd $(SYN_ACTIVITY)/$$load.vcd \
+	    --scope '$(SYN_VCD_SCOPE)' --netlist $(SYN_NETLIST) --liberty $(SYN_WC_LIB_FILES) \
+	    --sim-period $(SYN_SIM_PERIOD) --period $(SYN_PERIOD) \
+	    --unmapped $(SYN_ACTIVITY)/$$load-unmapped.txt || exit 1; \
 	done
 
 # Static timing and power, one corner at a time
-synth-sta: synth-check-tools
-	@test -s $(SYN_NETLIST) || { echo "synth: $(SYN_NETLIST) is missing, run make synth-netlist"; exit 1; }
+# Each power figure is a run of its own, so that no activity of one load is left over
+# in the other.
+synth-sta: synth-check-netlist
 	@rm -rf $(SYN_REPORTS); mkdir -p $(SYN_REPORTS)
+	@for load in idle full; do \
+	  test -s $(SYN_ACTIVITY)/$$load.vcd || { echo "synth: no $$load activity, run make synth-activity"; exit 1; }; \
+	done
 	@for corner in WC BC; do \
 	  libs=$$($(MAKE) -s -C $(FLOW_HOME) DESIGN_CONFIG=$(LFA_ROOT)/syn/config.mk WORK_HOME=$(SYN_FLOW) \
 	    print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p"); \
 	  test -n "$$libs" || { echo "synth: no liberty files for $$corner"; exit 1; }; \
-	  echo "synth: OpenSTA at $$corner"; \
-	  LFA_CORNER=$$corner LFA_LIB_FILES="$$libs" LFA_NETLIST=$(SYN_NETLIST) LFA_SDC=syn/constraints.sdc \
-	  LFA_REPORTS=$(SYN_REPORTS) LFA_VCD_SCOPE=lfa_top \
-	  LFA_ACTIVITY="idle $(SYN_ACTIVITY)/idle.vcd full $(SYN_ACTIVITY)/full.vcd" \
-	  $(SYN_NICE) sta -no_init -no_splash -exit syn/timing.tcl > $(SYN_REPORTS)/$$corner-sta.log 2>&1 || \
-	    { tail -20 $(SYN_REPORTS)/$$corner-sta.log; echo "synth: OpenSTA failed at $$corner"; exit 1; }; \
+	  for step in timing power-idle power-full; do \
+	    echo "synth: OpenSTA $$step at $$corner"; \
+	    LFA_STEP=$${step%%-*} LFA_LOAD=$${step#power-} LFA_VCD=$(SYN_ACTIVITY)/$${step#power-}.vcd \
+	    LFA_ANNOTATED_MIN=$(SYN_ANNOTATED_MIN) LFA_CORNER=$$corner LFA_LIB_FILES="$$libs" \
+	    LFA_NETLIST=$(SYN_NETLIST) LFA_SDC=syn/constraints.sdc LFA_REPORTS=$(SYN_REPORTS) \
+	    $(SYN_NICE) sta -no_init -no_splash -exit syn/timing.tcl > $(SYN_REPORTS)/$$corner-$$step.log 2>&1 || \
+	      { tail -5 $(SYN_REPORTS)/$$corner-$$step.log; echo "synth: OpenSTA $$step failed at $$corner"; exit 1; }; \
+	    grep "annotated from the VCD" $(SYN_REPORTS)/$$corner-$$step.log || true; \
+	  done; \
 	done
 
 synth-report:
-	@python3 syn/report.py $(SYN_REPORTS)
+	@python3 syn/report.py $(SYN_REPORTS) --annotated-min $(SYN_ANNOTATED_MIN)

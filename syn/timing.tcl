@@ -1,7 +1,8 @@
-# Post-synthesis timing and power of lfa_top at one corner
+# Post-synthesis timing, or power at one activity, of lfa_top at one corner
 
 set corner $::env(LFA_CORNER)
 set reports $::env(LFA_REPORTS)
+set step $::env(LFA_STEP)
 set path_count 10
 
 sta::set_thread_count 2
@@ -22,55 +23,103 @@ set sta_recovery_removal_checks_enabled 0
 # at placement, where these paths are timed.
 set_false_path -from [get_cells u_rst_sync*]
 
-# Size
-set cells [get_cells *]
-set macros {}
-foreach cell $cells {
-  if {[string match fake* [get_property [get_property $cell liberty_cell] name]]} {
-    lappend macros $cell
+proc fail {message} {
+  puts "timing.tcl: $message"
+  exit 1
+}
+
+if {$step eq "timing"} {
+  # Size
+  set cells [get_cells *]
+  set macros {}
+  set area 0.0
+  foreach cell $cells {
+    set liberty_cell [get_property $cell liberty_cell]
+    if {[string match fake* [get_property $liberty_cell name]]} {
+      lappend macros $cell
+    }
+    set area [expr {$area + [get_property $liberty_cell area]}]
   }
-}
-set area 0.0
-foreach cell $cells {
-  set area [expr {$area + [get_property [get_property $cell liberty_cell] area]}]
-}
-set flops [llength [all_registers -cells]]
-set out [open $reports/$corner-size.rpt w]
-puts $out "corner $corner"
-puts $out "cells [llength $cells]"
-puts $out "flops $flops"
-puts $out "macros [llength $macros]"
-puts $out [format "area %.2f" $area]
-foreach cell $macros {
-  puts $out "macro [get_full_name $cell] [get_property [get_property $cell liberty_cell] name]"
-}
-close $out
+  set out [open $reports/$corner-size.rpt w]
+  puts $out "corner $corner"
+  puts $out "cells [llength $cells]"
+  puts $out "flops [llength [all_registers -edge_triggered -cells]]"
+  puts $out "latches [llength [all_registers -level_sensitive -cells]]"
+  puts $out "macros [llength $macros]"
+  puts $out [format "area %.2f" $area]
+  foreach cell $macros {
+    puts $out "macro [get_full_name $cell] [get_property [get_property $cell liberty_cell] name]"
+  }
+  close $out
 
-# Slack summary
-set slack_file $reports/$corner-slack.rpt
-set out [open $slack_file w]
-puts $out "corner $corner"
-puts $out "setup_violators [sta::endpoint_violation_count max]"
-puts $out "hold_violators [sta::endpoint_violation_count min]"
-close $out
-report_worst_slack -max -digits 1 >> $slack_file
-report_tns -max -digits 1 >> $slack_file
-report_worst_slack -min -digits 1 >> $slack_file
-report_tns -min -digits 1 >> $slack_file
+  # Slack summary
+  set slack_file $reports/$corner-slack.rpt
+  set out [open $slack_file w]
+  puts $out "corner $corner"
+  puts $out "setup_violators [sta::endpoint_violation_count max]"
+  puts $out "hold_violators [sta::endpoint_violation_count min]"
+  close $out
+  report_worst_slack -max -digits 1 >> $slack_file
+  report_tns -max -digits 1 >> $slack_file
+  report_worst_slack -min -digits 1 >> $slack_file
+  report_tns -min -digits 1 >> $slack_file
 
-# Worst paths
-report_checks -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
-  -format summary > $reports/$corner-setup-summary.rpt
-report_checks -path_delay min -group_path_count $path_count -endpoint_path_count 1 \
-  -format summary > $reports/$corner-hold-summary.rpt
-report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {fanout capacitance slew} \
-  -digits 1 > $reports/$corner-setup-paths.rpt
-report_checks -path_delay min -group_path_count 3 -endpoint_path_count 1 -digits 1 \
-  > $reports/$corner-hold-paths.rpt
+  # Worst paths
+  report_checks -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
+    -format summary > $reports/$corner-setup-summary.rpt
+  report_checks -path_delay min -group_path_count $path_count -endpoint_path_count 1 \
+    -format summary > $reports/$corner-hold-summary.rpt
+  report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+    -fields {fanout capacitance slew} -digits 1 > $reports/$corner-setup-paths.rpt
+  report_checks -path_delay min -group_path_count 3 -endpoint_path_count 1 -digits 1 \
+    > $reports/$corner-hold-paths.rpt
+} elseif {$step eq "power"} {
+  set load $::env(LFA_LOAD)
+  set minimum $::env(LFA_ANNOTATED_MIN)
+  read_vcd -scope lfa_top $::env(LFA_VCD)
 
-# Power at each activity
-foreach {load vcd} $::env(LFA_ACTIVITY) {
-  read_vcd -scope $::env(LFA_VCD_SCOPE) $vcd
-  report_activity_annotation > $reports/$corner-activity-$load.rpt
-  report_power > $reports/$corner-power-$load.rpt
+  # Annotation
+  # Pins that the VCD leaves out take OpenSTA's propagated activity. A flop output
+  # without VCD activity means the names did not match, so the share of flop outputs
+  # read from the VCD must reach the minimum before any power figure is written.
+  set activity_file $reports/$corner-activity-$load.rpt
+  report_activity_annotation > $activity_file
+  set flop_outputs 0
+  set from_vcd 0
+  set missing {}
+  foreach cell [all_registers -edge_triggered -cells] {
+    if {[string match fake* [get_property [get_property $cell liberty_cell] name]]} {
+      continue
+    }
+    foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
+      incr flop_outputs
+      if {[lindex [get_property $pin activity] 2] eq "vcd"} {
+        incr from_vcd
+      } else {
+        lappend missing [get_full_name $pin]
+      }
+    }
+  }
+  if {$flop_outputs == 0} {
+    fail "no flop output found"
+  }
+  set share [expr {100.0 * $from_vcd / $flop_outputs}]
+  set out [open $activity_file a]
+  puts $out "flop_outputs $flop_outputs"
+  puts $out "flop_outputs_vcd $from_vcd"
+  puts $out [format "flop_outputs_annotated %.2f %%" $share]
+  puts $out "flop_outputs_minimum $minimum %"
+  foreach pin [lrange [lsort $missing] 0 99] {
+    puts $out "no_vcd $pin"
+  }
+  close $out
+  puts [format "%s %s: %d of %d flop outputs (%.2f%%) annotated from the VCD" \
+    $corner $load $from_vcd $flop_outputs $share]
+  if {$share < $minimum} {
+    fail "only $from_vcd of $flop_outputs flop outputs have VCD activity, under $minimum%"
+  }
+
+  report_power -digits 4 > $reports/$corner-power-$load.rpt
+} else {
+  fail "unknown step $step"
 }
