@@ -508,25 +508,31 @@ The two windows are:
      - window
    * - idle
      - ``registers``
-     - 1,900 cycles from cycle 2,300, after both adapters have synchronised,
-       with no packet offered
+     - 1,900 cycles from cycle 2,300, after both adapters have synchronised
    * - full load
-     - ``mixed_long``
-     - 10,000 cycles from the first ingress beat of adapter 0
+     - ``throughput_pair``
+     - 10,000 cycles from 3,000 cycles after the first ingress beat of
+       adapter 0
 
-The make variables ``SYN_IDLE_START``, ``SYN_IDLE_CYCLES``,
-``SYN_FULL_START`` (cycles after the first ingress beat) and
-``SYN_FULL_CYCLES`` move the windows. The testbench prints the ingress and
-egress beats and the link words it saw in each window, so the load of a
-window can be checked.
+In ``throughput_pair`` each adapter sends 64 KB packets to the other at
+host line rate over all eight links. The 3,000 cycles give the credit loop
+time to fill the links, so that the window sees ingress, links and egress
+busy together. The testbench prints the ingress and egress beats and the link
+words of adapter 0 in each window, so the load of a window can be checked. In
+the full-load window of the present design, ``make synth-sim`` counted
+10,000 ingress and 10,000 egress beats, and 51,028 link words sent and
+50,451 received (64% and 63% of the eight links). The idle window saw one
+ingress beat and the periodic control cells (46 link words sent, 42
+received). The make variables ``SYN_IDLE_START``, ``SYN_IDLE_CYCLES``,
+``SYN_FULL_START`` and ``SYN_FULL_CYCLES`` move the windows.
 
 Name mapping
 ~~~~~~~~~~~~
 
 ``read_vcd`` annotates netlist pins, not nets, and finds each one by its
 OpenSTA path name. Yosys names every flop after the register bit it holds,
-followed by the type of the cell it was mapped from, and it keeps the RTL
-names of many nets. ``vcd_flat.py`` reads the netlist and the liberty files
+followed by its own generic flop type, and it keeps the RTL names of many
+nets. ``vcd_flat.py`` reads the netlist and the liberty files
 and gives a value to three kinds of pin:
 
 * the output of every flop and latch, from the register bit of its name;
@@ -560,20 +566,21 @@ other figure it prints is missing or cannot be parsed.
 Power on an existing netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Synthesis of the large build takes hours, while the simulation, mapping and
-OpenSTA steps take well under an hour. ``make synth-power`` runs those steps
-again on the netlist already in ``build/syn``, and ``SYN_NETLIST`` points it
-at another one:
+Synthesis of the large build takes hours. ``make synth-power`` runs the
+simulation, mapping, OpenSTA and report steps again on the netlist already in
+``build/syn``, and ``SYN_NETLIST`` points it at another one:
 
 .. code-block:: text
 
    make synth-power
    make synth-power SYN_NETLIST=/path/to/1_2_yosys.v SYN_BUILD=build/syn-other
 
-``make synth-activity`` and ``make synth-sta`` run the halves of it alone, and
-``make synth-report`` prints the figures of the reports that are there. Note
-that the dumps must come from the same RTL as the netlist, or the share of
-mapped flop outputs falls and the power step fails.
+``make synth-activity`` runs the simulation and mapping alone, ``make
+synth-sta`` the timing and power runs of OpenSTA from the mapped dumps that
+are there, and ``make synth-report`` prints the figures of the reports. Note
+that the dumps must come from the same RTL as the netlist. A flop whose
+register was renamed loses its activity, and below the minimum share the
+power step fails.
 
 Macros
 ~~~~~~
@@ -584,3 +591,5 @@ macro is enabled, and a small energy per input transition. Their share is
 therefore nearly the same at idle and at full load, and it says nothing about
 how often the RAMs are used. The standard-cell groups of the report
 (sequential, combinational and clock) are the part that follows the activity.
+
+No power figure of the present netlist has been measured yet.

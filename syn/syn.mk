@@ -11,18 +11,20 @@ SYN_THREADS ?= 2
 SYN_NICE := nice -n 10
 SYN_FLOW_MAKE = $(SYN_NICE) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(LFA_ROOT)/syn/config.mk \
 	WORK_HOME=$(SYN_FLOW) NUM_CORES=$(SYN_THREADS) TMPDIR=/tmp
-SYN_WC_LIB_FILES = $(shell $(MAKE) -s -C $(FLOW_HOME) DESIGN_CONFIG=$(LFA_ROOT)/syn/config.mk \
-	WORK_HOME=$(SYN_FLOW) print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")
+SYN_LIB_FILES = $(shell $(MAKE) -s -C $(FLOW_HOME) DESIGN_CONFIG=$(LFA_ROOT)/syn/config.mk \
+	WORK_HOME=$(SYN_FLOW) print-$(1)_LIB_FILES | sed -n "s/^$(1)_LIB_FILES: //p")
 
 # Activity windows
 # Idle is the register test once both adapters are synchronised (cycle 2300) and before
-# it ends, with no packets offered. Full load is the long random test, from the first
-# ingress beat of adapter 0 plus a warm-up.
+# it ends. Full load is one 64 KB flow each way at host line rate, 3000 cycles after the
+# first ingress beat of adapter 0, once the credit loop has filled the links. The long
+# random test is not used, because ingress took a beat every cycle in its windows while
+# egress delivered only about one beat in eight.
 SYN_IDLE_TEST ?= registers
 SYN_IDLE_START ?= 2300
 SYN_IDLE_CYCLES ?= 1900
-SYN_FULL_TEST ?= mixed_long
-SYN_FULL_START ?= 0
+SYN_FULL_TEST ?= throughput_pair
+SYN_FULL_START ?= 3000
 SYN_FULL_CYCLES ?= 10000
 SYN_SIM_PERIOD := 10000
 SYN_PERIOD := 3000
@@ -84,7 +86,7 @@ synth-sim: synth-check-tools
 synth-activity: synth-sim synth-check-netlist
 	@for load in idle full; do \
 	  $(SYN_NICE) python3 syn/vcd_flat.py $(SYN_ACTIVITY)/$$load-rtl.vcd $(SYN_ACTIVITY)/$$load.vcd \
-	    --scope '$(SYN_VCD_SCOPE)' --netlist $(SYN_NETLIST) --liberty $(SYN_WC_LIB_FILES) \
+	    --scope '$(SYN_VCD_SCOPE)' --netlist $(SYN_NETLIST) --liberty $(call SYN_LIB_FILES,WC) \
 	    --sim-period $(SYN_SIM_PERIOD) --period $(SYN_PERIOD) \
 	    --unmapped $(SYN_ACTIVITY)/$$load-unmapped.txt || exit 1; \
 	done
@@ -92,25 +94,27 @@ synth-activity: synth-sim synth-check-netlist
 # Static timing and power, one corner at a time
 # Each power figure is a run of its own, so that no activity of one load is left over
 # in the other.
+define SYN_STA_CORNER
+	@libs="$(call SYN_LIB_FILES,$(1))"; \
+	test -n "$$libs" || { echo "synth: no liberty files for $(1)"; exit 1; }; \
+	for step in timing power-idle power-full; do \
+	  echo "synth: OpenSTA $$step at $(1)"; \
+	  LFA_STEP=$${step%%-*} LFA_LOAD=$${step#power-} LFA_VCD=$(SYN_ACTIVITY)/$${step#power-}.vcd \
+	  LFA_ANNOTATED_MIN=$(SYN_ANNOTATED_MIN) LFA_CORNER=$(1) LFA_LIB_FILES="$$libs" \
+	  LFA_NETLIST=$(SYN_NETLIST) LFA_SDC=syn/constraints.sdc LFA_REPORTS=$(SYN_REPORTS) \
+	  $(SYN_NICE) sta -no_init -no_splash -exit syn/timing.tcl > $(SYN_REPORTS)/$(1)-$$step.log 2>&1 || \
+	    { tail -5 $(SYN_REPORTS)/$(1)-$$step.log; echo "synth: OpenSTA $$step failed at $(1)"; exit 1; }; \
+	  grep "annotated from the VCD" $(SYN_REPORTS)/$(1)-$$step.log || true; \
+	done
+endef
+
 synth-sta: synth-check-netlist
 	@rm -rf $(SYN_REPORTS); mkdir -p $(SYN_REPORTS)
 	@for load in idle full; do \
 	  test -s $(SYN_ACTIVITY)/$$load.vcd || { echo "synth: no $$load activity, run make synth-activity"; exit 1; }; \
 	done
-	@for corner in WC BC; do \
-	  libs=$$($(MAKE) -s -C $(FLOW_HOME) DESIGN_CONFIG=$(LFA_ROOT)/syn/config.mk WORK_HOME=$(SYN_FLOW) \
-	    print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p"); \
-	  test -n "$$libs" || { echo "synth: no liberty files for $$corner"; exit 1; }; \
-	  for step in timing power-idle power-full; do \
-	    echo "synth: OpenSTA $$step at $$corner"; \
-	    LFA_STEP=$${step%%-*} LFA_LOAD=$${step#power-} LFA_VCD=$(SYN_ACTIVITY)/$${step#power-}.vcd \
-	    LFA_ANNOTATED_MIN=$(SYN_ANNOTATED_MIN) LFA_CORNER=$$corner LFA_LIB_FILES="$$libs" \
-	    LFA_NETLIST=$(SYN_NETLIST) LFA_SDC=syn/constraints.sdc LFA_REPORTS=$(SYN_REPORTS) \
-	    $(SYN_NICE) sta -no_init -no_splash -exit syn/timing.tcl > $(SYN_REPORTS)/$$corner-$$step.log 2>&1 || \
-	      { tail -5 $(SYN_REPORTS)/$$corner-$$step.log; echo "synth: OpenSTA $$step failed at $$corner"; exit 1; }; \
-	    grep "annotated from the VCD" $(SYN_REPORTS)/$$corner-$$step.log || true; \
-	  done; \
-	done
+	$(call SYN_STA_CORNER,WC)
+	$(call SYN_STA_CORNER,BC)
 
 synth-report:
 	@python3 syn/report.py $(SYN_REPORTS) --annotated-min $(SYN_ANNOTATED_MIN)
