@@ -511,7 +511,7 @@ The two windows are:
      - 1,900 cycles from cycle 2,300, after both adapters have synchronised
    * - full load
      - ``throughput_pair``
-     - 10,000 cycles from 3,000 cycles after the first ingress beat of
+     - 5,000 cycles from 3,000 cycles after the first ingress beat of
        adapter 0
 
 In ``throughput_pair`` each adapter sends 64 KB packets to the other at
@@ -520,8 +520,8 @@ time to fill the links, so that the window sees ingress, links and egress
 busy together. The testbench prints the ingress and egress beats and the link
 words of adapter 0 in each window, so the load of a window can be checked. In
 the full-load window of the present design, ``make synth-sim`` counted
-10,000 ingress and 10,000 egress beats, and 51,028 link words sent and
-50,451 received (64% and 63% of the eight links). The idle window saw one
+5,000 ingress and 5,000 egress beats, and 25,578 link words sent and 25,215
+received (64% and 63% of the eight links). The idle window saw one
 ingress beat and the periodic control cells (46 link words sent, 42
 received). The make variables ``SYN_IDLE_START``, ``SYN_IDLE_CYCLES``,
 ``SYN_FULL_START`` and ``SYN_FULL_CYCLES`` move the windows.

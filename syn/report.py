@@ -22,10 +22,10 @@ def read(directory, name):
     return path.read_text()
 
 
-def field(text, pattern, name):
+def field(text, pattern, name, source):
     match = re.search(pattern, text, re.MULTILINE)
     if not match:
-        raise ReportError(f"no {name} in the report")
+        raise ReportError(f"{source} has no {name}")
     return match.group(1)
 
 
@@ -61,9 +61,10 @@ def power_group(text, group, name):
 
 def annotated(text, name, minimum):
     """Share of flop outputs that took their activity from the VCD."""
-    flops = int(field(text, r"^flop_outputs (\d+)$", f"flop output count in {name}"))
-    from_vcd = int(field(text, r"^flop_outputs_vcd (\d+)$", f"annotated flop outputs in {name}"))
-    pins = int(field(text, r"^vcd\s+(\d+)$", f"VCD pin count in {name}"))
+    flops = int(field(text, r"^flop_outputs (\d+)$", "flop output count", name))
+    from_vcd = int(field(text, r"^flop_outputs_vcd (\d+)$", "count of annotated flop outputs",
+                         name))
+    pins = int(field(text, r"^vcd\s+(\d+)$", "VCD pin count", name))
     if flops == 0:
         raise ReportError(f"{name} counts no flop output")
     share = 100.0 * from_vcd / flops
@@ -85,11 +86,11 @@ def main():
         # Size
         size = read(directory, "WC-size.rpt")
         print("Lydd-FA large build, ASAP7, 3.0 ns clock")
-        cells = field(size, r"^cells (\d+)", "cell count")
-        flops = field(size, r"^flops (\d+)", "flop count")
-        latches = field(size, r"^latches (\d+)", "latch count")
-        macros = field(size, r"^macros (\d+)", "macro count")
-        area = float(field(size, r"^area (\S+)", "area"))
+        cells = field(size, r"^cells (\d+)", "cell count", "WC-size.rpt")
+        flops = field(size, r"^flops (\d+)", "flop count", "WC-size.rpt")
+        latches = field(size, r"^latches (\d+)", "latch count", "WC-size.rpt")
+        macros = field(size, r"^macros (\d+)", "macro count", "WC-size.rpt")
+        area = float(field(size, r"^area (\S+)", "area", "WC-size.rpt"))
         print(f"cells {cells}, flop bits {flops}, latches {latches}, macros {macros}, "
               f"area {area:.1f} um2")
 
@@ -98,13 +99,14 @@ def main():
         print(f"{'corner':8}{'setup WNS ps':>14}{'setup TNS ps':>14}{'failing':>9}"
               f"{'hold WNS ps':>13}{'hold TNS ps':>13}{'failing':>9}")
         for corner in CORNERS:
-            slack = read(directory, f"{corner}-slack.rpt")
-            setup_wns = float(field(slack, r"^worst slack max (\S+)", "setup slack"))
-            setup_tns = float(field(slack, r"^tns max (\S+)", "setup TNS"))
-            setup_failing = int(field(slack, r"^setup_violators (\d+)", "setup violators"))
-            hold_wns = float(field(slack, r"^worst slack min (\S+)", "hold slack"))
-            hold_tns = float(field(slack, r"^tns min (\S+)", "hold TNS"))
-            hold_failing = int(field(slack, r"^hold_violators (\d+)", "hold violators"))
+            source = f"{corner}-slack.rpt"
+            slack = read(directory, source)
+            setup_wns = float(field(slack, r"^worst slack max (\S+)", "setup slack", source))
+            setup_tns = float(field(slack, r"^tns max (\S+)", "setup TNS", source))
+            setup_failing = int(field(slack, r"^setup_violators (\d+)", "setup violators", source))
+            hold_wns = float(field(slack, r"^worst slack min (\S+)", "hold slack", source))
+            hold_tns = float(field(slack, r"^tns min (\S+)", "hold TNS", source))
+            hold_failing = int(field(slack, r"^hold_violators (\d+)", "hold violators", source))
             print(f"{corner:8}{setup_wns:>14.1f}{setup_tns:>14.1f}{setup_failing:>9}"
                   f"{hold_wns:>13.1f}{hold_tns:>13.1f}{hold_failing:>9}")
 

@@ -25,7 +25,7 @@ SYN_IDLE_START ?= 2300
 SYN_IDLE_CYCLES ?= 1900
 SYN_FULL_TEST ?= throughput_pair
 SYN_FULL_START ?= 3000
-SYN_FULL_CYCLES ?= 10000
+SYN_FULL_CYCLES ?= 5000
 SYN_SIM_PERIOD := 10000
 SYN_PERIOD := 3000
 SYN_VCD_SCOPE := lfa_power_tb.u_tb.g_adapter[0].u_dut
@@ -83,12 +83,15 @@ synth-sim: synth-check-tools
 	  +power_vcd=full-rtl.vcd > full.log 2>&1 || { tail -5 full.log; exit 1; }; grep "^power:" full.log; ! grep -q "cut short" full.log
 
 # Simulation activity on the netlist names
+# The RTL dumps are removed once mapped, because the full-load one holds both adapters and
+# is several hundred megabytes.
 synth-activity: synth-sim synth-check-netlist
 	@for load in idle full; do \
 	  $(SYN_NICE) python3 syn/vcd_flat.py $(SYN_ACTIVITY)/$$load-rtl.vcd $(SYN_ACTIVITY)/$$load.vcd \
 	    --scope '$(SYN_VCD_SCOPE)' --netlist $(SYN_NETLIST) --liberty $(call SYN_LIB_FILES,WC) \
 	    --sim-period $(SYN_SIM_PERIOD) --period $(SYN_PERIOD) \
 	    --unmapped $(SYN_ACTIVITY)/$$load-unmapped.txt || exit 1; \
+	  rm -f $(SYN_ACTIVITY)/$$load-rtl.vcd; \
 	done
 
 # Static timing and power, one corner at a time

@@ -28,22 +28,36 @@ proc fail {message} {
   exit 1
 }
 
+proc is_macro {cell} {
+  return [string match fake* [get_property [get_property $cell liberty_cell] name]]
+}
+
+# OpenSTA counts the clocked macros among the registers, so they are left out here
+proc flop_cells {} {
+  set flops {}
+  foreach cell [all_registers -edge_triggered -cells] {
+    if {![is_macro $cell]} {
+      lappend flops $cell
+    }
+  }
+  return $flops
+}
+
 if {$step eq "timing"} {
   # Size
   set cells [get_cells *]
   set macros {}
   set area 0.0
   foreach cell $cells {
-    set liberty_cell [get_property $cell liberty_cell]
-    if {[string match fake* [get_property $liberty_cell name]]} {
+    if {[is_macro $cell]} {
       lappend macros $cell
     }
-    set area [expr {$area + [get_property $liberty_cell area]}]
+    set area [expr {$area + [get_property [get_property $cell liberty_cell] area]}]
   }
   set out [open $reports/$corner-size.rpt w]
   puts $out "corner $corner"
   puts $out "cells [llength $cells]"
-  puts $out "flops [llength [all_registers -edge_triggered -cells]]"
+  puts $out "flops [llength [flop_cells]]"
   puts $out "latches [llength [all_registers -level_sensitive -cells]]"
   puts $out "macros [llength $macros]"
   puts $out [format "area %.2f" $area]
@@ -87,10 +101,7 @@ if {$step eq "timing"} {
   set flop_outputs 0
   set from_vcd 0
   set missing {}
-  foreach cell [all_registers -edge_triggered -cells] {
-    if {[string match fake* [get_property [get_property $cell liberty_cell] name]]} {
-      continue
-    }
+  foreach cell [flop_cells] {
     foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
       incr flop_outputs
       if {[lindex [get_property $pin activity] 2] eq "vcd"} {

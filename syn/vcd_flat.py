@@ -11,7 +11,10 @@ FLOP_SUFFIX = re.compile(r"\$_[A-Z0-9_]+_$")
 INSTANCE = re.compile(r"^\s+([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
 CONNECTION = re.compile(r"^\s+\.(\w+)\((.*)\),?$")
 PORT = re.compile(r"^\s+(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|[\w$]+)\s*;")
-NET_TERM = re.compile(r"\\(\S+)\s*(?:\[(\d+)\])?|([A-Za-z_][\w$]*)\s*(?:\[(\d+)\])?|(\d+)'[bhd][0-9a-fA-FxXzZ_]+|[{},\s]+")
+NET_TERM = re.compile(r"\\(\S+)\s*(?:\[(\d+)\])?"
+                      r"|([A-Za-z_][\w$]*)\s*(?:\[(\d+)\])?"
+                      r"|(\d+)'[bhd][0-9a-fA-FxXzZ_]+"
+                      r"|[{},\s]+")
 VAR = re.compile(r"\$var\s+\S+\s+(\d+)\s+(\S+)\s+(\S+)\s*(?:\[(-?\d+)(?::(-?\d+))?\])?\s*\$end")
 
 
@@ -24,7 +27,7 @@ def open_text(path):
 
 
 def read_liberty(paths):
-    """Output pins of every cell (None for a scalar pin, (from, to) for a bus), and its state kind."""
+    """Output pins of each cell (None if scalar, (from, to) for a bus) and the stateful cells."""
     outputs = {}
     sequential = set()
     for path in paths:
@@ -191,14 +194,17 @@ def main():
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--liberty", nargs="+", required=True)
     parser.add_argument("--top", default="lfa_top")
-    parser.add_argument("--sim-period", type=int, required=True, help="clock period in source time units")
-    parser.add_argument("--period", type=int, required=True, help="clock period in target time units")
+    parser.add_argument("--sim-period", type=int, required=True,
+                        help="clock period in source time units")
+    parser.add_argument("--period", type=int, required=True,
+                        help="clock period in target time units")
     parser.add_argument("--unmapped", help="file that lists the flops left without activity")
     args = parser.parse_args()
 
     try:
         outputs, sequential = read_liberty(args.liberty)
-        flops, drivers, ports, flop_count = read_netlist(args.netlist, args.top, outputs, sequential)
+        flops, drivers, ports, flop_count = read_netlist(args.netlist, args.top, outputs,
+                                                         sequential)
     except MapError as error:
         sys.exit(f"vcd_flat: {error}")
 
