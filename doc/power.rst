@@ -590,6 +590,7 @@ a fixed energy on every rising and falling clock edge, whether or not the
 macro is enabled, and a small energy per input transition. Their share is
 therefore nearly the same at idle and at full load, and it says nothing about
 how often the RAMs are used. The standard-cell groups of the report
-(sequential, combinational and clock) are the part that follows the activity.
+(sequential, combinational and clock) are the part that follows the activity,
+and ``report.py`` prints their sum next to the total.
 
 No power figure of the present netlist has been measured yet.

@@ -122,7 +122,8 @@ def main():
         # Power
         print()
         print(f"{'power mW':14}{'internal':>10}{'switching':>11}{'leakage':>10}{'total':>10}"
-              f"{'macro':>10}{'sequential':>12}{'VCD pins':>10}{'flop outputs':>14}")
+              f"{'macro':>10}{'std cells':>11}{'sequential':>12}{'VCD pins':>10}"
+              f"{'flop outputs':>14}")
         for corner in CORNERS:
             for load in LOADS:
                 name = f"{corner}-power-{load}.rpt"
@@ -136,7 +137,8 @@ def main():
                 label = f"{corner} {load}"
                 print(f"{label:14}{values[0] * 1e3:>10.2f}{values[1] * 1e3:>11.2f}"
                       f"{values[2] * 1e3:>10.2f}{values[3] * 1e3:>10.2f}{macro * 1e3:>10.2f}"
-                      f"{sequential * 1e3:>12.2f}{pins:>10}{share:>13.1f}%")
+                      f"{(values[3] - macro) * 1e3:>11.2f}{sequential * 1e3:>12.2f}{pins:>10}"
+                      f"{share:>13.1f}%")
     except ReportError as error:
         print(f"synth report: {error}", file=sys.stderr)
         return 1
