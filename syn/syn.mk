@@ -32,7 +32,7 @@ SYN_VCD_SCOPE := lfa_power_tb.u_tb.g_adapter[0].u_dut
 # Share of flop outputs that must take their activity from the simulation
 SYN_ANNOTATED_MIN ?= 90
 
-.PHONY: synth synth-netlist synth-sim synth-activity synth-sta synth-power synth-timing \
+.PHONY: synth synth-netlist synth-sim synth-activity synth-sta synth-power \
 	synth-report synth-check-tools synth-check-netlist
 
 # The netlist comes first because the activity is mapped onto its names
