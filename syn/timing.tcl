@@ -23,6 +23,38 @@ set sta_recovery_removal_checks_enabled 0
 # at placement, where these paths are timed.
 set_false_path -from [get_cells u_rst_sync*]
 
+# The same unbuffered net gives a slew of about 18 ns, which the false path does not
+# stop. It passes through every gate the reset feeds (clock-gate enables hold the
+# clock open during reset) and inflates the setup time of the next flop or gate. We
+# set the reset tree's load pins to the library's maximum transition (320 ps), the
+# bound that design repair keeps once the tree is built.
+proc reset_tree_pins {} {
+  set pins {}
+  set frontier [get_nets -of_objects [get_pins -of_objects [get_cells u_rst_sync*] \
+    -filter "direction==output"]]
+  while {[llength $frontier] > 0} {
+    set next {}
+    foreach net $frontier {
+      foreach pin [get_pins -of_objects $net -filter "direction==input"] {
+        lappend pins $pin
+        set cell [get_cells -of_objects $pin]
+        set name [get_property [get_property $cell liberty_cell] name]
+        if {[string match BUF* $name] || [string match INV* $name]} {
+          lappend next [get_nets -of_objects [get_pins -of_objects $cell -filter "direction==output"]]
+        }
+      }
+    }
+    set frontier $next
+  }
+  return $pins
+}
+set reset_pins [reset_tree_pins]
+if {[llength $reset_pins] == 0} {
+  puts "timing.tcl: no load pin found on the reset synchroniser output"
+  exit 1
+}
+set_assigned_transition 320 $reset_pins
+
 proc fail {message} {
   puts "timing.tcl: $message"
   exit 1
