@@ -6,13 +6,19 @@ the requirements and the plan. Each row below is a fault they showed with a
 concrete case, and the plan was fixed before any RTL was written. Rows R14
 to R18 come from a second review of the fixed plan. Rows R19 to R23 come
 from writing the interface specification and the protocol models. Rows R24
-to R32 come from the review of the table pipelines (``units.rst``), which
+to R32 come from the review of the table pipelines (Unit interfaces), which
 moved every per-context table into register files, and of the link transmit
 buffers and park gating, before that RTL was changed.
 
 The last column names the test or run that shows each case. Top-level tests
-run in ``make test-top``, unit testbenches in ``make test-unit``. "Planned"
-means no test shows the case yet.
+run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
+(``dv/tests_long.list``), unit testbenches in ``make test-unit``, where a
+phase or case of a testbench is named as it is printed in its log. A case
+that no test or run shows is marked "not covered". ``make formal`` fails at
+present before any proof runs, because the rob and egrant sources hold more
+clock gates than the bind files give gate checkers, so a row that names a
+proof is shown at present only by the other runs of that row and by
+``make formal-sim``, which runs the same properties in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +38,7 @@ means no test shows the case yet.
      - high
      - Owners of open egress packets are granted first. Non-owners of a
        class hold at most the chunks left after ``OWNER_RESERVE``.
-     - ``tb_lfa_egrant`` owner phase (``make test-unit``)
+     - ``tb_lfa_egrant`` phase ``owners`` (``make test-unit``)
    * - R2
      - Lower-class packets admitted below their threshold grow past it,
        because admission is per packet. The ingress slots run out and
@@ -52,7 +58,7 @@ means no test shows the case yet.
      - A context waits only on evidence that the cell was sent. The sweep
        never acts at or beyond the grant edge.
      - ``review_r3_host_pause`` (``make test-top``), ``make model``
-       (``lfa_rob_pipe``)
+       (``rob_pipe``)
    * - R4
      - A late cell passes lookup and needs 8 or more cycles to write its
        beats. The sweep sees its slot empty, skips it and frees the chunk,
@@ -63,7 +69,8 @@ means no test shows the case yet.
        slot is never marked lost, and its chunk is not freed.
      - ``make formal`` (``p_rob_lost_not_filling`` proved by induction,
        ``p_rob_free_not_filling`` bounded to depth 11, which reaches no chunk
-       free), ``make formal-sim``, ``make model`` (``lfa_rob_pipe``)
+       free, both not run at present), ``make formal-sim``, ``make model``
+       (``rob_pipe``)
    * - R5
      - A class 0 VOQ empties in mid-packet because the host interleaved
        another class. Its credit return marks slots skipped, the destination
@@ -71,8 +78,8 @@ means no test shows the case yet.
      - high
      - Returned sequence numbers have their own slot state and are stepped
        over silently inside or between packets.
-     - ``review_r5_credit_return`` (``make test-top``), ``tb_lfa_icred`` credit
-       return
+     - ``review_r5_credit_return`` (``make test-top``), ``tb_lfa_icred``
+       idle gap for credit returns (``make test-unit``)
    * - R6
      - One per-class ``restart_ack`` is lost. The repeated restart makes the
        destination flush a flow that is already running, and sequence
@@ -83,8 +90,9 @@ means no test shows the case yet.
        data and end-to-end control cells, a guard time in which a repeat is
        answered again without a flush, and a source that ignores an ack with
        its current epoch.
-     - ``make model`` (``lfa_restart``), ``tb_lfa_icred`` with lost and
-       duplicated answers
+     - ``make model`` (``restart_faults``, with lost, duplicated and
+       reordered messages), ``tb_lfa_icred`` mixed traffic with lost grants
+       and stray restart answers (``make test-unit``)
    * - R7
      - VOQ_STATE is sent only at occupancy levels that grow by four. A
        steady 95% class 0 flow reports once, runs out of credit and does not
@@ -94,8 +102,8 @@ means no test shows the case yet.
      - Report when demand moves a chunk past the last report and when the
        sent edge enters the last granted chunk with cells queued. The
        destination keeps the larger of the stored and received edges.
-     - ``tb_lfa_icred`` VOQ_STATE trigger timing, ``review_r7_steady_flow``
-       (``make test-top``)
+     - ``tb_lfa_icred`` grants only in answer to VOQ_STATE (``make
+       test-unit``), ``review_r7_steady_flow`` (``make test-top``)
    * - R8
      - Class 3 shares one round robin and the pacer with class 0. At 50%
        load against two saturating class 0 sources it gets a third of the
@@ -104,7 +112,7 @@ means no test shows the case yet.
      - Class 3 is served first at the destination, with first claim on
        pacer tokens and a bounded debt, inside the per-source cap.
      - ``review_r8_class3_vs_class0`` (``make test-top``), ``tb_lfa_egrant``
-       order phase
+       phase ``order`` (``make test-unit``)
    * - R9
      - Class 3 renewal "as chunks drain" re-grants every chunk that a
        command burst received beyond the standing credit, so class 3 chunks
@@ -113,7 +121,9 @@ means no test shows the case yet.
      - Renew only while the class 3 grant edge is less than ``STANDING``
        chunks ahead of ``E``.
      - ``tb_lfa_egrant`` grant checks (every grant against demand or
-       standing credit), ``make formal`` (``p_eg_grant_reason``, depth 20)
+       standing credit, in every phase, ``make test-unit``), ``make formal``
+       (``p_eg_grant_reason``, depth 20, not run at present),
+       ``make formal-sim``
    * - R10
      - The host ports interleave classes with the same ``tid`` and ``tdest``,
        which AXI4-Stream forbids, so a standard FIFO or router on the host
@@ -176,14 +186,15 @@ means no test shows the case yet.
      - high
      - Per-class pools, with the non-owners of a class held to the pool
        less the owner reserve.
-     - ``tb_lfa_egrant`` owner phase with two classes (``make test-unit``)
+     - ``tb_lfa_egrant`` phase ``owners``, classes 0 to 2 (``make test-unit``)
    * - R17
      - A source dies in mid-packet. Its context owns the egress class and
        no later cell ever arrives, so the class is blocked for good.
      - high
      - Owner idle timeout ends the packet cut short, frees the class and
        drops the context's cells up to the next first cell.
-     - ``tb_lfa_rob`` owner idle timeout (``make test-unit``)
+     - ``tb_lfa_rob`` ``flush and idle``, which fails unless the owner idle
+       timeout fires once (``make test-unit``)
    * - R18
      - Class 3 from one source is limited by the standing-credit loop to
        about ``STANDING`` chunks per round trip, under 30% of line rate.
@@ -210,7 +221,8 @@ means no test shows the case yet.
      - high
      - Hold-off of twice the guard time after a destination reset too.
      - ``make model`` and ``make model-findings`` (``no_dst_hold_off``),
-       ``tb_lfa_egrant`` hold-off check
+       ``tb_lfa_egrant`` phase ``mixed``, which fails unless reports were
+       ignored in the hold-off
    * - R21
      - After a destination reset the first restart picks epoch 1 again,
        the epoch the source used before, and an old cell overtaken by the
@@ -218,7 +230,8 @@ means no test shows the case yet.
      - high
      - The new epoch skips the epoch reported in VOQ_STATE ``restart``.
      - ``make model`` and ``make model-findings`` (``no_epoch_skip``),
-       ``tb_lfa_egrant`` epoch skip
+       ``tb_lfa_egrant`` phase ``mixed``, which fails unless an epoch was
+       skipped
    * - R22
      - The first restart answer is lost and the guard, timed from it, runs
        out while a repeat is in flight. A second restart follows, an old
@@ -227,8 +240,8 @@ means no test shows the case yet.
      - high
      - Every answer restarts the guard, and a synchronised source ignores
        every ``restart_ack``.
-     - ``make model`` (built into ``lfa_restart``), ``tb_lfa_egrant`` guard
-       renewed by repeats
+     - ``make model`` (built into ``lfa_restart``), ``tb_lfa_egrant`` phase
+       ``mixed``, which fails unless a repeat renewed the guard
    * - R23
      - The sweep marks a slot lost in the cycle in which the header looked
        up the cycle before marks it filling, so the cell is written into a
@@ -237,7 +250,7 @@ means no test shows the case yet.
      - The accept stage sees the sweep's mark of the same cycle and drops
        the cell as late.
      - ``make model`` and ``make model-findings`` (``no_lost_bypass``),
-       ``tb_lfa_rob`` loss timeout at nine arrival offsets
+       ``tb_lfa_rob`` ``race`` at arrival offsets -4 to 4
    * - R24
      - One egress class carrying 1-beat or 2-beat cells gets a decision only
        every third cycle, because the release reads the context's record from
@@ -273,7 +286,8 @@ means no test shows the case yet.
      - high
      - A VOQ whose credit return or flush is in the two stages after the
        decision is masked from the scheduler. Assertion ``a_pick_in_credit``.
-     - ``tb_lfa_icred`` ``return meets enqueue and pick`` (``make test-unit``)
+     - ``tb_lfa_icred`` credit returns meeting an enqueue of their VOQ
+       (``make test-unit``)
    * - R28
      - A restart or disable leaves the credit bits of classes 0 to 2 set, so
        after the new epoch is adopted up to three cells per VOQ leave against
@@ -281,8 +295,8 @@ means no test shows the case yet.
      - high
      - The apply step clears the credit bits of the destination's four VOQs in
        the same cycle. Assertion ``a_cred_zero_edge``.
-     - ``tb_lfa_icred`` ``restart with credit held`` and random restarts
-       (``make test-unit``)
+     - ``tb_lfa_icred`` GRANT then restart in consecutive cycles, and mixed
+       traffic with destination restarts (``make test-unit``)
    * - R29
      - After reset the enqueue and dequeue totals of ``lfa_icred`` hold
        whatever the register file contains, and a restart could zero the
@@ -300,7 +314,7 @@ means no test shows the case yet.
      - medium
      - The clear drops the four hungry bits in the same cycle as the known
        bits.
-     - ``tb_lfa_egrant`` ``clear_race`` (``make test-unit``)
+     - ``tb_lfa_egrant`` case ``clear_race`` (``make test-unit``)
    * - R31
      - The planned reset sweep of the ibuf VOQ tables keeps ``free_valid`` low
        for 256 cycles, so a packet sent right after the block is enabled in
