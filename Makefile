@@ -59,7 +59,7 @@ test-long:
 # Throughput, latency and loss targets at full length; the long list holds these runs
 perf: test-long
 
-# Line and branch coverage of the RTL over the unit and top-level tests, outside CI
+# Line and branch coverage of the RTL over the unit tests and the CI test list, outside CI
 coverage:
 	@scripts/coverage.sh $(BUILD)/coverage $(UNITS_WITH_TB)
 

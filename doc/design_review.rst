@@ -6,9 +6,9 @@ the requirements and the plan. Each row below is a fault they showed with a
 concrete case, and the plan was fixed before any RTL was written. Rows R14
 to R18 come from a second review of the fixed plan. Rows R19 to R23 come
 from writing the interface specification and the protocol models. Rows R24
-to R32 come from the review of the table pipelines (Unit interfaces), which
-moved every per-context table into register files, and of the link transmit
-buffers and park gating, before that RTL was changed.
+to R32 come from the review of the table pipelines described in Unit
+interfaces, which moved every per-context table into register files, and of
+the link transmit buffers and park gating, before that RTL was changed.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
