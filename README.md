@@ -117,10 +117,13 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | alone 88 cycles (met), p99 217 cycles against 186 (missed) | `make test-long` (`park_low_load`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.93% | `make power-idle` |
 | flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,350, of which 45,897 behind 232 clock gates | `make power-idle` |
-| synthesis of the large build on ASAP7 (flat, area mapping) | | 456,118 cells, 197 macros, 46,945 flops, 226,999 um2 of which 170,000 in macros | `make synth` |
-| worst setup slack at 3.0 ns, slow corner (WC) | no negative slack | -515.5 ps at 3 endpoints, clock-gate enables of the lrx link counters fed from the lfa_icred grant node | `make synth` |
-| worst setup slack at 3.0 ns, fast corner (BC) | no negative slack | +28.2 ps | `make synth` |
-| worst hold slack before placement | no negative slack | -2.1 ps at WC, -51.9 ps at BC, flop to register-file write data | `make synth` |
+| synthesis of the large build on ASAP7 (flat, area mapping, library clock-gate cells) | | 457,950 cells, 197 macros, 46,844 flop bits, no latch, 227,176 um2 | `make synth` |
+| worst setup slack at 3.0 ns, slow corner (WC) | no negative slack | +41.5 ps, lfa_icred enqueue address to the report register file | `make synth` |
+| worst setup slack at 3.0 ns, fast corner (BC) | no negative slack | +746.4 ps | `make synth` |
+| worst hold slack before placement, ideal clocks | no negative slack | -2.1 ps at WC (488 endpoints), -51.9 ps at BC (11,798 endpoints), flop to register-file write data | `make synth` |
+| OpenSTA power, idle (registers test after synchronisation) | reported | 270.1 mW at WC (3.2 mW in standard cells), 321.0 mW at BC (4.4 mW) | `make synth` |
+| OpenSTA power, full load (`throughput_pair`, a beat every cycle at ingress and egress) | reported | 309.3 mW at WC (39.1 mW in standard cells), 391.6 mW at BC (67.9 mW) | `make synth` |
+| line and branch coverage of the RTL over the unit tests and the CI list | 90% of lines and of branches | 99.8% of lines (3,792 of 3,798), 98.2% of branches (1,589 of 1,618) | `make coverage` |
 
 ## Known issues
 
@@ -165,16 +168,21 @@ Each line names the issue and its reason.
   classes 0 to 2 whose sequence number stopped on a chunk boundary (no credit
   return follows). The packet is then not counted and its chunk stays held.
   The case was found by reasoning and has not been reproduced.
-- The synthesis figures come from a run on the design before the clock gates
-  of lfa_icred, lfa_rob and the remaining data paths were added (135 gates
-  then, 232 now). Flat mapping took over two hours on a loaded machine. A
-  rerun on the present RTL is owed. Setup misses by 515.5 ps at the slow
-  corner on three clock-gate enables of the lrx link counters, whose enable
-  logic starts at the lfa_icred grant node. The hold misses lie between
-  flops and register-file write pins and are left to hold fixing at
-  placement. The OpenSTA power figures are not given, because the activity
-  files annotated only the 1,764 port bits of the flattened netlist, so the
-  idle and full-load power target has no figure.
+- Hold before placement: 11,798 endpoints at the fast corner (worst
+  -51.9 ps) and 488 at the slow corner (worst -2.1 ps) miss hold, all of them
+  flop outputs into register-file write pins, timed with ideal clocks. They
+  are left to the hold repair of the flow after clock-tree synthesis, which
+  this project does not run; no layout of the large build exists.
+- Timing before placement relies on two written exceptions in the timing
+  script: paths from the reset synchroniser are not timed, and the load pins
+  of its unbuffered tree are given the library's maximum transition of
+  320 ps. Without the second one, the 18 ns slew of the unbuffered reset net
+  reached the clock-gate enables, which hold the clock open during reset,
+  and setup missed by 1,271 ps at the slow corner (`make synth`).
+- The power figures are dominated by the register-file and RAM macros,
+  whose library models charge a fixed energy on every clock edge whether
+  the macro is enabled or not (267 of 270 mW at idle, WC). The standard
+  cells alone take 3.2 mW at idle and 39.1 mW at full load.
 - Mutants: M20, M25 and M29 left the table because their lines are gone, and a
   later draw added M31 and M32, so it holds 29 rows. M32 (the reset value of
   `cur_drop_q` in lfa_egrant_restart) is waived: the register is read only
@@ -209,7 +217,9 @@ Each line names the issue and its reason.
 - lfa_ltx: the LINK_SYNC and LINK_INIT timers are shared by all links.
 - Per-destination restart times (lfa_icred guard stamps, lfa_egrant answer
   times) are still in flops.
-- Coverage has no figure yet. `make coverage` builds every testbench with
-  `--coverage-line` and reports lines and branches per RTL file, but it has
-  not been run to the end, so the 90% line and branch target is open and no
-  exclusion has been made.
+- Coverage counts lines and branches only (no toggle or expression
+  coverage), over the unit tests and the CI list, not the long list. The
+  figures come from the builds and runs that `make coverage` makes, driven in
+  two streams on a loaded machine; the target itself has not been run end to
+  end in one command. The largest unreached groups are listed in
+  `doc/coverage.rst`.
