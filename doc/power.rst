@@ -593,4 +593,32 @@ how often the RAMs are used. The standard-cell groups of the report
 (sequential, combinational and clock) are the part that follows the activity,
 and ``report.py`` prints their sum next to the total.
 
-No power figure of the present netlist has been measured yet.
+Results
+~~~~~~~
+
+Measured with ``make synth`` on the flat large build. Every flop output of
+the netlist (46,844) took its activity from the simulation at both loads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner and load
+     - total
+     - macros
+     - standard cells
+   * - WC, idle
+     - 270.1 mW
+     - 267.0 mW
+     - 3.2 mW
+   * - WC, full load
+     - 309.3 mW
+     - 270.2 mW
+     - 39.1 mW
+   * - BC, idle
+     - 321.0 mW
+     - 316.6 mW
+     - 4.4 mW
+   * - BC, full load
+     - 391.6 mW
+     - 323.8 mW
+     - 67.9 mW
