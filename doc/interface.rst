@@ -828,10 +828,25 @@ c. when the queue becomes empty,
 d. on a credit return (below),
 e. from a background sweep, once every ``RESYNC_PERIOD`` cycles for every
    active VOQ. A VOQ is active when it holds cells, when its last reported
-   demand is above ``N``, or when a restart is pending.
+   demand is above ``N``, when its sent edge has moved since the sweep's last
+   resync visit, or when a restart is pending.
 
 Only the first of (a) and (b) in a chunk sends a message, so a steady flow
-costs at most one VOQ_STATE per chunk plus the sweep.
+costs at most one VOQ_STATE per chunk plus the sweep. The sweep sends at most
+one VOQ_STATE per VOQ in each resync period.
+
+The sweep reports a VOQ once more after its sent edge has moved, even when the
+queue is empty by then. This repeats a lost report (c). Without the repeat, a
+flow whose last data cell and emptying VOQ_STATE are both lost would leave its
+destination with no evidence of the missing cell until the source sends again
+in that flow. Class 3, and classes 0 to 2 that stop on a chunk boundary, have
+no credit return to carry the edge instead. The repeat leaves the source within
+``RESYNC_PERIOD + 4 x NUM_VOQ`` cycles of the report it repeats. For example, a
+class 3 flow that stops at ``N`` = 0x0043 sends its emptying VOQ_STATE with
+``sent`` 0x0043, sends exactly one more with ``sent``, ``demand`` and ``skip``
+all 0x0043 at the next resync visit, and then nothing until ``N`` moves again.
+When a new cell is enqueued at the time of that visit, the repeat carries the
+new demand. A credit return (d) is not repeated.
 
 A GRANT is taken only if its edge is newer, ``chunk_lt(G, grant_edge)``,
 and only if it carries the current epoch of a synchronised flow. An older or
@@ -865,7 +880,10 @@ edge. A received VOQ_STATE of the current epoch raises ``D`` and the sent
 edge to the received values when those are newer in serial arithmetic, so a
 late VOQ_STATE never lowers them. Every VOQ_STATE is answered with a GRANT
 carrying the current ``G`` of its class. A VOQ_STATE of another epoch from a
-synchronised source is dropped and counted in ``STALE_VS``.
+synchronised source is dropped and counted in ``STALE_VS``. A repeated
+VOQ_STATE of the current epoch whose edges the destination already holds is
+not stale. It changes neither edge, returns no numbers and is granted nothing
+more, and only its GRANT answer is sent.
 
 The destination grants one chunk at a time per cycle, raising ``G`` by one
 and reserving one free chunk of its reorder buffer. A GRANT message carries
@@ -950,6 +968,17 @@ counts it, and ``E`` moves on. The timeout fires no earlier than
 ``LOSS_TIMEOUT`` cycles and no later than ``LOSS_TIMEOUT + 2 x NUM_NODES x
 4`` cycles after the evidence appears. A slot is never marked lost while it
 is filling, nor at or beyond the grant edge (``seq >> 2`` not below ``G``).
+
+The last cell of a flow has no later cell behind it, so its only evidence is
+the sent edge. When the VOQ_STATE that carried that edge is lost as well, the
+source's resync repeat (see `Source side`_) brings it. For example, a class 0
+flow stops at ``N`` = 0x0208, and both its last cell 0x0207 and the emptying
+VOQ_STATE are lost. The repeat reports ``sent`` 0x0208, cell 0x0207 is marked
+lost one loss timeout later, its packet ends as below, ``E`` moves to 0x0208
+and chunk 0x081 is freed. The chunk is therefore freed no later than
+``RESYNC_PERIOD + 4 x NUM_VOQ + LOSS_TIMEOUT + 2 x NUM_NODES x 4`` cycles plus
+the fabric delay after the loss, which is less than two resync periods at the
+reset values.
 
 After a lost cell, the context drops its cells up to the next cell with
 ``first`` set, and counts them in ``ORPHAN_DROP``. If the context's packet

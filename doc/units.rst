@@ -1006,7 +1006,8 @@ clears ``ready``.
      - grant stage G (``lfa_icred_grant``)
      - G, P
    * - report word
-     - last reported demand (16), idle stamp (13 large, 11 small)
+     - last reported demand (16), sent edge at the last resync visit
+       ``lap_sent`` (16), idle stamp (13 large, 11 small)
      - report stage R (``lfa_icred_report``)
      - R
 
@@ -1115,6 +1116,19 @@ never while P1 or P2 hold that VOQ, while a numbered cell of it is still
 inside icred, or while its last emptying report is pending (the stamp is
 written by that report). A separate walker steps every
 cycle for RESTART repeats and the end of each guard time, which need no table.
+
+A resync lap also finds a report due when the sent edge differs from
+``lap_sent``, and every lap visit that finds a report due writes the sent edge
+it saw into ``lap_sent``, also when the report is deferred through
+``vs_pend``. A VOQ whose sent edge moved is thus reported at one more lap after
+it empties, and then not again until the edge moves. This repeats a lost
+emptying report. The sent edge can still lag ``dseq`` in an emptying report,
+because the last cell may wait in icred's output queue when the report is
+built, and the repeat then carries the final edge as well. A credit return
+writes its new edge into ``lap_sent``, because a repeat without the returned
+range would turn the returned numbers into losses at the destination. A lap
+report of an empty VOQ whose demand was reported already leaves the idle stamp
+alone, so the repeat does not put off a credit return.
 
 Source cap
 ~~~~~~~~~~
@@ -1339,6 +1353,11 @@ placed edge) and by an end condition of its own.
    * - resync sweep meets a pick of the VOQ
      - R forwards P2's write, as for any report
      - unit case "resync laps meeting back-to-back dequeues"
+   * - lap repeat of a lost emptying report meets an enqueue of the VOQ
+     - R forwards the enqueue stage's write, and the repeat carries the new
+       demand
+     - ``c_lap_repeat_meets_enq``, unit case "lost emptying reports repeated
+       in the cycle of an enqueue"
    * - RAM contents after reset
      - reset sets every zero flag
      - unit tests start from random RAM contents

@@ -20,9 +20,12 @@ package lfa_icred_pkg;
     total_t deq;
   } pick_word_t;
 
-  // Report word: last demand reported and when the queue was last seen empty
+  // Report word: last demand reported, sent edge at the last resync visit, a lap
+  // repeat deferred through vs_pend, and when the queue was last seen empty
   typedef struct packed {
     seq_t   ldem;
+    seq_t   lap_sent;
+    logic   repeat_pend;
     stamp_t stamp;
   } report_word_t;
 

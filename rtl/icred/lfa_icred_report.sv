@@ -189,6 +189,8 @@ module lfa_icred_report
   total_t queued;
   seq_t demand;
   seq_t reported;
+  seq_t lap_sent;
+  logic repeat_pend;
   stamp_t idle_limit;
   logic idle;
   logic p_holds;
@@ -224,6 +226,8 @@ module lfa_icred_report
   assign queued = enq_total - pick_word.deq;
   assign demand = dseq + seq_t'(queued);
   assign reported = dem_zero_q[v] ? '0 : word_rdata.ldem;
+  assign lap_sent = dem_zero_q[v] ? '0 : word_rdata.lap_sent;
+  assign repeat_pend = !dem_zero_q[v] && word_rdata.repeat_pend;
 
   // Idle time is checked at the walker's pace, so it may run up to three laps long
   assign idle_limit = stamp_t'(idle_time_i >> VOQ_W) + stamp_t'(2);
@@ -243,6 +247,9 @@ module lfa_icred_report
   logic vs_free;
   logic report_ok;
   logic due;
+  logic lap_visit;
+  logic lap_due;
+  logic repeat_only;
   logic give_back;
   logic build;
   logic restart_build;
@@ -258,10 +265,18 @@ module lfa_icred_report
       v
   ) != 2'd3) && (queued == '0) && (dseq[1:0] != 2'd0) && idle && ret_room && !p_holds &&
       !in_flight && !vs_pend_i[v] && !(rd_q.valid && (rd_q.voq == v));
+  // A resync lap reports every active VOQ, and a VOQ whose sent edge moved since
+  // its last lap once more even when it is empty now. The destination then learns
+  // the final sent edge within a lap although the emptying report was lost.
+  assign lap_visit = use_q.lap && (use_q.kind == SEL_WALK);
+  assign lap_due = lap_visit && ((queued != '0) || (reported != demand) || (sent != lap_sent));
+  // Nothing was picked since the last report, so a report now leaves the idle
+  // stamp alone, also when it is built later from vs_pend
+  assign repeat_only = (queued == '0) && (reported == demand) && (lap_visit || repeat_pend);
   assign due = use_q.valid && (use_q.kind != SEL_RESTART) && report_ok && !give_back &&
       (use_q.pend || chunk_lt(
       chunk_up(reported), chunk_up(demand)
-  ) || (use_q.lap && (use_q.kind == SEL_WALK) && ((queued != '0) || (reported != demand))));
+  ) || lap_due);
   // A report waits while a credit return is on its way to the output, because it
   // may already carry the moved sent edge and must not overtake the return.
   assign build = due && enable_i && vs_free && !ret_valid && !ret_busy;
@@ -279,14 +294,37 @@ module lfa_icred_report
   logic word_we;
   report_word_t word_wdata;
 
+  // A lap that finds a report due records its sent edge, also when the report is
+  // deferred through vs_pend. A credit return records its own edge, so a lap never
+  // repeats it without its returned range. A repeat keeps the idle stamp, so it
+  // does not put off the credit return.
   always_comb begin
-    word_wdata = word_rdata;
-    word_wdata.ldem = give_back ? round_up(dseq) : demand;
-    if (build && (queued == '0)) begin
+    word_wdata = '{
+        ldem: reported,
+        lap_sent: lap_sent,
+        repeat_pend: repeat_pend,
+        stamp: word_rdata.stamp
+    };
+    if (build) begin
+      word_wdata.ldem = demand;
+      word_wdata.repeat_pend = 1'b0;
+    end
+    if (build && (queued == '0) && !repeat_only) begin
       word_wdata.stamp = now_coarse_i;
     end
+    if (due && lap_visit) begin
+      word_wdata.lap_sent = sent;
+    end
+    if (due && lap_visit && !build) begin
+      word_wdata.repeat_pend = repeat_only;
+    end
+    if (give_back) begin
+      word_wdata.ldem = round_up(dseq);
+      word_wdata.lap_sent = round_up(dseq);
+      word_wdata.repeat_pend = 1'b0;
+    end
   end
-  assign word_we = build || give_back;
+  assign word_we = build || give_back || (due && lap_visit);
 
   lfa_icred_table #(
       .WIDTH  ($bits(report_word_t)),
@@ -323,7 +361,7 @@ module lfa_icred_report
     end
   end
 
-  // Demand edges read as zero after a destination-wide change until written
+  // Demand and lap edges read as zero after a destination-wide change until written
   logic [NUM_VOQ-1:0] dem_zero_d;
   logic zero_en;
   logic zero_clk;
@@ -437,5 +475,11 @@ module lfa_icred_report
   `LFA_COVER(c_report_cells_inside, build && query_hit_i, clk_i, rst_ni)
   `LFA_COVER(c_report_meets_enq, build && enq_we_i && (enq_waddr_i == v), clk_i, rst_ni)
   `LFA_COVER(c_repend, repend_o, clk_i, rst_ni)
+  `LFA_COVER(c_lap_repeat,
+             build && lap_visit && (queued == '0) && (reported == demand) && (sent != lap_sent),
+             clk_i, rst_ni)
+  `LFA_COVER(c_lap_repeat_meets_enq,
+             build && lap_visit && (sent != lap_sent) && enq_we_i && (enq_waddr_i == v), clk_i,
+             rst_ni)
 
 endmodule

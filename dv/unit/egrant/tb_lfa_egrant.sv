@@ -145,6 +145,12 @@ module tb_lfa_egrant;
   bit edge_known[NUM_CTX];
   rob_edge_t edge_expect[$];
 
+  // GRANTs and rob edges seen per context, for the repeated VOQ_STATE case
+  int grants_seen[NUM_CTX];
+  chunk_no_t grant_last_edge[NUM_CTX];
+  int edges_seen[NUM_CTX];
+  rob_edge_t edge_last[NUM_CTX];
+
   // Directed cases drive the sources and the frees by hand
   bit manual;
   int grant_loss_pct;
@@ -571,6 +577,8 @@ module tb_lfa_egrant;
           model.error("edge to rob without a VOQ_STATE");
         end else begin
           rob_edge_t e;
+          edges_seen[rob_edge.ctx]++;
+          edge_last[rob_edge.ctx] = rob_edge;
           e = edge_expect.pop_front();
           if (e != rob_edge) begin
             model.error($sformatf(
@@ -655,6 +663,10 @@ module tb_lfa_egrant;
       end
       if (free_valid) model.on_free(free);
       if (grant_valid && grant_ready) begin
+        if (!grant.restart && !grant.restart_ack) begin
+          grants_seen[voq_of(grant.peer, grant.cls)]++;
+          grant_last_edge[voq_of(grant.peer, grant.cls)] = grant.grant_edge;
+        end
         model.on_grant(grant, peer_sync[grant.peer], peer_epoch[grant.peer]);
         source_grant(grant);
       end
@@ -1130,6 +1142,74 @@ module tb_lfa_egrant;
     finish_directed();
   endtask
 
+  // A source repeats its report of a VOQ at the next resync lap after the sent edge
+  // moved, also when the VOQ is empty. Here the flow stops on a chunk boundary and the
+  // report with its final sent edge was lost, so the destination holds the edge of the
+  // cell before. The first repeat must pass the final edge to rob with an empty
+  // returned range. Every repeat must be answered with the current G, and none may be
+  // counted as STALE_VS or grant more than the demand.
+  task automatic repeat_check(ctx_t x, seq_t sent, chunk_no_t edge_no, int allocs, int stale);
+    int grants_before;
+    int edges_before;
+    grants_before = grants_seen[x];
+    edges_before  = edges_seen[x];
+    send_vs(x, 1'b0);
+    ctrl_step(100);
+    if (grants_seen[x] == grants_before || grant_last_edge[x] != edge_no) begin
+      model.error($sformatf(
+                  "repeat_vs: %0d answers, last edge %0d, G %0d",
+                  grants_seen[x] - grants_before,
+                  grant_last_edge[x],
+                  edge_no
+                  ));
+    end
+    if (edges_seen[x] != edges_before + 1 || edge_last[x].sent != sent ||
+        edge_last[x].skip != sent) begin
+      model.error($sformatf(
+                  "repeat_vs: %0d edges to rob, last sent %0d skip %0d, expected %0d",
+                  edges_seen[x] - edges_before,
+                  edge_last[x].sent,
+                  edge_last[x].skip,
+                  sent
+                  ));
+    end
+    if (model.n_alloc != allocs || model.gedge[x] != edge_no || cnt_stale != stale) begin
+      model.error($sformatf(
+                  "repeat_vs: %0d grants, G %0d, %0d STALE_VS after the repeat",
+                  model.n_alloc - allocs,
+                  model.gedge[x],
+                  cnt_stale - stale
+                  ));
+    end
+  endtask
+
+  task automatic case_repeat_vs();
+    cfg_t c;
+    ctx_t x;
+    int allocs;
+    int stale;
+    chunk_no_t edge_no;
+    c = directed_cfg();
+    start_directed("repeat_vs", 1, c);
+    for (int cls = 0; cls < NUM_CLASSES; cls += 3) begin
+      x = voq_of(node_t'(active_nodes[0]), class_t'(cls));
+      set_demand(x, 4 * int'(model.gedge[x]) + 8);
+      ctrl_step(100);
+      edge_no = model.gedge[x];
+      src_sent[x] = {edge_no, 2'b00} - seq_t'(1);
+      src_demand[x] = {edge_no, 2'b00};
+      send_vs(x, 1'b0);
+      ctrl_step(100);
+      allocs = model.n_alloc;
+      stale = cnt_stale;
+      src_sent[x] = {edge_no, 2'b00};
+      repeat_check(x, src_sent[x], edge_no, allocs, stale);
+      repeat_check(x, src_sent[x], edge_no, allocs, stale);
+      free_all(x, 3);
+    end
+    finish_directed();
+  endtask
+
   initial begin
     int seed;
     phase_t p;
@@ -1149,6 +1229,8 @@ module tb_lfa_egrant;
     free = '0;
     owner_node = '0;
     for (int i = 0; i < NUM_CTX; i++) src_old_valid[i] = 0;
+    for (int i = 0; i < NUM_CTX; i++) grants_seen[i] = 0;
+    for (int i = 0; i < NUM_CTX; i++) edges_seen[i] = 0;
     manual = 0;
     grant_loss_pct = 0;
     model = new();
@@ -1335,6 +1417,7 @@ module tb_lfa_egrant;
     case_clear_race();
     case_grant_loss();
     case_source_cap();
+    case_repeat_vs();
 
     if (total_errors == 0) begin
       $display("TEST PASSED");

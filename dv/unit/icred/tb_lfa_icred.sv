@@ -939,6 +939,23 @@ module tb_lfa_icred;
   longint last_enq_t[NUM_VOQ];
   longint return_t[NUM_VOQ];
 
+  // Lost emptying report: a burst of single-cell packets for one VOQ, whose last
+  // cell and the report sent when the VOQ emptied never reach the destination
+  int burst_voq;
+  int burst_left;
+  longint burst_at;
+  int lose_voq;
+  seq_t lose_final;
+  longint lose_t;
+  longint lose_end;
+  int after_loss;
+  longint after_t;
+  vs_msg_t after_vs;
+  int race_hits;
+  // The lap's visit of the VOQ comes lead cycles after we aim, and an enqueue aimed
+  // at offset 0 is written in the cycle that visit builds its report
+  int race_offsets[6] = '{0, -1, 1, 0, -2, 2};
+
   function automatic void free_slot(islot_t slot);
     free_slots.push_back(slot);
   endfunction
@@ -1078,7 +1095,7 @@ module tb_lfa_icred;
     end
     if (cell_valid && cell_ready) begin
       cells_taken++;
-      dest.on_cell(tx_cell, cyc);
+      if (!lost_cell(tx_cell)) dest.on_cell(tx_cell, cyc);
       free_slot(tx_cell.slot);
       in_flight_cell = 1'b0;
     end
@@ -1087,7 +1104,7 @@ module tb_lfa_icred;
       shown_vs = 1'b1;
     end
     if (vs_valid && vs_ready) begin
-      dest.on_vs(vs, cyc);
+      if (!lost_report(vs)) dest.on_vs(vs, cyc);
       shown_vs = 1'b0;
     end
     if (rel_valid) begin
@@ -1187,6 +1204,10 @@ module tb_lfa_icred;
   // waiting, or single-cell packets planned for given cycles
   function automatic bit directed_enq(output cell_t item);
     if (!cfg.enable) return 1'b0;
+    if ((burst_voq >= 0) && (burst_left > 0) && (cyc >= burst_at)) begin
+      burst_left--;
+      return make_cell_for(burst_voq, 1, item);
+    end
     if ((force_voq >= 0) && ((cyc % force_period) == 0) &&
         (ref_model.waiting[force_voq].size() < force_limit)) begin
       return make_cell_for(force_voq, force_cells, item);
@@ -1234,6 +1255,31 @@ module tb_lfa_icred;
       // half the time a second cell follows in the next cycle
       if (chance(50)) plan2_t[best] = plan_t[best] + 1;
     end
+  endfunction
+
+  // The last cell of the burst never reaches the destination
+  function automatic bit lost_cell(tx_cell_t c);
+    return (lose_voq >= 0) && (lose_end < 0) && (int'(voq_of(c.dst, c.cls)) == lose_voq) &&
+        (c.seq == lose_final - seq_t'(1));
+  endfunction
+
+  // Neither does any report of the VOQ until shortly after its last cell left,
+  // which covers the report sent because the VOQ emptied and a report of the
+  // step into the last granted chunk. Later reports of the VOQ are recorded.
+  function automatic bit lost_report(vs_msg_t m);
+    int v;
+    v = int'(voq_of(m.peer, m.cls));
+    if ((lose_voq < 0) || m.restart || (v != lose_voq)) return 1'b0;
+    if ((lose_end < 0) || (cyc <= lose_end)) begin
+      if (m.demand == lose_final) lose_t = cyc;
+      return 1'b1;
+    end
+    if (after_loss == 0) begin
+      after_t  = cyc;
+      after_vs = m;
+    end
+    after_loss++;
+    return 1'b0;
   endfunction
 
   // Hazards as seen at the ports, counted so that each directed case shows it ran
@@ -1433,6 +1479,14 @@ module tb_lfa_icred;
     for (int v = 0; v < NUM_VOQ; v++) plan_t[v] = -1;
     for (int v = 0; v < NUM_VOQ; v++) plan2_t[v] = -1;
     react_on = 1'b0;
+    burst_voq = -1;
+    burst_left = 0;
+    burst_at = 0;
+    lose_voq = -1;
+    lose_t = -1;
+    lose_end = -1;
+    after_loss = 0;
+    race_hits = 0;
     hz_b2b_grant = 0;
     hz_enq_deq_one = 0;
     hz_vs_numbered = 0;
@@ -1741,6 +1795,101 @@ module tb_lfa_icred;
     $finish;
   end
 
+  // A burst of single-cell packets for VOQ v, whose last cell and emptying report
+  // are lost. Without race the next resync lap must report the VOQ exactly once
+  // more, with the final sent edge. With race a new cell of the VOQ is enqueued
+  // so that its count is written in the cycle the lap builds that report, at the
+  // given offset from the lap's visit. A class 0 to 2 burst ends on a chunk
+  // boundary, after any credit return of the idle VOQ has gone, so no return follows.
+  task automatic lost_empty_case(int v, int cells, bit race, int offset);
+    longint limit;
+    drain(20000);
+    run(50);
+    if (voq_class(voq_t'(v)) != 2'd3) begin
+      run(int'(cfg.idle_time) + 3 * VOQS + 200);
+      cells = 4 + int'(seq_t'(0) - ref_model.seq[v]) % 4;
+    end
+    // The burst starts as a resync lap ends, so the next lap comes after the loss
+    while (!u_dut.sweep_lap) @(negedge clk);
+    while (u_dut.sweep_lap) @(negedge clk);
+    // credit for the whole burst, because its reports are lost
+    if (chunk_lt(dest.gedge[v], chunk_no_t'((ref_model.numbered(v) >> 2) + 4))) begin
+      dest.gedge[v] = chunk_no_t'((ref_model.numbered(v) >> 2) + 4);
+    end
+    dest.post(cyc, dest.grant_of(v));
+    run(60);
+    burst_voq  = v;
+    burst_at   = cyc;
+    burst_left = cells;
+    while (burst_left > 0) @(negedge clk);
+    @(negedge clk);
+    lose_final = ref_model.demand(v);
+    lose_t = -1;
+    lose_end = -1;
+    after_loss = 0;
+    lose_voq = v;
+    for (int k = 0; (k < 4000) && (ref_model.queued(v) != 0); k++) @(negedge clk);
+    lose_end = cyc + 100;
+    run(101);
+    if (lose_t < 0) $fatal(1, "[%0d] VOQ %0d emptying report never built", cyc, v);
+    if (seq_lt(lose_final - seq_t'(1), dest.expected[v])) begin
+      $fatal(1, "[%0d] VOQ %0d destination expects %0d before the repeat, final %0d", cyc, v,
+             dest.expected[v], lose_final);
+    end
+
+    // One resync period for the lap to arm, then at most two sweeps, each of
+    // which steps at least every second cycle
+    limit = lose_t + longint'(cfg.resync_period) + 4 * VOQS + 100;
+    if (race) begin
+      int lead;
+      lead = 6;
+      while ((cyc < limit) && !(u_dut.sweep_lap && (int'(u_dut.sweep_voq) == v - lead)))
+      @(negedge clk);
+      burst_at   = cyc + longint'(lead + offset);
+      burst_left = 1;
+      for (int k = 0; k < lead + 20; k++) begin
+        @(negedge clk);
+        if (u_dut.u_report.build && u_dut.u_report.lap_visit && (int'(u_dut.u_report.v) == v) &&
+            (u_dut.u_report.sent != u_dut.u_report.lap_sent) && u_dut.u_report.enq_we_i &&
+            (int'(u_dut.u_report.enq_waddr_i) == v)) begin
+          race_hits++;
+        end
+      end
+      lose_voq = -1;
+      drain(20000);
+      run(int'(cfg.resync_period) + 4 * VOQS + 200);
+      // The destination has the sent edge of every cell handed to ltx
+      if (dest.expected[v] != ref_model.seq[v]) begin
+        $fatal(1, "[%0d] VOQ %0d destination expects %0d, source sent up to %0d", cyc, v,
+               dest.expected[v], ref_model.seq[v]);
+      end
+      return;
+    end
+
+    while ((cyc < limit) && (after_loss == 0)) @(negedge clk);
+    if (after_loss == 0) begin
+      $fatal(1, "[%0d] VOQ %0d lost emptying report not repeated within %0d cycles", cyc, v,
+             limit - lose_t);
+    end
+    if ((after_vs.sent != lose_final) || (after_vs.demand != lose_final) ||
+        (after_vs.skip != lose_final)) begin
+      $fatal(1, "[%0d] VOQ %0d repeat sent %0d demand %0d skip %0d, final %0d", cyc, v,
+             after_vs.sent, after_vs.demand, after_vs.skip, lose_final);
+    end
+    if (dest.expected[v] != lose_final) begin
+      $fatal(1, "[%0d] VOQ %0d destination expects %0d after the repeat, final %0d", cyc, v,
+             dest.expected[v], lose_final);
+    end
+    run(2 * int'(cfg.resync_period) + 4 * VOQS);
+    if (after_loss != 1) begin
+      $fatal(1, "[%0d] VOQ %0d reported %0d times after the loss, expected once", cyc, v,
+             after_loss);
+    end
+    $display("VOQ %0d: emptying report lost at %0d, repeated after %0d cycles, sent edge %0d", v,
+             lose_t, after_t - lose_t, lose_final);
+    lose_voq = -1;
+  endtask
+
   function automatic grant_msg_t restart_grant(int d);
     grant_msg_t msg;
     msg = '0;
@@ -1861,6 +2010,23 @@ module tb_lfa_icred;
         "credit returns meeting an enqueue of their VOQ: %0d, in the decision cycle or the next: %0d",
         hz_return_deq, hz_return_tight);
     if (hz_return_tight < 3) $fatal(1, "too few credit returns met an enqueue of their VOQ");
+
+    // Lost emptying reports: class 0 stopping on a chunk boundary, then class 3,
+    // then the repeat meeting a new enqueue of its VOQ
+    begin
+      int node;
+      node = traffic_nodes[0];
+      foreach (traffic_nodes[k]) if (traffic_nodes[k] > node) node = traffic_nodes[k];
+      v = int'(voq_of(node_t'(node), 2'd0));
+      lost_empty_case(v, 0, 1'b0, 0);
+      v = int'(voq_of(node_t'(node), 2'd3));
+      lost_empty_case(v, 1 + $urandom % 3, 1'b0, 0);
+      foreach (race_offsets[k]) begin
+        if (race_hits < 2) lost_empty_case(v, 1 + $urandom % 3, 1'b1, race_offsets[k]);
+      end
+      $display("lost emptying reports repeated in the cycle of an enqueue: %0d", race_hits);
+      if (race_hits == 0) $fatal(1, "no repeat met an enqueue of its VOQ");
+    end
 
     dest.lose_ack_percent = 20;
     ready_percent = 60;
