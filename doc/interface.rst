@@ -832,19 +832,21 @@ e. from a background sweep, once every ``RESYNC_PERIOD`` cycles for every
    resync visit, or when a restart is pending.
 
 Only the first of (a) and (b) in a chunk sends a message, so a steady flow
-costs at most one VOQ_STATE per chunk plus the sweep. The sweep sends at most
-one VOQ_STATE per VOQ in each resync period.
+costs at most one VOQ_STATE per chunk plus the sweep. The sweep starts a lap
+over all VOQs at most once every ``RESYNC_PERIOD`` cycles and sends at most
+one VOQ_STATE per VOQ in each lap.
 
 The sweep reports a VOQ once more after its sent edge has moved, even when the
 queue is empty by then. This repeats a lost report (c). Without the repeat, a
 flow whose last data cell and emptying VOQ_STATE are both lost would leave its
 destination with no evidence of the missing cell until the source sends again
 in that flow. Class 3, and classes 0 to 2 that stop on a chunk boundary, have
-no credit return to carry the edge instead. The repeat leaves the source within
-``RESYNC_PERIOD + 4 x NUM_VOQ`` cycles of the report it repeats. For example, a
-class 3 flow that stops at ``N`` = 0x0043 sends its emptying VOQ_STATE with
-``sent`` 0x0043, sends exactly one more with ``sent``, ``demand`` and ``skip``
-all 0x0043 at the next resync visit, and then nothing until ``N`` moves again.
+no credit return to carry the edge instead. The repeat is built within
+``RESYNC_PERIOD + 4 x NUM_VOQ`` cycles after the sent edge last moved, and
+then waits only for the VOQ_STATE output. For example, a class 3 flow that
+stops at ``N`` = 0x0043 sends its emptying VOQ_STATE with ``sent`` 0x0043,
+sends exactly one more with ``sent``, ``demand`` and ``skip`` all 0x0043 at
+the next resync visit, and then nothing until ``N`` moves again.
 When a new cell is enqueued at the time of that visit, the repeat carries the
 new demand. A credit return (d) is not repeated.
 
@@ -1575,6 +1577,9 @@ both.
      - ignored
    * - a VOQ_STATE and a credit return of the same VOQ
      - the credit return is sent, and it carries the current demand
+   * - the resync repeat of an empty VOQ, and an enqueue to that VOQ
+     - either: the repeat carries the demand with or without the new cell, and
+       a later VOQ_STATE carries the new demand
    * - ``link_up_i`` falling during a cell on that link
      - the cell is abandoned in both directions
    * - ``CTRL.enable`` cleared while a packet is open at ingress

@@ -1007,7 +1007,8 @@ clears ``ready``.
      - G, P
    * - report word
      - last reported demand (16), sent edge at the last resync visit
-       ``lap_sent`` (16), idle stamp (13 large, 11 small)
+       ``lap_sent`` (16), deferred repeat ``repeat_pend`` (1), idle stamp
+       (13 large, 11 small)
      - report stage R (``lfa_icred_report``)
      - R
 
@@ -1128,7 +1129,10 @@ built, and the repeat then carries the final edge as well. A credit return
 writes its new edge into ``lap_sent``, because a repeat without the returned
 range would turn the returned numbers into losses at the destination. A lap
 report of an empty VOQ whose demand was reported already leaves the idle stamp
-alone, so the repeat does not put off a credit return.
+alone, so the repeat does not put off a credit return. When such a repeat is
+deferred, the lap sets ``repeat_pend``, and the report built later from
+``vs_pend`` leaves the stamp alone as well if its demand is still the one
+reported.
 
 Source cap
 ~~~~~~~~~~
