@@ -66,6 +66,7 @@ enum {
   CNT_ORPHAN_DROP = 25,
   CNT_RESTART_DONE = 26,
   CNT_RESTART_REPEAT = 27,
+  CNT_STALE_VS = 28,
   CNT_RESTART_CUT = 55,
   CNT_PKT_IN0 = 32,
   CNT_CELL_IN0 = 36,
@@ -101,6 +102,7 @@ typedef struct packet {
 
 typedef struct cell {
   int generation;
+  long fate;  // index of its record in the flow's fates
   long sent_cycle;
   uint16_t seq;
   int epoch;
@@ -119,12 +121,23 @@ typedef struct cell {
 typedef struct stash {
   uint16_t seq;
   long cycle;
+  long arrive_cycle;
   int count;
   int arrived;
   int dest_port;
   uint64_t words[2 + 2 * 16];
   struct stash *next;
 } stash_t;
+
+// What became of one data cell a source sent, in sequence order since the flow last restarted
+typedef struct {
+  uint16_t seq;
+  uint8_t first;
+  uint8_t last;
+  uint8_t arrived;
+  long tx_cycle;
+  long rx_cycle;
+} fate_t;
 
 typedef struct {
   // packets in host order
@@ -164,6 +177,9 @@ typedef struct {
   long restart_cycle;
   stash_t *stash;
   int orphans;  // cells after a gap at the source, up to the next first cell
+  fate_t *fates;
+  long fate_count;
+  long fate_capacity;
 } flow_t;
 
 typedef struct {
@@ -274,6 +290,11 @@ static long insertions;
 static char error_text[1024];
 // The end-of-run checks of control messages, park handshakes, receive errors and cell fates
 static int event_checks;
+// The exact loss counters of m_check_fates, for runs without restarts
+static int fate_checks;
+// Send and arrival cycles of a cell that waited in the stash, for its fate record
+static long stash_tx_cycle = -1;
+static long stash_rx_cycle = -1;
 
 // A ghost node is enabled as a peer but never answers, so its packets only fill the ingress buffer and
 // admission, ceilings and cell counts for it follow from the host beats alone.
@@ -316,6 +337,7 @@ static void flow_reset_source(flow_t *flow) {
   flow->cells_arrived = 0;
   flow->cells_delivered = 0;
   flow->orphans = 0;
+  flow->fate_count = 0;
 }
 
 static void free_cells(flow_t *flow) {
@@ -743,6 +765,20 @@ static int check_occupancy(int dest_port) {
   return 0;
 }
 
+static long add_fate(flow_t *flow, const header_t *header) {
+  if (flow->fate_count == flow->fate_capacity) {
+    flow->fate_capacity = flow->fate_capacity ? 2 * flow->fate_capacity : 256;
+    flow->fates = (fate_t *)realloc(flow->fates, flow->fate_capacity * sizeof(fate_t));
+  }
+  fate_t *fate = &flow->fates[flow->fate_count];
+  memset(fate, 0, sizeof(*fate));
+  fate->seq = header->seq;
+  fate->first = (uint8_t)header->first;
+  fate->last = (uint8_t)header->last;
+  fate->tx_cycle = stash_tx_cycle >= 0 ? stash_tx_cycle : model_cycle;
+  return flow->fate_count++;
+}
+
 static int source_data_cell_ordered(int port, const header_t *header, const uint64_t *words) {
   port_t *self = &ports[port];
   if (header->src != self->node) return fail("data cell from node %d carries src %d", self->node, header->src);
@@ -862,6 +898,7 @@ static int source_data_cell_ordered(int port, const header_t *header, const uint
   cell->generation = flow->generation;
   cell->sent_cycle = model_cycle;
   cell->packet = packet;
+  cell->fate = add_fate(flow, header);
   memcpy(cell->payload, payload, header->length);
   if (flow->cells_tail) flow->cells_tail->next = cell;
   else flow->cells_head = cell;
@@ -907,6 +944,7 @@ static int dest_data_cell(int port, const header_t *header, const uint64_t *word
           return fail("data cell seq %u corrupted in fabric", header->seq);
       }
       entry->arrived = 1;
+      entry->arrive_cycle = model_cycle;
       entry->dest_port = port;
       return 0;
     }
@@ -941,6 +979,10 @@ static int dest_data_cell(int port, const header_t *header, const uint64_t *word
   }
   cell->state = CELL_ARRIVED;
   if (cell->generation != flow->generation) return 0;
+  if (cell->fate >= 0 && cell->fate < flow->fate_count) {
+    flow->fates[cell->fate].arrived = 1;
+    flow->fates[cell->fate].rx_cycle = stash_rx_cycle >= 0 ? stash_rx_cycle : model_cycle;
+  }
   flow->cells_arrived++;
   int status = check_credit(flow, source_port, self->node, header->cls);
   return status ? status : check_occupancy(port);
@@ -956,8 +998,12 @@ static int drain_stash(int port, flow_t *flow) {
     *link = entry->next;
     header_t header;
     decode_header(entry->words, &header);
+    stash_tx_cycle = entry->cycle;
     int status = source_data_cell_ordered(port, &header, entry->words);
+    stash_tx_cycle = -1;
+    stash_rx_cycle = entry->arrive_cycle;
     if (!status && entry->arrived) status = dest_data_cell(entry->dest_port, &header, entry->words);
+    stash_rx_cycle = -1;
     free(entry);
     if (status) return status;
   }
@@ -1252,6 +1298,14 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
     case CT_PARK_ACK:
       self->park_ack_rx++;
       return 0;
+    // A synchronised destination drops a VOQ_STATE of another epoch
+    case CT_VOQ_STATE: {
+      int source_port = port_of_node(header.src);
+      if (header.restart || header.dst != self->node || source_port < 0) return 0;
+      flow_t *flow = &flows[source_port][self->node][header.cls];
+      if (flow->dest_synced && header.epoch != flow->dest_epoch) self->predicted[CNT_STALE_VS]++;
+      return 0;
+    }
     case CT_UNPARK_ACK:
       self->unpark_ack_rx++;
       return 0;
@@ -1615,6 +1669,104 @@ void m_dump(void) {
     }
   }
   fflush(stdout);
+}
+
+// Software cleared a peer's bit in PEER_MASK. Cells queued for a ghost peer are all known, so they
+// add exactly to TX_RESTART_DROP. For a real peer the cells queued are not known here, so its
+// packets become optional, and both directions of the pair are unsynchronised.
+void m_peer_disabled(int port, int node) {
+  port_t *self = &ports[port];
+  if (ghost[node & (MAX_NODES - 1)]) {
+    for (int cls = 0; cls < NUM_CLASSES; cls++) {
+      self->predicted[CNT_TX_RESTART_DROP] += ghost_occupancy[port][cls];
+      ghost_occupancy[port][cls] = 0;
+    }
+    return;
+  }
+  int peer = port_of_node(node);
+  if (peer < 0) return;
+  for (int cls = 0; cls < NUM_CLASSES; cls++) {
+    flow_t *out = &flows[port][node][cls];
+    for (packet_t *packet = out->head; packet; packet = packet->next) packet->optional = 1;
+    if (out->tx_packet) {
+      out->tx_packet->status = PKT_DROPPED;
+      out->tx_packet = NULL;
+    }
+    if (out->synced) {
+      out->synced = 0;
+      out->restart_cycle = model_cycle;
+    }
+    flow_t *in = &flows[peer][self->node][cls];
+    for (packet_t *packet = in->head; packet; packet = packet->next) packet->optional = 1;
+    in->dest_synced = 0;
+  }
+}
+
+long long m_predicted(int port, int index) { return ports[port].predicted[index]; }
+
+// Grant edge the destination has sent for a flow, as seen on its links
+int m_flow_grant(int source_port, int dest_port, int cls) {
+  return flows[source_port][ports[dest_port].node][cls].grant_issued;
+}
+
+void m_set_fate_checks(int on) { fate_checks = on; }
+
+// Loss counters of a destination in a run with fabric loss and no restart. Every cell sent that never
+// arrived whole is lost, and every cell that arrived after a lost cell of its packet, or in a packet
+// whose first cell was lost, is an orphan. A cell that arrives later than the loss timeout after it
+// was sent may have been marked lost already and then counts as lost and as a late drop instead.
+// Evidence of a loss can reach the destination before the cell leaves its source's transmit
+// buffer, so cells within FATE_MARGIN cycles of the timeout are treated as possibly late.
+#define FATE_MARGIN 512
+int m_check_fates(int port, const svOpenArrayHandle values, int loss_timeout) {
+  port_t *self = &ports[port];
+  long counter[NUM_COUNTERS];
+  for (int index = 0; index < NUM_COUNTERS; index++) counter[index] = *(const int *)svGetArrElemPtr1(values, index) & 0xFFFFFFFFL;
+  if (!fate_checks) return 0;
+  long lost = 0, orphans = 0, arrived = 0, late = 0, longest = 0;
+  for (int source = 0; source < num_ports; source++) {
+    if (source == port) continue;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) {
+      flow_t *flow = &flows[source][self->node][cls];
+      int broken = 0;
+      for (long index = 0; index < flow->fate_count; index++) {
+        fate_t *fate = &flow->fates[index];
+        if (fate->first) broken = 0;
+        if (!fate->arrived) {
+          lost++;
+          broken = 1;
+          continue;
+        }
+        arrived++;
+        long transit = fate->rx_cycle - fate->tx_cycle;
+        if (transit > longest) longest = transit;
+        if (transit + FATE_MARGIN >= loss_timeout) late++;
+        orphans += broken;
+      }
+    }
+  }
+  printf("model: node %d: %ld cells arrived, %ld lost, %ld orphans, %ld possibly late, longest transit %ld cycles\n",
+         self->node, arrived, lost, orphans, late, longest);
+
+  // No restart, link drop or owner timeout in these runs, and every cell that arrives is inside its window
+  static const int zero[] = {CNT_OUT_OF_WINDOW, CNT_NO_CHUNK,  CNT_DUPLICATE,       CNT_EPOCH_DROP,   CNT_RX_RESTART_DROP,
+                             CNT_FLUSH_DROP,    CNT_OVERRUN,   CNT_TX_RESTART_DROP, CNT_RESTART_CUT,  CNT_OWNER_IDLE,
+                             CNT_STALE_VS};
+  for (unsigned index = 0; index < sizeof(zero) / sizeof(zero[0]); index++) {
+    if (counter[zero[index]] != 0)
+      return fail("node %d counter %d is %ld, expected 0 with loss alone", self->node, zero[index], counter[zero[index]]);
+  }
+  if (counter[CNT_LATE_DROP] > late)
+    return fail("node %d LATE_DROP %ld, but only %ld cells arrived near the loss timeout", self->node,
+                counter[CNT_LATE_DROP], late);
+  if (counter[CNT_LOST_CELL] < lost || counter[CNT_LOST_CELL] > lost + late)
+    return fail("node %d LOST_CELL %ld, cells lost %ld (possibly late %ld)", self->node, counter[CNT_LOST_CELL], lost, late);
+  if (late == 0 && counter[CNT_ORPHAN_DROP] != orphans)
+    return fail("node %d ORPHAN_DROP %ld, cells after a loss %ld", self->node, counter[CNT_ORPHAN_DROP], orphans);
+  if (late != 0 && counter[CNT_ORPHAN_DROP] > arrived)
+    return fail("node %d ORPHAN_DROP %ld, more than the %ld cells that arrived", self->node, counter[CNT_ORPHAN_DROP],
+                arrived);
+  return 0;
 }
 
 // Software cleared a counter

@@ -32,6 +32,8 @@ class lfa_env;
   bit event_counters;
   // Cells lost in the fabric are allowed, and a cell in flight for longer than this is taken as lost
   int loss_stale_cycles = 0;
+  // Loss and orphan counters against the fate of every cell, in runs with loss and no restart
+  bit fate_checks;
 
   // Register values the tests program before enable
   int resync_period = 256;
@@ -268,6 +270,7 @@ class lfa_env;
     m_init(int'(NUM_LINKS == 4), int'(strict), PORTS);
     m_set_loss_mode(loss_stale_cycles);
     m_set_event_checks(int'(event_counters));
+    m_set_fate_checks(int'(fate_checks));
     if (ghost_node >= 0) m_set_ghost(ghost_node);
     fabric.set_init_start(knobs.switch_init_start);
     fabric.spread_links();
@@ -475,6 +478,7 @@ class lfa_env;
           $display("node %0d counter %0d = %0d", node[port], index, values[index]);
         model_check(1);
       end
+      model_check(m_check_fates(port, values, programmed(REG_LOSS_TIMEOUT, 2048)));
     end
     for (int port = 0; port < PORTS; port++)
       $display(

@@ -220,6 +220,6 @@ task automatic run_extra();
         );
     end
 
-    default: run_csr();
+    default: run_loss();
   endcase
 endtask

@@ -132,6 +132,25 @@ package lfa_tb_pkg;
     longint word1,
     int bytes
   );
+  import "DPI-C" function void m_peer_disabled(
+    int port,
+    int node
+  );
+  import "DPI-C" function longint m_predicted(
+    int port,
+    int index
+  );
+  import "DPI-C" function int m_flow_grant(
+    int source_port,
+    int dest_port,
+    int cls
+  );
+  import "DPI-C" function void m_set_fate_checks(int on);
+  import "DPI-C" function int m_check_fates(
+    int port,
+    input int values[],
+    int loss_timeout
+  );
   import "DPI-C" function string m_error();
   import "DPI-C" function void m_dump();
 

@@ -99,6 +99,15 @@ class lfa_switch;
   longint reorders;
   longint grants_seen[PORTS];
 
+  // Exact drops: each pick names one cell by type, source port, class and the 16-bit field at
+  // header bits 39:24 (seq of a data cell, sent edge of a VOQ_STATE), and drops the first match
+  // only. A VOQ_STATE with restart never matches.
+  int pick_type[$];
+  int pick_source[$];
+  int pick_class[$];
+  int pick_field[$];
+  longint pick_cycle[$];
+
   function new(lfa_tb_knobs knobs);
     this.knobs = knobs;
     trace = $test$plusargs("trace_links");
@@ -352,6 +361,7 @@ class lfa_switch;
 
     // Directed faults: one chosen cell is dropped, or held back for a set time
     entry.dest_port = node_port[int'(header[15:8])];
+    if (pick_match(port, header, cycle)) entry.dropped = 1'b1;
     if (ctype == drop_type && (drop_source < 0 || drop_source == port) && drop_count > 0 &&
         (drop_class < 0 || drop_class == int'(header[5:4])) &&
         (ctype != CT_GRANT || (header[39:38] == 2'b00 && header[37:24] != 0))) begin
@@ -374,6 +384,42 @@ class lfa_switch;
       return;
     end
     queue[entry.dest_port][cls].push_back(entry);
+  endfunction
+
+  function void pick(int ctype, int source_port, int cls, int field);
+    pick_type.push_back(ctype);
+    pick_source.push_back(source_port);
+    pick_class.push_back(cls);
+    pick_field.push_back(field & 'hFFFF);
+    pick_cycle.push_back(0);
+  endfunction
+
+  function bit picks_done();
+    foreach (pick_cycle[index]) if (pick_cycle[index] == 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function longint last_pick_cycle();
+    longint last = 0;
+    foreach (pick_cycle[index]) if (pick_cycle[index] > last) last = pick_cycle[index];
+    return last;
+  endfunction
+
+  function bit pick_match(int port, logic [HDR_W-1:0] header, longint cycle);
+    foreach (pick_type[index]) begin
+      if (pick_cycle[index] != 0 || pick_type[index] != int'(header[3:0]) ||
+          pick_source[index] != port || pick_class[index] != int'(header[5:4]) ||
+          pick_field[index] != int'(header[39:24]))
+        continue;
+      if (pick_type[index] == CT_VOQ_STATE && header[72]) continue;
+      pick_cycle[index] = cycle;
+      cells_dropped++;
+      last_fault_cycle = cycle;
+      $display("%0d switch: picked type %0d cell from port %0d class %0d field %0d, dropped",
+               cycle, header[3:0], port, header[5:4], header[39:24]);
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function bit queued(int port, int link, int ctype);

@@ -220,6 +220,7 @@ class lfa_test;
   endfunction
 
   `include "lfa_tb_extra_tests.svh"
+  `include "lfa_tb_loss_tests.svh"
   `include "lfa_tb_csr_tests.svh"
 
   task run();
