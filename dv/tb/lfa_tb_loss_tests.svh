@@ -258,9 +258,13 @@ task automatic run_loss();
     end
 
     "loss_counters", "loss_counters_long": begin
-      // Cells are dropped and corrupted on the links of two adapters. At the end every loss and
-      // drop counter of the destinations is compared with the fate of every cell, and the event
-      // counters with the cells seen on the links.
+      // Cells are dropped and corrupted on the links of two adapters. At the end the model checks
+      // every drop counter. Exact: ADMIT_DROP, CEILING_ABORT, the malformed causes, CRC_FAIL,
+      // HDR_FAIL and CUT_SHORT, zero for the restart, window, chunk, duplicate, epoch, overrun and
+      // flush drops, and LOST_CELL, ORPHAN_DROP and LATE_DROP from the fate of every cell. The
+      // last three become bounds if a cell took within 512 cycles of LOSS_TIMEOUT to cross, since
+      // it may then have been marked lost before it came. HUNT_WORD is a bound, because the
+      // specification does not say whether the first word of a failed header counts as hunted.
       rough_fabric();
       lossy_fabric(name == "loss_counters" ? 300 : 3000);
       env.event_counters = 1'b1;
