@@ -540,6 +540,16 @@ of a class are held in that class's receive buffer until they move on, and a
 cell that arrives with no room left in its class is discarded and counted in
 ``OVERRUN``. Link credit (below) prevents that unless the far end breaks it.
 
+The receiver compares ``dst`` with ``NODE_ID`` when it takes the header. A
+cell whose header arrives before ``NODE_ID`` is written is therefore
+misrouted (``HDR_FAIL``), even when its last word arrives after the write.
+
+While ``CTRL.enable`` is 0, data cells that name this node are buffered and
+passed on as usual. No peer is synchronised while the block is disabled, so
+the first check of `Reorder and delivery`_ drops them and counts them in
+``RX_RESTART_DROP``. End-to-end control cells that reach a disabled adapter
+are discarded without a count, and their credit is returned.
+
 Note that a false lock on payload is possible, because one word in 256 passes
 the header check. The false cell then fails its CRC, and its space is settled
 only through ``LINK_SYNC``, never from the failed header's class or length.
@@ -590,7 +600,9 @@ at reset and when ``link_up_i`` rises. Initialising a link ("clearing" it)
 sets the transmit counts ``sent[c]`` and limits ``limit[c]`` to 0 and the
 receive counts ``rcvd[c]`` and ``ret[c]`` to 0, so the limit advertised
 equals the allocation. It also discards every received cell of the link that
-has not started onwards and clears the park state.
+has not started onwards and clears the park state. These discards are not
+counted, and neither are the cells that a link in ``INIT`` discards. Header
+and CRC failures are counted in every state.
 
 * In ``INIT`` an end sends ``LINK_INIT`` at once and again every
   ``LINK_INIT_TIMEOUT`` cycles, each time with a new initialisation number in
@@ -1147,7 +1159,10 @@ bits not listed read 0 and ignore writes.
 
 Configuration fields take effect at once, unless a row says otherwise.
 Software changes ``NODE_ID``, ``LINK_ALLOC`` and the pools only while
-``CTRL.enable`` is 0.
+``CTRL.enable`` is 0. Every link follows a ``LINK_ALLOC`` write in the next
+cycle, whether it is down, in ``INIT`` or ``UP``. Its receive limit becomes
+``LINK_ALLOC[c] + ret[c]`` (see `Link credit`_), and a link that is ``UP``
+advertises the new limit in its next ``LINK_CREDIT``.
 
 .. list-table::
    :header-rows: 1
@@ -1558,7 +1573,9 @@ both.
 Software rules
 --------------
 
-The block relies on software for these rules, and does not check them.
+The block relies on software for these rules, and does not check them. A
+write that breaks a rule is stored and read back like any other, and the
+traffic that uses the value may then behave in any way.
 
 * The ceilings add up to no more than ``IBUF_SLOTS``, and each admission
   threshold is below its ceiling.

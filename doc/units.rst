@@ -147,7 +147,9 @@ cells of one link always use the same stream.
 End-to-end control cells leave lrx one at a time: GRANT to icred and
 VOQ_STATE to egrant, each on a valid/ready pair with ``peer`` set to the
 sending node. lrx drops cells whose destination is not this node's
-``node_id``.
+``node_id``. While the block is disabled it also drops end-to-end control
+cells, but it still forwards data cells, and rob drops those because no peer
+is synchronised.
 
 Egress grant and reorder buffer
 -------------------------------

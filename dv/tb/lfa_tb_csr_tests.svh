@@ -73,8 +73,8 @@ function void build_csr_map();
   add_csr('h090, ACC_RW, -1, 'h2020_2020);
   add_csr('h094, ACC_RW, 'hF_FFFF, 256);
   add_csr('h098, ACC_RW, 'hF_FFFF, 1024);
-  add_csr('h0A0, ACC_W1C, 'hF, 0);
-  add_csr('h0A4, ACC_RW, 'hF, 0);
+  add_csr('h0A0, ACC_W1C, 'h1F, 0);
+  add_csr('h0A4, ACC_RW, 'h1F, 0);
   add_csr('h0B0, ACC_RW, 'h1, 0);
   add_csr('h0B4, ACC_RW, 'hF, 2);
   add_csr('h0B8, ACC_RW, 'hFF, 128);
@@ -314,9 +314,6 @@ task automatic check_access_types(int port);
       if (peers && step < 2) continue;
       if (peers) written = step == 2 ? 'hA5A5_A5A5 : -1;
 
-      // LINK_ALLOC only within its software rule, at least 17 granules a class and 128 in all
-      if (entry.addr == REG_LINK_ALLOC && step != 0) continue;
-      if (entry.addr == REG_LINK_ALLOC) written = 'h1F1E_1211;
       env.apb[port].write(entry.addr, written, 1'b0, 1'($urandom_range(1)));
       env.apb[port].read(entry.addr, value, 1'b0, 1'($urandom_range(1)));
       if (value != csr_stored(entry, written))
@@ -344,7 +341,14 @@ task automatic check_access_types(int port);
           ));
   end
 
-  // Byte strobes on the 24-bit EGRESS_WEIGHT and the 20-bit UNPARK_WAIT
+  // Byte strobes on LINK_ALLOC, the 24-bit EGRESS_WEIGHT and the 20-bit UNPARK_WAIT. LINK_ALLOC
+  // takes values outside its software rule here, which is allowed on a disabled adapter.
+  env.apb[port].write(REG_LINK_ALLOC, 0);
+  env.apb[port].write(REG_LINK_ALLOC, 'h1122_3344, 1'b0, 1'b1, 4'b0101);
+  env.apb[port].expect_read(REG_LINK_ALLOC, 'h0022_0044, -1, 1'b0, 1'b1);
+  env.apb[port].write(REG_LINK_ALLOC, 'h5566_7788, 1'b0, 1'b1, 4'b1000);
+  env.apb[port].expect_read(REG_LINK_ALLOC, 'h5522_0044, -1, 1'b0, 1'b1);
+  env.apb[port].write(REG_LINK_ALLOC, 'h2020_2020, 1'b0, 1'b1);
   env.apb[port].write(REG_EGRESS_WEIGHT, 0);
   env.apb[port].write(REG_EGRESS_WEIGHT, 'h1122_3344, 1'b0, 1'b1, 4'b0101);
   env.apb[port].expect_read(REG_EGRESS_WEIGHT, 'h0022_0044, -1, 1'b0, 1'b1);
@@ -371,7 +375,7 @@ task automatic check_access_types(int port);
         env.apb[port].expect_read(entry.addr, shadow[index], -1, 1'b0, 1'b1);
       end
       ACC_W1C: begin
-        env.apb[port].write(entry.addr, 'hF, 1'b0, 1'($urandom_range(1)));
+        env.apb[port].write(entry.addr, entry.mask, 1'b0, 1'($urandom_range(1)));
         env.apb[port].expect_read(entry.addr, 0, -1, 1'b0, 1'b1);
       end
       ACC_COUNTER: begin

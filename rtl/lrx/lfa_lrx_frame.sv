@@ -164,13 +164,15 @@ module lfa_lrx_frame
   assign dest_ok = hdr_data.dst[NODE_W-1:0] == node_id_i;
   assign ready_now = link_ready_i && !link_clear_i;
 
+  // Data cells for us go on to rob also while the block is disabled. No peer
+  // is synchronised then, so rob drops them and counts RX_RESTART_DROP.
   always_comb begin
     if (is_init) begin
       hdr_disp = DISP_INIT;
     end else if (is_data || is_e2e) begin
       if (!ready_now) begin
         hdr_disp = DISP_SILENT;
-      end else if (!enable_i || !dest_ok) begin
+      end else if (!dest_ok || (!enable_i && is_e2e)) begin
         hdr_disp = DISP_RETURN;
       end else if (!fits) begin
         hdr_disp = DISP_OVERRUN;
@@ -423,6 +425,22 @@ module lfa_lrx_frame
   assign crc_fail_o = end_q && !crc_pass;
   assign link_init_o = msg_valid_o && (ctype_q == CT_LINK_INIT);
 
+  // Allocation of the class at the buffering decision. LINK_ALLOC may move
+  // while a disabled adapter still receives, so the commit is checked against
+  // the value that admitted the cell.
+`ifndef SYNTHESIS
+  logic [7:0] admit_alloc_q;
+
+  always_ff @(posedge clk_i) begin
+    if (word_valid_q && !abandon_q && state_q == FR_HDR1 && hdr_good) begin
+      admit_alloc_q <= alloc_i[hdr_class];
+    end
+  end
+
+  `LFA_ASSERT(a_class_within_alloc,
+              !push_o || (10'(occupancy_i[class_q]) + 10'(cost_q) <= 10'(admit_alloc_q)), clk_i,
+              rst_ni)
+`endif
   `LFA_ASSERT(a_hdr_check_matches_pkg, hdr_check_ok(hdr) == hdr_ok(hdr), clk_i, rst_ni)
   `LFA_ASSERT(a_crc_matches_pkg, crc_chain == crc32_upd64(
               (state_q == FR_BODY) ? crc_q : prev_crc_q, word_q), clk_i, rst_ni)

@@ -340,14 +340,13 @@ module lfa_lrx_link
   `LFA_ASSERT(a_commit_not_in_sync_shadow, !(account && (shortfall_q != '0)), clk_i, rst_ni)
   `LFA_ASSERT(a_pop_has_head, !pop_i || head_valid_o, clk_i, rst_ni)
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class_check
-    `LFA_ASSERT(a_class_within_alloc, occ_q[cls] <= 9'(alloc_i[cls]), clk_i, rst_ni)
     `LFA_ASSERT(
         a_occupancy_balance,
         (received_q[cls] - returned_q[cls] - LCNT_W'(return_add_q[cls])) == LCNT_W'(occ_q[cls]),
         clk_i, rst_ni)
-    `LFA_ASSERT_NEXT(a_limit_is_alloc_plus_returned, 1'b1,
-                     rx_limit_q[cls] == LCNT_W'(alloc_i[cls]) + $past(returned_q[cls]), clk_i,
-                     rst_ni)
+    // The limit follows LINK_ALLOC one cycle late, also when software moves it
+    `LFA_ASSERT_NEXT(a_limit_is_alloc_plus_returned, 1'b1, rx_limit_q[cls] == $past(
+                     LCNT_W'(alloc_i[cls]) + returned_q[cls]), clk_i, rst_ni)
   end
 
 endmodule

@@ -155,10 +155,11 @@ Each line names the issue and its reason.
   the unpark on cells waiting in credit fires only when no link takes any
   cell. Two saturated links bring back a third after about 37,000 cycles at
   the recommended settings.
-- `csr_map` fails on both builds: the lrx assertion
-  `a_limit_is_alloc_plus_returned` fires after `LINK_ALLOC` is written while
-  the adapter is disabled and every link is down. Whether the design or the
-  test's register values break the rule is not settled yet.
+- lrx discards a cell that names another node without counting it, where
+  the interface specification counts it in `HDR_FAIL`. Counting it made
+  `reset_ports` fail, because the reference model does not yet allow for the
+  control cells that name a node before its `NODE_ID` is written after a
+  reset, so the count waits for the model.
 - A flow whose last data cell and the VOQ_STATE sent when its queue emptied
   are both lost gives its destination no evidence of the missing cell until
   the source sends again in that flow. This holds for class 3, and for
