@@ -631,8 +631,8 @@ The park controller then aims at a target number of active links ``T`` from
 a long running average of link words, with separate park and unpark
 thresholds, and never below ``MIN_LINKS`` (at least two). All surplus links
 are asked to park in the same cycle, so their drains run in parallel. Every
-link is unparked at once when cells in credit have waited for link capacity
-for ``UNPARK_WAIT`` cycles.
+link is unparked when cells in credit keep waiting for link capacity, which
+a backlog score measures without waiting for the average to rise.
 
 The load sample of a cycle is the larger of the number of links that moved a
 word out (``link_tx_valid_o`` and ``link_tx_ready_i``) and the number that
@@ -658,15 +658,38 @@ are registered, one edge after ``A``. The controller also counts how many
 cycles ``cell_wait`` (a cell in credit waiting for link capacity, see the
 unit connections) has kept its value, from 1 in the first cycle of a new
 value up to ``UNPARK_WAIT``, and this count and the registered ``cell_wait``
-are updated at every edge. ``T`` resets to ``NUM_LINKS`` and at every edge
-takes the first of these that applies, using the values before the edge:
+are updated at every edge.
 
-1. ``NUM_LINKS`` while ``PARK_CTRL.auto`` is 0, or when ``cell_wait`` has
-   been high for ``UNPARK_WAIT`` cycles;
+The backlog score ``B`` (reset 0) rises and falls with the cells that wait.
+With ``L = 4 x UNPARK_WAIT``, at every edge ``B``
+
+* grows by one when ``cell_wait`` is high and ``B`` is at most ``L``,
+* falls by one when no cell in credit is offered to ltx (``cell_offer`` low)
+  and ``B`` is above 0,
+* and holds otherwise.
+
+A cycle in which a link takes a cell (``cell_offer`` high, ``cell_wait``
+low) therefore leaves ``B`` where it is, and ``B`` stops at ``L + 1``.
+``T`` resets to ``NUM_LINKS`` and at every edge takes the first of these that
+applies, using the values before the edge:
+
+1. ``NUM_LINKS`` while ``PARK_CTRL.auto`` is 0, when ``cell_wait`` has been
+   high for ``UNPARK_WAIT`` cycles, or when ``B`` is above ``L``;
 2. ``n_up`` when ``T`` is below it;
-3. ``n_down`` when ``T`` is above it and ``cell_wait`` has been low for
-   ``UNPARK_WAIT`` cycles;
+3. ``n_down`` when ``T`` is above it, ``cell_wait`` has been low for
+   ``UNPARK_WAIT`` cycles and ``B`` is 0;
 4. ``T`` unchanged.
+
+The limit ``L`` has to lie above the score of the longest burst at low load.
+With ``UNPARK_WAIT`` at 2,048, ``L`` is 8,192, while two links take 4,096
+cycles to carry one 64 KB packet and its cells wait in about 3,900 of them.
+Two links kept busy with full cells wait in 32 of every 34 cycles, so ``B``
+passes ``L`` about 8,700 cycles after the cells start to wait. The test
+``park_backlog_unpark`` (``make test-top``) offers 75% of host rate to two
+links and expects a third link back within 10,000 cycles of the first host
+beat. After a backlog unpark, ``B`` has to run down to 0 before ``T`` can
+fall again, which keeps the links up while the average catches up with the
+load.
 
 Links that are down count as parked. The available links have ``link_up_i``
 set and their ``PARK_MASK`` bit clear, and the ``T`` lowest-numbered
@@ -775,7 +798,7 @@ these values before it sets ``PARK_CTRL.auto``:
      - 2,048
      - a 64 KB packet takes 2,048 cycles at line rate, so the surplus links
        park within about 4,300 cycles even when the load starts with the
-       largest packet
+       largest packet. The backlog limit ``L`` is then 8,192.
    * - ``PARK_CTRL``
      - 1
      - parking is off after reset
@@ -785,11 +808,10 @@ line rate each direction moves about 4.25 link words per cycle, so ``A``
 settles near 1,090, and from there it takes about 60,000 cycles to come down
 to 256. The 20 us are therefore met only when the load before was light or
 short. Note also that ``A`` counts link words, and two links move at most
-two words per cycle, so ``A`` cannot pass 512 while only two links are active. With the
-values above, two fully loaded links bring back a third only after about
-37,000 cycles of saturation. The ``cell_wait`` rule does not shorten this,
-because ``cell_wait`` is low in every cycle in which a link takes a cell, so
-it stays high for ``UNPARK_WAIT`` cycles only when no link takes any cell.
+two words per cycle, so ``A`` cannot pass 512 while only two links are
+active. With the values above the average alone would bring back a third
+link only after about 37,000 cycles of saturation, and it is the backlog
+score that brings every link back after about 8,700.
 
 End-to-end credit
 -----------------

@@ -89,6 +89,10 @@ opens only when it can change.
    * - ``cell_wait`` run counter
      - 21
      - ``cell_wait`` changes or the count is below ``UNPARK_WAIT``
+   * - backlog score
+     - 23
+     - a cell waits below the limit, or the score is above 0 and no cell is
+       offered
 
 Every gate is also open during reset, so that the flops behind it are reset
 in simulation even when ``rst_ni`` never falls. The 24 bits of the park

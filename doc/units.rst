@@ -206,6 +206,9 @@ Power control and links
    * - ``cell_wait``
      - a data cell in credit waits for link capacity (icred offers a cell
        and ltx does not take it).
+   * - ``cell_offer``
+     - icred offers a data cell in credit to ltx, taken or not. With
+       ``cell_wait`` it drives the backlog score of the park controller.
    * - ``evt`` (``ltx_evt_t``)
      - per-link pulses: park finished, unpark finished, park cell sent again.
 

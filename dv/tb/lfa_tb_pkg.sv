@@ -155,7 +155,10 @@ package lfa_tb_pkg;
     int switch_init_timeout = 512;
     int switch_init_start = 0;
     int switch_jitter = 0;
-    int switch_commit_words = 36;
+    // A switch link picks its next cell while the last word of the one it sends goes out, so a
+    // class-3 cell waits only for the cell in transmission. Fabrics with per-cell jitter commit a
+    // full cell ahead instead, so that the jitter does not leave their links idle.
+    int switch_commit_words = 2;
     int link_valid_spread = 0;
     int link_stall_permille = 0;
     int link_stall_max = 0;

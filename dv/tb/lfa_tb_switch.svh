@@ -394,8 +394,9 @@ class lfa_switch;
   endfunction
 
   // Spray: the head cell of the highest class that can go is committed to the usable link with the
-  // least backlog that has credit for it. Each committed cell gets its own extra latency, and a link
-  // sends its cells in order, so cells of one flow overtake each other across links.
+  // least backlog that has credit for it, once fewer than switch_commit_words words wait on that
+  // link. Each committed cell gets its own extra latency, and a link sends its cells in order, so
+  // cells of one flow overtake each other across links.
   function void dispatch(int port, longint cycle);
     // A held cell rejoins the front of its queue when its hold ends, behind nothing
     for (int index = held_cells.size() - 1; index >= 0; index--)

@@ -149,6 +149,7 @@ class lfa_test;
   function void rough_fabric();
     all_links();
     env.knobs.switch_jitter = 48;
+    env.knobs.switch_commit_words = 36;
     env.knobs.link_valid_pct = 95;
     env.knobs.link_valid_spread = 30;
     env.knobs.link_stall_permille = 3;
@@ -1233,6 +1234,7 @@ class lfa_test;
         longint words_at_ack;
         all_links();
         env.knobs.switch_jitter = 16;
+        env.knobs.switch_commit_words = 36;
         env.start();
         for (int count = 0; count < 400; count++) begin
           env.send(0, 3, pick_length(100, 700));
@@ -1490,6 +1492,77 @@ class lfa_test;
         end
         if (worst > zero_load)
           $fatal(1, "%s: a command alone took %0d cycles, target %0d", name, worst, zero_load);
+      end
+
+      "park_backlog_unpark": begin
+        // Automatic parking takes both adapters down to two links at the low-load settings of the
+        // interface specification. Node 0 then sends more than two links carry, so cells in credit
+        // wait for the links and the backlog score must bring the other links back long before the
+        // load average would (about 37,000 cycles).
+        int bound = 10_000;
+        int status;
+        int active;
+        int unparks;
+        longint load_start;
+        longint third_at = 0;
+        longint sent_bytes = 0;
+
+        env.extra_addr = '{
+            REG_MIN_LINKS,
+            REG_PARK_LOAD,
+            REG_UNPARK_LOAD,
+            REG_LOAD_SHIFT,
+            REG_UNPARK_WAIT
+        };
+        env.extra_data = '{2, 128, 192, 15, 2048};
+        all_links();
+        env.start();
+        for (int port = 0; port < PORTS; port++) env.apb[port].write(REG_PARK_CTRL, 1);
+        load_start = env.cycle;
+        do begin
+          @(negedge env.apb_vif[0].clk);
+          active = 0;
+          for (int link = 0; link < NUM_LINKS; link++)
+          active += env.fabric.link_is_up[0][link] && !env.fabric.parked[0][link];
+          if (env.cycle - load_start > 10_000)
+            $fatal(
+                1, "%s: %0d links still active 10,000 cycles after parking started", name, active
+            );
+        end while (active > 2);
+        wait_cycles(500);
+        $display("%s: two links active %0d cycles after parking started", name,
+                 env.cycle - load_start);
+
+        // 75% of host rate, half as much again as two links carry, for about 17,000 cycles in 16 KB
+        // packets of classes 0 to 2. The backlog then stays under the admission thresholds.
+        env.knobs.in_valid_pct = 75;
+        while (sent_bytes < 416 * 1024) begin
+          env.send(0, int'(sent_bytes / (16 * 1024)) % 3, 16 * 1024);
+          sent_bytes += 16 * 1024;
+        end
+        wait (env.ingress[0].beats_accepted > 0);
+        load_start = env.ingress[0].first_beat_cycle;
+        while (third_at == 0) begin
+          @(negedge env.apb_vif[0].clk);
+          active = 0;
+          for (int link = 0; link < NUM_LINKS; link++)
+          active += env.fabric.link_is_up[0][link] && !env.fabric.parked[0][link];
+          if (active > 2) third_at = env.cycle - load_start;
+          else if (env.cycle - load_start > 4 * bound)
+            $fatal(1, "%s: no third link within %0d cycles of saturation", name, 4 * bound);
+        end
+        env.apb[0].read(RegParkStatus, status);
+        $display("%s: a third link came back %0d cycles after the load started, target %0d, T %0d",
+                 name, third_at, bound, status[27:24]);
+        if (env.ingress[0].idle())
+          $fatal(1, "%s: the host had sent everything before a third link came back", name);
+        if (third_at > bound)
+          $fatal(
+              1, "%s: a third link came back after %0d cycles, target %0d", name, third_at, bound
+          );
+        env.wait_drained();
+        read_counter(0, CntParkDone + 1, unparks);
+        if (unparks == 0) $fatal(1, "%s: UNPARK_DONE did not count the unpark", name);
       end
 
       default: run_extra();

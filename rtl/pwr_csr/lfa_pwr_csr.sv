@@ -41,6 +41,7 @@ module lfa_pwr_csr
     input  logic        [ NUM_LINKS-1:0] link_tx_word_i,
     input  logic        [ NUM_LINKS-1:0] link_rx_word_i,
     input  logic                         cell_wait_i,
+    input  logic                         cell_offer_i,
     input  logic        [ NUM_LINKS-1:0] link_parked_i,
     input  logic        [ NUM_LINKS-1:0] link_usable_i,
     input  ltx_evt_t                     ltx_evt_i,
@@ -520,6 +521,7 @@ module lfa_pwr_csr
       .links_up_i   (links_up),
       .links_down_i (links_down),
       .cell_wait_i  (cell_wait_i),
+      .cell_offer_i (cell_offer_i),
       .link_up_i    (link_up_i),
       .target_o     (target),
       .park_req_o   (park_req_o)

@@ -2,7 +2,12 @@
 // every link beyond the T lowest-numbered available ones, all in the same
 // cycle so that their drains run in parallel. T rises to the unpark count at
 // once, falls to the park count only after cell_wait has been quiet for the
-// unpark wait, and jumps to every link when cell_wait has been high that long.
+// unpark wait, and jumps to every link when cells in credit keep waiting.
+//
+// The backlog score counts up in cycles with a cell waiting and down in
+// cycles with no cell offered, so the cycle in which a link takes a cell does
+// not restart it. Its limit of four unpark waits lies above the longest wait
+// that one 64 KB packet causes on two links.
 
 `include "lfa_assert.svh"
 
@@ -17,12 +22,17 @@ module lfa_pwr_park
     input  link_cnt_t                 links_up_i,
     input  link_cnt_t                 links_down_i,
     input  logic                      cell_wait_i,
+    input  logic                      cell_offer_i,
     input  logic      [NUM_LINKS-1:0] link_up_i,
     output link_cnt_t                 target_o,
     output logic      [NUM_LINKS-1:0] park_req_o
 );
 
   localparam link_cnt_t ALL_LINKS = link_cnt_t'(NUM_LINKS);
+  localparam int unsigned SCORE_SHIFT = 2;
+  localparam int unsigned SCORE_W = TIMER_W + SCORE_SHIFT + 1;
+
+  typedef logic [SCORE_W-1:0] score_t;
 
   logic                      wait_q;
   timer_t                    run_d;
@@ -32,6 +42,12 @@ module lfa_pwr_park
   logic                      run_clk;
   logic                      wait_long;
   logic                      calm_long;
+  score_t                    score_limit;
+  score_t                    score_d;
+  score_t                    score_q;
+  logic                      score_en;
+  logic                      score_clk;
+  logic                      backlog_long;
   link_cnt_t                 target_d;
   link_cnt_t                 target_q;
   logic      [NUM_LINKS-1:0] available;
@@ -65,14 +81,46 @@ module lfa_pwr_park
   assign wait_long = wait_q && run_done;
   assign calm_long = !wait_q && run_done;
 
+  // Backlog score, held at one above its limit
+  assign score_limit = score_t'(unpark_wait_i) << SCORE_SHIFT;
+  assign backlog_long = score_q > score_limit;
+
+  always_comb begin
+    score_d = score_q;
+    if (cell_wait_i) begin
+      if (!backlog_long) begin
+        score_d = score_q + 1'b1;
+      end
+    end else if (!cell_offer_i && score_q != '0) begin
+      score_d = score_q - 1'b1;
+    end
+  end
+
+  assign score_en = (score_d != score_q) || !rst_ni;
+
+  lfa_clk_gate u_score_gate (
+      .clk_i    (clk_i),
+      .en_i     (score_en),
+      .test_en_i(1'b0),
+      .gclk_o   (score_clk)
+  );
+
+  always_ff @(posedge score_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      score_q <= '0;
+    end else begin
+      score_q <= score_d;
+    end
+  end
+
   // Target link count
   always_comb begin
     target_d = target_q;
-    if (!auto_park_i || wait_long) begin
+    if (!auto_park_i || wait_long || backlog_long) begin
       target_d = ALL_LINKS;
     end else if (target_q < links_up_i) begin
       target_d = links_up_i;
-    end else if (target_q > links_down_i && calm_long) begin
+    end else if (target_q > links_down_i && calm_long && score_q == '0) begin
       target_d = links_down_i;
     end
   end
@@ -115,6 +163,10 @@ module lfa_pwr_park
   `LFA_ASSERT(auto_keeps_minimum, park_mask_i == '0 && $countones(link_up_i)
                                   >= MIN_LINKS_FLOOR |-> $countones(kept) >= MIN_LINKS_FLOOR,
               clk_i, rst_ni)
+  `LFA_ASSERT(score_bound, score_d <= score_q || score_d <= score_limit + 1'b1, clk_i, rst_ni)
+  `LFA_ASSERT(wait_implies_offer, !cell_wait_i || cell_offer_i, clk_i, rst_ni)
+  `LFA_COVER(unpark_on_backlog, backlog_long && !wait_long && auto_park_i && target_q != ALL_LINKS,
+             clk_i, rst_ni)
   `LFA_COVER(all_surplus_at_once, $countones(park_req_q & ~$past(park_req_q)) > 1, clk_i, rst_ni)
 
 endmodule

@@ -403,6 +403,7 @@ module lfa_top
       .link_tx_word_i(link_tx_valid_o & link_tx_ready_i),
       .link_rx_word_i(link_rx_valid_i & link_rx_ready_o),
       .cell_wait_i   (cell_wait),
+      .cell_offer_i  (tx_cell_valid),
       .link_parked_i (link_parked),
       .link_usable_i (link_usable),
       .ltx_evt_i     (ltx_evt),

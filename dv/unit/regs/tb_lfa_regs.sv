@@ -54,6 +54,7 @@ module tb_lfa_regs;
   logic [NL-1:0] tx_word;
   logic [NL-1:0] rx_word;
   logic cell_wait;
+  logic cell_offer;
   logic [NL-1:0] link_parked;
   logic [NL-1:0] link_usable;
   logic [NL-1:0] park_req;
@@ -85,6 +86,7 @@ module tb_lfa_regs;
       .link_tx_word_i(tx_word),
       .link_rx_word_i(rx_word),
       .cell_wait_i   (cell_wait),
+      .cell_offer_i  (cell_offer),
       .link_parked_i (link_parked),
       .link_usable_i (link_usable),
       .ltx_evt_i     (ltx_evt),
@@ -204,6 +206,7 @@ module tb_lfa_regs;
   int m_down;
   bit m_wait;
   int m_run;
+  int m_score;
   int m_target;
   logic [NL-1:0] m_park_req;
   bit model_on;
@@ -225,6 +228,7 @@ module tb_lfa_regs;
     m_down = NL;
     m_wait = 0;
     m_run = 0;
+    m_score = 0;
     m_target = NL;
     m_park_req = '0;
   endfunction
@@ -237,11 +241,13 @@ module tb_lfa_regs;
     int up_d;
     int down_d;
     int run_d;
+    int score_d;
     int target_d;
     int rank;
     logic [NL-1:0] available;
     logic [NL-1:0] park_d;
     bit run_done;
+    bit backlog_long;
 
     sample_d = ($countones(tx_word) > $countones(rx_word)) ? $countones(tx_word) :
         $countones(rx_word);
@@ -254,10 +260,16 @@ module tb_lfa_regs;
     if (cell_wait != m_wait) run_d = 1;
     else run_d = run_done ? m_run : m_run + 1;
 
+    // Backlog score: up while a cell waits, down while none is offered, held past 4 x UNPARK_WAIT
+    backlog_long = m_score > 4 * s_wait;
+    score_d = m_score;
+    if (cell_wait) score_d = backlog_long ? m_score : m_score + 1;
+    else if (!cell_offer && m_score > 0) score_d = m_score - 1;
+
     target_d = m_target;
-    if (!s_auto || (m_wait && run_done)) target_d = NL;
+    if (!s_auto || (m_wait && run_done) || backlog_long) target_d = NL;
     else if (m_target < m_up) target_d = m_up;
-    else if (m_target > m_down && !m_wait && run_done) target_d = m_down;
+    else if (m_target > m_down && !m_wait && run_done && m_score == 0) target_d = m_down;
 
     available = link_up & ~NL'(s_mask);
     rank = 0;
@@ -274,6 +286,7 @@ module tb_lfa_regs;
     m_down = down_d;
     m_wait = cell_wait;
     m_run = run_d;
+    m_score = score_d;
     m_target = target_d;
     m_park_req = park_d;
   endfunction
@@ -325,6 +338,7 @@ module tb_lfa_regs;
     tx_word = '0;
     rx_word = '0;
     cell_wait = 1'b0;
+    cell_offer = 1'b0;
     link_parked = '0;
     link_usable = '0;
   endtask
@@ -786,11 +800,29 @@ module tb_lfa_regs;
 
     // cell_wait held for the unpark wait brings every link back
     cell_wait  = 1'b1;
+    cell_offer = 1'b1;
     repeat (25) @(negedge clk);
     if (park_req != '0) fail($sformatf("held cell_wait did not unpark: %b", park_req));
-    cell_wait = 1'b0;
+    cell_wait  = 1'b0;
+    cell_offer = 1'b0;
     repeat (40) @(negedge clk);
     if (park_req != ~NL'(3)) fail($sformatf("links not parked again: %b", park_req));
+
+    // A backlog that a link takes from every eighth cycle unparks after 4 x 20 waiting cycles
+    cell_offer = 1'b1;
+    for (int cycle = 0; cycle < 104; cycle++) begin
+      cell_wait = cycle % 8 != 7;
+      @(negedge clk);
+      if (cycle < 88 && park_req == '0) fail($sformatf("backlog unparked after %0d cycles", cycle));
+    end
+    if (park_req != '0) fail($sformatf("backlog did not unpark: %b", park_req));
+    cell_wait  = 1'b0;
+    cell_offer = 1'b0;
+    repeat (75) @(negedge clk);
+    if (park_req != '0)
+      fail($sformatf("links parked before the backlog score ran out: %b", park_req));
+    repeat (15) @(negedge clk);
+    if (park_req != ~NL'(3)) fail($sformatf("links not parked after the backlog: %b", park_req));
     wr(REG_PARK_CTRL, 0);
     repeat (3) @(negedge clk);
     if (park_req != '0) fail($sformatf("manual mode keeps a park request: %b", park_req));
@@ -838,6 +870,7 @@ module tb_lfa_regs;
           run_left  = $urandom_range(80, 1);
         end
         run_left--;
+        cell_offer = cell_wait || $urandom_range(99) < density;
         if (down_left > 0) begin
           down_left--;
           if (down_left == 0) link_up = '1;
