@@ -113,8 +113,9 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 123 cycles after the request | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, with the park settings of the interface specification | at most 2 | met, 2 on both adapters from 8 cycles after the load started, no unpark | `make test-long` (`park_low_load`) |
-| the same after 4,000 cycles of full load on every link | at most 2 | met, 2 from 3,472 cycles after the load fell | `make test-long` (`park_after_full_load`) |
-| class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | alone 88 cycles (met), p99 217 cycles against 186 (missed) | `make test-long` (`park_low_load`) |
+| the same after 4,000 cycles of full load on every link | at most 2 | met at seed 114, 2 from 3,502 cycles after the load fell; missed at seed 118, where the longer full-load phase keeps three links for about 9,200 cycles | `make test-long` (`park_after_full_load`) |
+| class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | alone 88 cycles (met), p99 179 cycles at seed 114 (met), 195 to 221 cycles at seeds 116, 117 and 119 (missed) | `make test-long` (`park_low_load`) |
+| a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,675 cycles | `make test-top` (`park_backlog_unpark`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.93% | `make power-idle` |
 | flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,350, of which 45,897 behind 232 clock gates | `make power-idle` |
 | synthesis of the large build on ASAP7 (flat, area mapping) | | 456,118 cells, 197 macros, 46,945 flops, 226,999 um2 of which 170,000 in macros | `make synth` |
@@ -148,13 +149,13 @@ Each line names the issue and its reason.
   period of full load the average needs about 60,000 cycles to allow two
   links, a figure worked out in the interface specification and not run.
 - With two links active at 10% load, the class-3 p99 latency misses its
-  target: 217 cycles against 186 (`park_low_load`, `make test-long`). A
-  command alone meets it (88 cycles). Not analysed further.
-- Links parked by automatic parking come back only through the load
-  average: `cell_wait` is low in every cycle in which a link takes a cell, so
-  the unpark on cells waiting in credit fires only when no link takes any
-  cell. Two saturated links bring back a third after about 37,000 cycles at
-  the recommended settings.
+  target on some seeds: 221 cycles against 186 at seed 119, while seed 114
+  gives 179 (`park_low_load`, `make test-long`). A class-3 cell waits in
+  icred behind a class 0 to 2 cell that icred has already presented to ltx
+  and that waits up to one cell time for one of the two links. A command
+  alone meets the target (88 cycles).
+- A backlog unpark brings every link back, not one more, and the links stay
+  up until the backlog score has run down to 0.
 - `csr_map` fails on both builds: the lrx assertion
   `a_limit_is_alloc_plus_returned` fires after `LINK_ALLOC` is written while
   the adapter is disabled and every link is down. Whether the design or the
