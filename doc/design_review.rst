@@ -137,10 +137,12 @@ means no test shows the case yet.
        20 us.
      - medium
      - Target link count from a long average, all surplus links parked
-       together with parallel drains, unpark on backlog in credit.
-     - park controller decisions against a model of the average, and all
-       surplus links requested in one cycle (``tb_lfa_regs``,
-       ``make test-unit``), ``park_low_load`` and ``park_after_full_load``
+       together with parallel drains, unpark on a backlog score of cells
+       waiting in credit.
+     - park controller decisions against a model of the average and the
+       backlog score, and all surplus links requested in one cycle
+       (``tb_lfa_regs``, ``make test-unit``), ``park_backlog_unpark``
+       (``make test-top``), ``park_low_load`` and ``park_after_full_load``
        (``make test-long``, listed as known issues for the class-3 p99
        latency)
    * - R13
