@@ -96,6 +96,7 @@ typedef struct packet {
   int cls;
   int source_port;
   int optional;  // may be lost or cut short (restart of either end)
+  long clears;   // link clears of its source port before it was admitted
   long number;
   struct packet *next;
 } packet_t;
@@ -246,6 +247,7 @@ typedef struct {
   // Since the last reset: link-up drops, receive framing that a reset cut in mid-cell, the cells
   // and words the receive framer saw, and the park cells each way
   long link_events;
+  long link_clears;
   long rx_cut_links;
   long rx_data_cells;
   long rx_unsure_cells;
@@ -302,6 +304,12 @@ static int ghost[MAX_NODES];
 static int ghost_occupancy[MAX_PORTS][NUM_CLASSES];
 static int admit_thresh[MAX_PORTS][NUM_CLASSES];
 static int ceiling[MAX_PORTS][NUM_CLASSES];
+
+// A clear of one of the source's links discards the cells committed to it uncounted, so a
+// packet admitted before a clear may vanish whole without reaching the fabric
+static int admit_optional(const port_t *self, const packet_t *packet) {
+  return packet->optional || packet->clears != self->link_clears;
+}
 
 static int fail(const char *format, ...) {
   va_list args;
@@ -446,6 +454,7 @@ void m_adapter_reset(int port) {
   self->egress_packets = 0;
   memset(self->answered_epoch, 0, sizeof(self->answered_epoch));
   self->link_events = 0;
+  self->link_clears = 0;
   self->rx_cut_links = 0;
   for (int link = 0; link < MAX_LINKS; link++) self->rx_cut_links += self->link[link].framer[1].words != 0;
   self->rx_data_cells = 0;
@@ -487,6 +496,7 @@ void m_adapter_reset(int port) {
 // The switch restarts its own link logic while link-up stays high
 void m_link_restart(int port, int link) {
   link_t *state = &ports[port].link[link];
+  ports[port].link_clears++;
   memset(state->switch_sent, 0, sizeof(state->switch_sent));
   state->advertised_valid = 0;
   state->switch_state = LINK_INIT_STATE;
@@ -495,6 +505,7 @@ void m_link_restart(int port, int link) {
 void m_link_down(int port, int link) {
   link_t *state = &ports[port].link[link];
   ports[port].link_events++;
+  ports[port].link_clears++;
   memset(state->framer, 0, sizeof(state->framer));
   state->adapter_state = LINK_INIT_STATE;
   state->switch_state = LINK_INIT_STATE;
@@ -568,6 +579,7 @@ int m_ingress_beat(int port, const svBitVecVal *data, int keep, int last, int ti
     packet->status = PKT_QUEUED;
     packet->cls = tid & 3;
     packet->source_port = port;
+    packet->clears = self->link_clears;
     self->predicted[CNT_PKT_IN0 + packet->cls]++;
     packet_append(packet, data, count);
     packet->complete = last;
@@ -840,7 +852,7 @@ static int source_data_cell_ordered(int port, const header_t *header, const uint
       if (search->status == PKT_QUEUED) {
         search->status = PKT_DROPPED;
         self->inferred_admit_drop++;
-        self->inferred_optional += search->optional;
+        self->inferred_optional += admit_optional(self, search);
         self->predicted[CNT_PKT_IN0 + search->cls]--;
       }
     }
@@ -1787,7 +1799,7 @@ int m_final(int port) {
         if (packet->status == PKT_QUEUED && packet->complete) {
           packet->status = PKT_DROPPED;
           self->inferred_admit_drop++;
-          self->inferred_optional += packet->optional;
+          self->inferred_optional += admit_optional(self, packet);
           self->predicted[CNT_PKT_IN0 + packet->cls]--;
         } else if (packet->status != PKT_DROPPED && loss_stale && packet->status != PKT_QUEUED) {
           int dest_port = port_of_node(node);

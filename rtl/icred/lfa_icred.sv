@@ -660,7 +660,7 @@ module lfa_icred
         evt_o.pkt_out[cls]  <= cell_valid_o && cell_ready_i && (cell_o.cls == class_t'(cls)) &&
             cell_o.last;
       end
-      evt_o.restart_drop  <= cm_drop && peer_en_q[cm_node];
+      evt_o.restart_drop  <= cm_drop;
       evt_o.credit_return <= ret_push;
       evt_o.restart_sent  <= restart_sent;
     end
