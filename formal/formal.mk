@@ -10,15 +10,17 @@ FORMAL_JOBS ?= 2
 FORMAL_SIM_CYCLES ?= 6000
 FORMAL_SIM_SEEDS ?= 1 2 3
 
-# sby file:task, one proof, bounded check or cover run each
+# sby file:task, one proof, bounded check or cover run each, the longest first
 FORMAL_TASKS := \
   lfa_rob:core \
-  lfa_rob:reach \
   lfa_egrant:bound \
+  lfa_rob:reach \
   lfa_egrant:core \
   lfa_egrant:reach \
-  lfa_egrant:space \
   lfa_egrant:pool \
+  lfa_rob:gates \
+  lfa_egrant:gates \
+  lfa_egrant:space \
   lfa_rob:local \
   lfa_rob:egress
 
@@ -36,23 +38,19 @@ FORMAL_SIM_SRC := \
   formal/lfa_egrant_props.sv \
   formal/lfa_rob_out_props.sv \
   formal/lfa_gate_props.sv \
+  formal/lfa_gate_stable_props.sv \
+  formal/lfa_gate_helper_props.sv \
   formal/lfa_rob_bind.sv \
   formal/lfa_egrant_bind.sv \
   formal/lfa_formal_tb.sv
 
 .PHONY: formal formal-one formal-sim
 
-# The proofs replace each clock gate by a wire, which is sound only while every gate of
-# rob and egrant has a bound lfa_gate_props checker, so a gate without one fails here.
+# The proofs replace each clock gate by a wire, which is sound only while every gate of rob and
+# egrant has a hold check that its gates task proved, so the gate check runs after the tasks.
 # Only a PASS status counts, so FAIL, ERROR, UNKNOWN, TIMEOUT and a task that never ran all fail.
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@gates=$$(cat rtl/rob/*.sv rtl/egrant/*.sv | grep -c '^ *lfa_clk_gate\b'); \
-	checks=$$(cat formal/lfa_rob_bind.sv formal/lfa_egrant_bind.sv | grep -c 'lfa_gate_props'); \
-	if [ "$$gates" -ne "$$checks" ]; then \
-	  echo "formal: $$gates clock gates in rob and egrant, $$checks gate checkers bound"; \
-	  echo "formal: FAILED"; exit 1; \
-	fi
 	@printf '%s\n' $(FORMAL_TASKS) | xargs -P $(FORMAL_JOBS) -I{} \
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-one FORMAL_RUN={}; \
 	fail=0; \
@@ -62,6 +60,7 @@ formal:
 	  echo "formal: $$run $${status:-MISSING}"; \
 	  case "$$status" in PASS*) ;; *) fail=1 ;; esac; \
 	done; \
+	python3 formal/lfa_gate_check.py $(FORMAL_DIR) || fail=1; \
 	if [ $$fail -ne 0 ]; then echo "formal: FAILED"; exit 1; fi; \
 	echo "formal: PASSED"
 

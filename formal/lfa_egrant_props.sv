@@ -49,38 +49,15 @@ module lfa_egrant_props
 );
 
   localparam int unsigned COUNT_W = PCHUNK_CNT_W + 1;
+  localparam int unsigned TOP_BOUND = 2 * NUM_NODES + 2;
+  localparam int unsigned WAIT_W = $clog2(PICK_BOUND + 1);
+  localparam int unsigned TOP_WAIT_W = $clog2(TOP_BOUND + 1);
   localparam class_t TOP = class_t'(NUM_CLASSES - 1);
 
   typedef logic [COUNT_W-1:0] count_t;
 
-  logic live_q;
-  cfg_t cfg_q;
-
-  always_ff @(posedge clk_i) begin
-    cfg_q <= cfg_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-`ifdef FORMAL
-  // One reset at the start of every trace
-  logic boot_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    boot_q <= 1'b1;
-  end
-
-  m_boot_reset :
-  assume property (@(posedge clk_i) boot_q || !rst_ni);
-  m_boot_run :
-  assume property (@(posedge clk_i) !boot_q || rst_ni);
-`endif
+  `LFA_CHECKER_LIVE
+  `LFA_CHECKER_CFG_STATIC
 
   // ---------------------------------------------------------------------------
   // Shadow state
@@ -103,8 +80,8 @@ module lfa_egrant_props
   node_t flush_node_q;
   logic [2:0][NUM_CLASSES-1:0] own_valid_hist_q;
   node_t [2:0][NUM_CLASSES-1:0] own_node_hist_q;
-  logic [NUM_CTX-1:0][7:0] wait_q;
-  logic [NUM_NODES-1:0][7:0] top_wait_q;
+  logic [NUM_CTX-1:0][WAIT_W-1:0] wait_q;
+  logic [NUM_NODES-1:0][TOP_WAIT_W-1:0] top_wait_q;
 
   ctx_t grant_ctx;
   ctx_t alloc_ctx;
@@ -238,7 +215,7 @@ module lfa_egrant_props
             || (commit_valid_q && commit_ctx_q == ctx_t'(i))) begin
           wait_q[i] <= '0;
         end else if (wait_q[i] != '1 && !free_valid_i) begin
-          wait_q[i] <= wait_q[i] + 8'd1;
+          wait_q[i] <= wait_q[i] + WAIT_W'(1);
         end
       end
       for (int n = 0; n < NUM_NODES; n++) begin
@@ -247,7 +224,7 @@ module lfa_egrant_props
             ))) begin
           top_wait_q[n] <= '0;
         end else if (top_wait_q[n] != '1 && !free_valid_i) begin
-          top_wait_q[n] <= top_wait_q[n] + 8'd1;
+          top_wait_q[n] <= top_wait_q[n] + TOP_WAIT_W'(1);
         end
       end
     end
@@ -257,25 +234,35 @@ module lfa_egrant_props
   // Neighbour contracts
   // ---------------------------------------------------------------------------
 
-  // Registers are static and within the software rules for pools
-  `LFA_ASSUME(m_cfg_static, !live_q || cfg_i == cfg_q)
+  // Registers follow the software rules for pools. One phase of the egrant unit testbench sets
+  // every pool to the whole buffer.
+`ifndef LFA_TB_EGRANT_UNIT
   `LFA_ASSUME(
       m_cfg_pools,
       32'(cfg_i.class_pool[0]) + 32'(cfg_i.class_pool[1]) + 32'(cfg_i.class_pool[2]) + 32'(cfg_i.class_pool[3]) + 32'(standing_total) <= ROB_CHUNKS)
+`endif
   `LFA_ASSUME(
       m_cfg_reserve,
       cfg_i.owner_reserve <= cfg_i.class_pool[0] && cfg_i.owner_reserve <= cfg_i.class_pool[1] && cfg_i.owner_reserve <= cfg_i.class_pool[2])
 
-  // lrx: VOQ_STATE held until taken
+  // lrx: VOQ_STATE held until taken, with edges near the grant edge. The egrant unit testbench
+  // also sends edges anywhere in the sequence space, to check that a late or stray VOQ_STATE
+  // never lowers an edge.
   `LFA_ASSUME(m_vs_hold, !(vs_valid_q && !vs_ready_q) || (vs_valid_i && vs_i == vs_q))
+`ifndef LFA_TB_EGRANT_UNIT
   `LFA_ASSUME(m_vs_demand, !vs_valid_i || (!seq_lt(vs_i.demand, vs_i.sent
               ) && vs_i.demand - vs_i.sent <= seq_t'(IBUF_SLOTS)))
   `LFA_ASSUME(m_vs_sent, !vs_valid_i || {next_q[voq_of(vs_i.peer, vs_i.cls
               )], 2'b00} - vs_i.sent < seq_t'(WINDOW_CELLS))
+`endif
 
-  // rob: frees only placed chunks, and ends a flush only after freeing the source's chunks
+  // rob: frees only placed chunks, and ends a flush only after freeing the source's chunks. The
+  // rob model of the egrant unit testbench can free outside this rule, so that testbench leaves
+  // the rule out, and with it every check that counts chunks held (LFA_TB_EGRANT_UNIT).
+`ifndef LFA_TB_EGRANT_UNIT
   `LFA_ASSUME(m_free_owned,
               !free_valid_i || (owned_q[free_i.pchunk] && owner_q[free_i.pchunk] == free_i.ctx))
+`endif
   `LFA_ASSUME(m_flush_done, !flush_done_i || (flush_pend_q && !flush_valid_o && !flush_chunks_left))
 
   // ---------------------------------------------------------------------------
@@ -283,6 +270,7 @@ module lfa_egrant_props
   // ---------------------------------------------------------------------------
 
   // reorder space
+`ifndef LFA_TB_EGRANT_UNIT
   `LFA_PROVE(p_eg_alloc_free_chunk, !alloc_valid_o || !owned_q[alloc_o.pchunk])
   `LFA_PROVE(p_eg_outstanding, outstanding_q <= count_t'(ROB_CHUNKS))
 
@@ -294,6 +282,7 @@ module lfa_egrant_props
       p_eg_space_total,
       32'(outstanding_q) + 32'(u_pool.count_q) + 32'(alloc_valid_o) + 32'(free_valid_q) == ROB_CHUNKS)
   `LFA_PROVE(p_eg_space_owned, 32'($countones(owned_q)) == 32'(outstanding_q))
+`endif
   `LFA_PROVE(p_eg_space_take, !commit_valid_q || u_pool.count_q != '0)
   `LFA_PROVE(p_eg_space_one, !u_pool.one_q || 32'(u_pool.count_q) >= 1)
   `LFA_PROVE(p_eg_space_two, !u_pool.two_q || 32'(u_pool.count_q) >= 2)
@@ -343,12 +332,15 @@ module lfa_egrant_props
     ) == class_t'(c));
     assign pool = 32'(cfg_i.class_pool[c]);
 
+`ifndef LFA_TB_EGRANT_UNIT
     `LFA_PROVE(p_eg_pool_count, 32'(class_held_q[c]) == 32'(class_held[c]) + ahead)
+`endif
     `LFA_PROVE(p_eg_pool_one, !class_one_q[c] || 32'(class_held_q[c]) + 1 <= pool)
     `LFA_PROVE(p_eg_pool_two, !class_two_q[c] || 32'(class_held_q[c]) + 2 <= pool)
     `LFA_PROVE(p_eg_pool_take,
                !(commit_valid_q && commit_class == class_t'(c)) || 32'(class_held_q[c]) + 1 <= pool)
   end
+`ifndef LFA_TB_EGRANT_UNIT
   for (genvar i = 0; i < NUM_CTX; i++) begin : g_held
     int unsigned chunks;
 
@@ -361,6 +353,7 @@ module lfa_egrant_props
 
     `LFA_PROVE(p_eg_pool_held, 32'(held_q[i]) == chunks)
   end
+`endif
 
   // events that the BMC depth must reach
   `LFA_REACH(c_eg_grant, grant_valid_o && grant_ready_i && !grant_o.restart && !grant_o.restart_ack)
@@ -380,6 +373,7 @@ module lfa_egrant_props
       grant_o.grant_edge, edge_q[grant_ctx]))
 
   // a grant needs demand beyond the edge or standing credit
+`ifndef LFA_TB_EGRANT_UNIT
   `LFA_PROVE(p_eg_grant_reason, !alloc_valid_o || seq_lt({alloc_o.chunk_no, 2'b00},
                                                          demand_q[alloc_ctx]
              ) || (alloc_class == TOP && held_q[alloc_ctx] < count_t'(cfg_i.standing_credit)))
@@ -396,13 +390,14 @@ module lfa_egrant_props
                    count_t'(cfg_i.class_pool[c]))
   end
   `LFA_PROVE(p_eg_top_pool, top_extra <= count_t'(cfg_i.class_pool[TOP]))
+`endif
 
   // progress of a hungry context that has a chunk, tokens and pool room
   for (genvar i = 0; i < NUM_CTX; i++) begin : g_wait
-    `LFA_PROVE(p_eg_pick_bound, wait_q[i] < 8'(PICK_BOUND))
+    `LFA_PROVE(p_eg_pick_bound, wait_q[i] < WAIT_W'(PICK_BOUND))
   end
   for (genvar n = 0; n < NUM_NODES; n++) begin : g_top_wait
-    `LFA_PROVE(p_eg_top_pick_bound, top_wait_q[n] < 8'(2 * NUM_NODES + 2))
+    `LFA_PROVE(p_eg_top_pick_bound, top_wait_q[n] < TOP_WAIT_W'(TOP_BOUND))
   end
 
 endmodule

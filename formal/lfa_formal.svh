@@ -24,4 +24,41 @@
   name: cover property (@(posedge clk_i) disable iff (!rst_ni || !live_q) (expr));
 `endif
 
+// Live flag of a checker, set from the first cycle after reset. A proof trace has exactly one
+// reset, in its first cycle.
+`ifdef FORMAL
+`define LFA_CHECKER_LIVE \
+  logic live_q; \
+  logic boot_q = 1'b0; \
+  always_ff @(posedge clk_i or negedge rst_ni) begin \
+    if (!rst_ni) live_q <= 1'b0; \
+    else live_q <= 1'b1; \
+  end \
+  always_ff @(posedge clk_i) begin \
+    boot_q <= 1'b1; \
+  end \
+  m_boot_reset: assume property (@(posedge clk_i) boot_q || !rst_ni); \
+  m_boot_run: assume property (@(posedge clk_i) !boot_q || rst_ni);
+`else
+`define LFA_CHECKER_LIVE \
+  logic live_q; \
+  always_ff @(posedge clk_i or negedge rst_ni) begin \
+    if (!rst_ni) live_q <= 1'b0; \
+    else live_q <= 1'b1; \
+  end
+`endif
+
+// Registers are static in a proof. The testbenches rewrite them between phases, as software
+// does, and every property is checked across those writes.
+`ifdef FORMAL
+`define LFA_CHECKER_CFG_STATIC \
+  cfg_t cfg_q; \
+  always_ff @(posedge clk_i) begin \
+    cfg_q <= cfg_i; \
+  end \
+  `LFA_ASSUME(m_cfg_static, !live_q || cfg_i == cfg_q)
+`else
+`define LFA_CHECKER_CFG_STATIC
+`endif
+
 `endif

@@ -1,4 +1,4 @@
-// Gate check: the flops behind a clock gate keep their value while it is off
+// Gate check: the flops behind a clock gate would load their own value while it is off
 
 `include "lfa_formal.svh"
 

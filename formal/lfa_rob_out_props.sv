@@ -13,15 +13,7 @@ module lfa_rob_out_props (
 
   localparam int unsigned FIFO_DEPTH = 4;
 
-  logic live_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
+  `LFA_CHECKER_LIVE
 
   // The beat in flight from the cell memory always has a FIFO entry waiting for it,
   // and the write pointer runs exactly the count ahead of the read pointer, so the

@@ -62,39 +62,16 @@ module lfa_rob_props
     input logic                                          fr_valid,
     input pchunk_t                                       fr_pchunk,
     input logic                                          fl_reset,
-    input ctx_t                                          fl_ctx
+    input ctx_t                                          fl_ctx,
+    input logic                                          fl_drop_cell,
+    input cam_t                                          fl_chunk,
+    input logic         [               1:0]             fl_index
 );
 
   localparam int unsigned BEAT_CNT_W = BEAT_IDX_W + 1;
 
-  logic live_q;
-  cfg_t cfg_q;
-
-  always_ff @(posedge clk_i) begin
-    cfg_q <= cfg_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-`ifdef FORMAL
-  // One reset at the start of every trace
-  logic boot_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    boot_q <= 1'b1;
-  end
-
-  m_boot_reset :
-  assume property (@(posedge clk_i) boot_q || !rst_ni);
-  m_boot_run :
-  assume property (@(posedge clk_i) !boot_q || rst_ni);
-`endif
+  `LFA_CHECKER_LIVE
+  `LFA_CHECKER_CFG_STATIC
 
   // ---------------------------------------------------------------------------
   // Shadow state
@@ -140,19 +117,20 @@ module lfa_rob_props
 
   // A context waits while its next cell is settled, egress is ready, it may use its class
   // and no class-3 context is ready ahead of it
+  int unsigned top_ready;
+
   always_comb begin
+    top_ready = 0;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      top_ready += 32'(ready_q[voq_of(node_t'(n), 2'd3)]);
+    end
     for (int c = 0; c < NUM_CTX; c++) begin
       class_t cls;
       node_t  node;
       logic   top_ahead;
       cls = voq_class(ctx_t'(c));
       node = voq_node(ctx_t'(c));
-      top_ahead = 1'b0;
-      for (int n = 0; n < NUM_NODES; n++) begin
-        if (ready_q[voq_of(node_t'(n), 2'd3)] && voq_of(node_t'(n), 2'd3) != ctx_t'(c)) begin
-          top_ahead = 1'b1;
-        end
-      end
+      top_ahead = top_ready > 32'(cls == 2'd3 && ready_q[c]);
       wait_on[c] = ready_q[c] && m_axis_tready_i && !top_ahead
           && (!own_valid[cls] || own_node[cls] == node);
     end
@@ -219,12 +197,18 @@ module lfa_rob_props
       if (b_step && b_state == SLOT_ARRIVED) begin
         pending_q[b_slot] <= 1'b0;
       end
+      if (fl_drop_cell) begin
+        pending_q[{fl_chunk.pchunk, fl_index}] <= 1'b0;
+      end
 
       if (b_step) begin
         commits_q[b_ctx] <= commits_q[b_ctx] + seq_t'(1);
       end
+      // a restart flush starts the context again from zero, which only the testbenches reach
       if (fl_reset) begin
         commits_q[fl_ctx] <= '0;
+        grant_q[fl_ctx]   <= '0;
+        sent_q[fl_ctx]    <= '0;
       end
       drop_prev_q <= h_valid && !h_accept;
 
@@ -253,7 +237,6 @@ module lfa_rob_props
   // Neighbour contracts
   // ---------------------------------------------------------------------------
 
-  `LFA_ASSUME(m_cfg_static, !live_q || cfg_i == cfg_q)
 
   // The proof leaves out the restart path, which the harness still drives
 `ifdef FORMAL
@@ -320,7 +303,13 @@ module lfa_rob_props
   `LFA_PROVE(
       p_rob_settle_counted,
       !(b_step && b_state == SLOT_ARRIVED) || (b_push && b_entry.op == OUT_DATA) || evt_d.orphan_drop)
-  `LFA_PROVE(p_rob_free_settled, !fr_valid || pending_q[{fr_pchunk, 2'd0}+:SLOTS_PER_CHUNK] == '0)
+  // A flush drops the last cell of a chunk in the cycle that frees it
+  logic [SLOTS_PER_CHUNK-1:0] flush_dropping;
+
+  assign flush_dropping = fl_drop_cell ? SLOTS_PER_CHUNK'(1) << fl_index : '0;
+
+  `LFA_PROVE(p_rob_free_settled,
+             !fr_valid || (pending_q[{fr_pchunk, 2'd0}+:SLOTS_PER_CHUNK] & ~flush_dropping) == '0)
   `LFA_PROVE(
       p_rob_drop_counted,
       !drop_prev_q || (evt_o.restart_drop || evt_o.epoch_drop || evt_o.out_of_window || evt_o.no_chunk || evt_o.late_drop || evt_o.duplicate))

@@ -11,7 +11,8 @@ TIMEFORMAT='%U %S %R'
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
-  cp -r "$LFA_ROOT"/rtl "$LFA_ROOT"/dv "$LFA_ROOT"/sw "$LFA_ROOT"/scripts/lfa_build.sh "$1"/
+  cp -r "$LFA_ROOT"/rtl "$LFA_ROOT"/dv "$LFA_ROOT"/sw "$LFA_ROOT"/formal "$LFA_ROOT"/scripts/lfa_build.sh \
+    "$1"/
 }
 
 # build_tree DIR unit|top NAME BUILD, for a unit testbench or a top-level build
@@ -30,6 +31,8 @@ build_tree() {
     cflags="-I../sw"
     [ "$build" = small ] && cflags="$cflags -DLFA_SMALL"
     sources="$(cd "$dir" && ls dv/unit/"$name"/*.sv && ls dv/unit/"$name"/*.c 2> /dev/null)"
+    # A file list next to the testbench adds the formal checkers it binds
+    sources="$sources $(cd "$dir" && ls dv/unit/"$name"/*.f 2> /dev/null | sed 's/^/-f /')"
     sources="$sources --top-module tb_lfa_$name"
     opt=-O2
   else
