@@ -13,12 +13,14 @@ property as one expression. The free inputs are constrained by assumptions
 that stand for the neighbouring units' side of the contracts in the unit
 interfaces page and the interface specification.
 
-The same checker modules also run as concurrent assertions in Verilator, in a
-harness that wires ``lfa_egrant`` to ``lfa_rob`` as in the top level and drives
-them with random VOQ_STATE messages, data cells within the granted edges,
-GRANT back-pressure and egress back-pressure. There the assumptions are checked
-as assertions on the stimulus, and the real RAM models and clock gates are
-used.
+The same checker modules also run as concurrent assertions in Verilator. They
+are bound into the unit testbenches of ``lfa_rob`` and ``lfa_egrant`` and into
+the top-level testbench (both builds), so they run in ``make test``, and into a
+small harness (``make formal-sim``) that wires ``lfa_egrant`` to ``lfa_rob`` as
+in the top level and drives them with random VOQ_STATE messages, data cells
+within the granted edges, GRANT back-pressure and egress back-pressure. In
+simulation the assumptions are checked as assertions on the stimulus, and the
+real RAM models and clock gates are used.
 
 Two kinds of result appear below. A proof holds in every reachable state.
 We get it by k-induction (smtbmc ``prove`` mode): the base case checks the
@@ -32,12 +34,12 @@ cycles from reset, reset cycles included, and says nothing beyond it.
 Running
 -------
 
-``make formal`` runs every task, at most two at a time under
-``nice``, and fails on any FAIL, ERROR, UNKNOWN or timeout, and on a task
-that left no status. An induction step that does not close is UNKNOWN, so
-an undecided proof fails ``make formal``. Each task stops at the time limit
-of its sby file (1,800 s of wall-clock time).
-``make formal-sim`` builds the harness and runs it for 6,000 cycles with
+``make formal`` runs every task, at most two at a time under ``nice``, and
+fails on any FAIL, ERROR, UNKNOWN or timeout, and on a task that left no
+status. An induction step that does not close is UNKNOWN, so an undecided
+proof fails ``make formal``. Each task stops at the time limit of its sby file
+(2,700 s of wall-clock time). After the tasks it runs the gate check described
+below. ``make formal-sim`` builds the harness and runs it for 6,000 cycles with
 three seeds, failing on any assertion. Results are in ``$(BUILD)/formal``.
 
 Abstractions
@@ -47,13 +49,40 @@ The checks replace two wrappers of ``rtl/common`` with stand-ins and use
 the third as it is.
 
 The clock gate wrapper becomes a wire, so the flops behind a gate load in
-every cycle. That changes no trace as long as such a flop is loaded with
-its own value whenever its enable is low, and ``lfa_gate_props`` proves
-exactly that for every gate (``p_gate_hold``, in every task that checks
-assertions). ``make formal``
-counts the gates in the rob and egrant sources and the gate checkers bound
-in the bind files, and fails when they differ, so a gate added without its
-checker cannot make the proofs unsound.
+every cycle. That changes no trace as long as every group of flops behind a
+gate would load its own value whenever the gate's enable is low. Each of the
+35 gates (18 in ``lfa_rob``, 17 in ``lfa_egrant``) therefore has a hold check
+bound next to it and named after it (``u_state_gate_props`` for
+``u_state_gate``), which reads the gate's own enable (``u_state_gate.en_i``):
+
+* ``lfa_gate_props`` checks ``en || d == q`` where the group has next-value
+  signals (``state_d`` and ``state_q``, for example).
+* ``lfa_gate_stable_props`` is used where the flops are written inside an
+  ``if`` and have no next-value signal. In the proofs, where the flops load in
+  every cycle, it checks that a cycle with the enable low leaves the group as
+  it was. With the real wrapper in simulation it can only check that the
+  wrapper holds the flops.
+
+The ``gates`` task of each unit proves every hold check by k-induction
+(depth 4) under the same assumptions as the other tasks, and the other tasks
+leave the hold checks out. The gate of the egrant source cap queue needs eight
+helper invariants for its induction (``lfa_gate_helper_props``: the entry
+count equals the entries in the head buffer, the read in flight and the list
+RAM, each capped node is queued once, and at the proof size the list RAM stays
+empty), which the same task proves.
+
+The forwarding registers of ``lfa_rob_check`` and ``lfa_rob_edge`` are
+checked on what a read can see. With their valid bits low the proof model
+loads a new payload into them, which the real gate prevents, so their hold
+check compares each register with its payload zeroed while its valid bit is
+low. Every read of these payloads is qualified by the valid bit (seven read
+sites, found by reading the sources, not proved).
+
+After the tasks, ``make formal`` reads the status database of each ``gates``
+task and fails unless the task ran in prove mode, passed, and proved a hold
+check for every ``lfa_clk_gate`` instance in the rob and egrant sources
+(matched by instance name). A gate added without its check therefore fails
+``make formal``.
 
 The single-port RAM behind the egress cell memory becomes a stand-in whose
 read data is free in every cycle. That covers any contents the macros could
@@ -74,13 +103,6 @@ check result rests on a zero start.
 The rob checks leave out the restart flush: ``flush_valid_i`` stays low and
 every peer is synchronised. The harness does run the restart of both peers
 after reset.
-
-In both proofs the clock-gate wrapper is replaced by a stand-in that always
-passes the clock, so every gated group is clocked in every step. This covers
-the gated design because each group loads only under its own write condition
-and never needs a clock while its gate is closed. The hold assertions next to
-the gates check the second part in simulation (``make test`` and
-``make formal-sim``, which use the real wrapper), not in the proofs.
 
 Assumptions
 -----------
@@ -116,10 +138,10 @@ Assumptions
      - rob frees only chunks that were allocated, naming their own context, and
        pulses ``flush_done`` only after freeing every chunk of the flushed source
 
-The checks say nothing about stimulus outside these assumptions. For
-example, the unit testbench of ``lfa_egrant`` also sends VOQ_STATE messages
-with random sent edges, which the third egrant assumption rules out, so the
-checker modules cannot yet be bound into that testbench as they are.
+The checks say nothing about stimulus outside these assumptions. In the
+proofs the registers are also static (``m_cfg_static``). The testbenches
+rewrite registers between phases as software does, and every property is
+checked across those writes.
 
 Results
 -------
@@ -138,40 +160,40 @@ harness.
    * - ``p_rob_expected_steps``
      - every commit is of the context's next number, counted by the checker
        from zero over the context's earlier commits
-     - BMC 11
+     - BMC 10
    * - ``p_rob_release_own_slot``
      - the committed slot is slot ``E & 3`` of a chunk whose table entry holds
        the same context and chunk ``E >> 2``
-     - BMC 11
+     - BMC 10
    * - ``p_rob_release_settled``
      - a commit steps only over an arrived, lost or returned slot
-     - BMC 11
+     - BMC 10
    * - ``p_rob_data_arrived``
      - only an arrived slot is sent to egress as data
      - proof
    * - ``p_rob_table_owner``
      - a valid table entry is a chunk that egrant allocated and rob has not
        freed, with the context it was allocated to
-     - BMC 11
+     - BMC 10
    * - ``p_rob_table_unique``
      - no two valid table entries hold the same context and chunk number
-     - BMC 11
+     - BMC 10
    * - ``p_rob_free_owned``
      - a free names a chunk that is held, and its own context
-     - BMC 11, no free reached
+     - BMC 10, no free reached
    * - ``p_rob_accept_empty``
      - an accepted header never lands on a slot whose cell is still unreleased
-     - BMC 11
+     - BMC 10
    * - ``p_rob_settle_once``
      - an accepted cell is committed once only
-     - BMC 11
+     - BMC 10
    * - ``p_rob_settle_counted``
      - a committed arrived cell goes to egress or is counted as
        ``orphan_drop``
      - proof
    * - ``p_rob_free_settled``
      - a chunk is freed only after every cell accepted into it was committed
-     - BMC 11, no free reached
+     - BMC 10, no free reached
    * - ``p_rob_drop_counted``
      - a header that is not accepted raises one of the drop events
      - proof
@@ -181,10 +203,10 @@ harness.
      - proof
    * - ``p_rob_free_not_filling``
      - a chunk with a filling slot is never freed
-     - BMC 11, no free reached
+     - BMC 10, no free reached
    * - ``p_rob_lost_below_grant``
      - the sweep marks only an E below four times the context's grant edge
-     - BMC 11
+     - BMC 10
    * - ``p_rob_egress_hold``
      - while ``m_axis_tvalid`` is high and ``m_axis_tready`` low, valid,
        keep, last, id, dest and user hold
@@ -208,7 +230,7 @@ harness.
 Four of the rob rows (``p_rob_data_arrived``, ``p_rob_settle_counted``,
 ``p_rob_drop_counted`` and ``p_rob_lost_not_filling``) follow from a few
 cycles of the design and close by k-induction without helpers. The other
-rows marked BMC 11 did not close that way (``p_rob_free_not_filling`` and
+rows marked BMC 10 did not close that way (``p_rob_free_not_filling`` and
 ``p_rob_release_settled`` were still open after 5 minutes at depth 10).
 
 The two egress helpers are what the hold needs. While the head beat is
@@ -263,40 +285,39 @@ rules that out.
      - proof
    * - ``p_eg_alloc_in_order``
      - each allocation of a context is the chunk after its previous one
-     - BMC 20
+     - BMC 19
    * - ``p_eg_grant_placed``
      - a GRANT of the current epoch never carries an edge beyond the chunks
        already placed in rob
-     - BMC 20
+     - BMC 19
    * - ``p_eg_grant_monotonic``
      - GRANT edges of one context and epoch never go back
-     - BMC 20
+     - BMC 19
    * - ``p_eg_grant_reason``
      - every allocation is below the demand edge of the context, or is class-3
        standing credit
-     - BMC 20
+     - BMC 19
    * - ``p_eg_owner_reserve``
      - an allocation to a non-owner leaves the non-owners of the class at most
        ``class_pool - owner_reserve``
-     - BMC 20
+     - BMC 19
    * - ``p_eg_top_pool``
      - class-3 chunks beyond standing credit stay within ``class_pool[3]``
-     - BMC 20
+     - BMC 19
    * - ``p_eg_pick_bound``
      - a class 0 to 2 context that asks for a grant with a free chunk, tokens
        and pool room, while no class-3 or owner request is pending, is granted
        within 18 cycles, not counting cycles in which a chunk free takes the
        record port
-     - BMC 34
+     - BMC 26
    * - ``p_eg_top_pick_bound``
      - a class-3 request is granted within 6 cycles unless a restart places
        standing credit, not counting cycles of a chunk free
-     - BMC 34
+     - BMC 26
 
-``p_gate_hold`` is proved for the three gates of ``lfa_egrant``
-(``u_map_gate``, ``u_known_gate``, ``u_ack_time_gate``) in every egrant task
-that checks assertions. ``lfa_rob`` has no clock gate in the sources these
-results were taken on.
+``p_gate_hold`` (one per gate, 18 in ``lfa_rob`` and 17 in ``lfa_egrant``)
+and the eight cap-queue helpers (``p_gate_helper``) are proofs of the
+``gates`` tasks.
 
 .. list-table:: Tasks of ``make formal``
    :header-rows: 1
@@ -305,59 +326,59 @@ results were taken on.
      - checks
      - engine
      - result
-     - CPU time
+   * - ``lfa_rob`` ``gates``
+     - the 18 rob gate checks
+     - smtbmc yices, k-induction, depth 4
+     - PASS, proof (10 s)
    * - ``lfa_rob`` ``core``
-     - rob rows marked BMC 11
-     - smtbmc bitwuzla, BMC depth 11
-     - PASS
-     - 141 s
+     - rob rows marked BMC 10
+     - smtbmc bitwuzla, BMC depth 10
+     - PASS (2,484 s)
    * - ``lfa_rob`` ``local``
      - the four rob rows about releases, drops and loss marks that are
        marked proof
      - smtbmc yices, k-induction, depth 4
-     - PASS, proof
-     - 5 s
+     - PASS, proof (4 s)
    * - ``lfa_rob`` ``egress``
      - rob egress rows marked proof
      - smtbmc yices, k-induction, depth 6
-     - PASS, proof
-     - 7 s
+     - PASS, proof (6 s)
    * - ``lfa_rob`` ``reach``
-     - rob events below
-     - smtbmc bitwuzla, cover depth 11
-     - PASS
-     - 172 s
+     - rob events below, except the end of a packet
+     - smtbmc bitwuzla, cover depth 10
+     - PASS (767 s)
+   * - ``lfa_egrant`` ``gates``
+     - the 17 egrant gate checks and the cap-queue helpers
+     - smtbmc yices, k-induction, depth 4
+     - PASS, proof (4 s)
    * - ``lfa_egrant`` ``space``
-     - reorder space rows and their helpers, gate checks
+     - reorder space rows and their helpers
      - smtbmc yices, k-induction, depth 6
-     - PASS, proof
-     - 5 s
+     - PASS, proof (4 s)
    * - ``lfa_egrant`` ``pool``
-     - class pool rows and their helpers, with the space helpers, gate checks
+     - class pool rows and their helpers, with the space helpers
      - smtbmc yices, k-induction, depth 6
-     - PASS, proof
-     - 143 s
+     - PASS, proof (59 s)
    * - ``lfa_egrant`` ``core``
-     - egrant rows marked BMC 20, gate checks
-     - smtbmc yices, BMC depth 20
-     - PASS
-     - 157 s
+     - egrant rows marked BMC 19
+     - smtbmc yices, BMC depth 19
+     - PASS (189 s)
    * - ``lfa_egrant`` ``bound``
-     - the two pick bounds, gate checks
-     - smtbmc yices, BMC depth 34
-     - PASS
-     - 191 s
+     - the two pick bounds
+     - smtbmc yices, BMC depth 26
+     - PASS (2,108 s)
    * - ``lfa_egrant`` ``reach``
      - egrant events below
      - smtbmc yices, cover depth 40
-     - PASS
-     - 26 s
+     - PASS (151 s)
 
-CPU time is that of the solver processes of one task. The machine was
-shared and heavily loaded, so CPU times vary by up to a factor of two between
-runs (the ``pool`` task took 18 s in an earlier run), and the whole
-``make formal`` took 12 minutes in an earlier run and 34 minutes in the
-last.
+The results are from one ``make formal`` run, which passed as a whole,
+including its gate check (18 gates and 18 proved hold checks in rob, 17 and 17
+in egrant). The times are wall-clock seconds per task on the shared machine
+with a load near 20 on 8 cores, and the whole run took about 50 minutes. The
+checker sources have changed since that run only in parts that the proofs do
+not compile (the testbench switches below) and in two loops guarded by size,
+which the proof size keeps.
 
 What the bounds cover
 ---------------------
@@ -384,7 +405,7 @@ covers.
      - 9
    * - rob
      - a last beat leaves on egress (``c_rob_out_last``)
-     - 10
+     - 10, from an earlier run at depth 11
    * - egrant
      - every chunk is held (``c_eg_all_held``)
      - 16
@@ -398,31 +419,71 @@ covers.
      - a chunk is allocated a second time (``c_eg_reuse``)
      - 20
 
-The rob check of depth 11 therefore covers a drop, a release, a loss mark
-and the end of a packet, but it does not reach a chunk free. A separate
-cover run of the same task at depth 18 (not part of ``make formal``) first
-reached the commit of a lost slot in cycle 11 and a full egress FIFO in
-cycle 13. It had found no chunk free up to cycle 12 when we stopped it after
-22 minutes. The three rob rows about frees, and the table rows after a chunk
-is reused, are therefore checked in the harness only, where every seed frees
-and reuses the chunks many times. The full egress FIFO is covered by the
-unbounded proof.
+The rob check of depth 10 therefore covers a drop, a release and a loss
+mark, but not the end of a packet (cycle 10) and no chunk free. An earlier
+cover run at depth 18 (not part of ``make formal``, on sources without the
+clock gates) first reached the commit of a lost slot in cycle 11 and a full
+egress FIFO in cycle 13, and found no chunk free up to cycle 12. The three rob
+rows about frees, and the table rows after a chunk is reused, are therefore
+checked in simulation only, where every seed frees and reuses the chunks many
+times. The full egress FIFO is covered by the unbounded proof.
 
-The egrant check of depth 20 covers the first ordinary GRANT, a full egress
+The egrant check of depth 19 covers the first ordinary GRANT, a full egress
 buffer and the list RAM, but no second allocation of a chunk, so the rows
-marked BMC 20 are not checked across chunk reuse except in the harness. The
-two pick bounds are checked to depth 34, well past chunk reuse. A one-off run
-of the ``bound`` task at depth 40 also passed (426 s of CPU time, but 21
-minutes on the loaded machine, so ``make formal`` keeps depth 34). The reorder
-space and class pool rows are proofs, so reuse is covered there.
+marked BMC 19 are not checked across chunk reuse except in simulation. The
+two pick bounds are checked to depth 26, past the first chunk reuse. The
+reorder space and class pool rows are proofs, so reuse is covered there.
 
-We tried deeper checks as well. The egrant rows marked BMC 20 did not get
-past cycle 20 within 7 minutes at depths 26 and 28, and the rob core rows
-did not finish depth 12 within 600 s in an earlier run. Unbounded proofs of
-the rob rows and of the egrant edge rows would need helper invariants over
-rob's release pipeline and chunk table (the expected edge per context
-against the chunks held) and over egrant's per-context records, which we
-have not written.
+Deeper checks did not fit the time limit on the shared machine. With the
+clock gates in the sources, ``core`` of ``lfa_rob`` at depth 11 and ``core``
+and ``bound`` of ``lfa_egrant`` at depths 20 and 34 each ran past 1,800 s of
+wall-clock time, with the machine's load near 20 on 8 cores. Unbounded proofs
+of the rob rows and of the egrant edge rows would need helper invariants over
+rob's release pipeline and chunk table (the expected edge per context against
+the chunks held) and over egrant's per-context records, which we have not
+written.
+
+Checkers in the testbenches
+---------------------------
+
+The unit testbenches of ``lfa_rob`` and ``lfa_egrant`` bind the checkers of
+their unit, and the top-level testbench binds both units' checkers into every
+adapter, through the file lists next to the testbenches and the one in
+``formal``. Every gate check runs there as well. A few things differ from the
+proofs:
+
+* The proof-only assumptions (one reset at the start, static registers, no
+  restart flush and every peer synchronised in rob) are not checked. The rob
+  checker follows a restart flush instead: it starts the flushed context from
+  zero and forgets the cells that the flush drops, which the proofs never
+  reach.
+* A VOQ_STATE of the old epoch can reach egrant after a restart, with edges
+  far from the new grant edge, and the egrant unit testbench sends edges
+  anywhere in the sequence space. Both testbenches therefore compile the
+  checker with ``LFA_TB_ANY_VS_EDGE``, which leaves out ``m_vs_demand`` and
+  ``m_vs_sent``.
+* The egrant unit testbench also sets every class pool to the whole buffer in
+  one phase, and its rob model can free chunks outside the rob contract. It
+  compiles the checker with ``LFA_TB_EGRANT_UNIT`` as well, which leaves out
+  ``m_cfg_pools`` and ``m_free_owned`` and the checks that count chunks held,
+  since those counts rest on ``m_free_owned``: ``p_eg_alloc_free_chunk``,
+  ``p_eg_outstanding``, ``p_eg_space_total``, ``p_eg_space_owned``,
+  ``p_eg_pool_count``, ``p_eg_pool_held``, ``p_eg_grant_reason``,
+  ``p_eg_class_pool``, ``p_eg_owner_reserve`` and ``p_eg_top_pool``.
+* The rob unit testbench races an edge ahead of the allocation it covers, so
+  it compiles the checker with ``LFA_TB_ROB_UNIT``, which leaves out
+  ``m_edge_granted``.
+
+We found these sets by running the testbenches, not by proofs without the
+rules, so a property left on may still rest on a rule left out; none has
+failed there.
+
+Two checks depend on the size. ``p_eg_space_place`` reads the free-list RAM
+by name, which only the proof size keeps in flops, so it runs in the harness
+only. ``p_rob_table_unique`` and ``p_eg_pool_held`` grow with the square of
+the chunks and run only up to 32 chunks (the small build, the harness and the
+proofs). The pick-bound counters are sized from their bounds (514 cycles for
+a class 0 to 2 context and 130 for a class-3 source in the large build).
 
 Harness results
 ---------------

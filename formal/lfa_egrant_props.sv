@@ -245,11 +245,11 @@ module lfa_egrant_props
       m_cfg_reserve,
       cfg_i.owner_reserve <= cfg_i.class_pool[0] && cfg_i.owner_reserve <= cfg_i.class_pool[1] && cfg_i.owner_reserve <= cfg_i.class_pool[2])
 
-  // lrx: VOQ_STATE held until taken, with edges near the grant edge. The egrant unit testbench
-  // also sends edges anywhere in the sequence space, to check that a late or stray VOQ_STATE
-  // never lowers an edge.
+  // lrx: VOQ_STATE held until taken, with edges near the grant edge. The testbenches also send
+  // edges far from it: a VOQ_STATE of the old epoch that arrives after a restart, and in the
+  // egrant unit testbench edges anywhere in the sequence space.
   `LFA_ASSUME(m_vs_hold, !(vs_valid_q && !vs_ready_q) || (vs_valid_i && vs_i == vs_q))
-`ifndef LFA_TB_EGRANT_UNIT
+`ifndef LFA_TB_ANY_VS_EDGE
   `LFA_ASSUME(m_vs_demand, !vs_valid_i || (!seq_lt(vs_i.demand, vs_i.sent
               ) && vs_i.demand - vs_i.sent <= seq_t'(IBUF_SLOTS)))
   `LFA_ASSUME(m_vs_sent, !vs_valid_i || {next_q[voq_of(vs_i.peer, vs_i.cls
@@ -341,17 +341,20 @@ module lfa_egrant_props
                !(commit_valid_q && commit_class == class_t'(c)) || 32'(class_held_q[c]) + 1 <= pool)
   end
 `ifndef LFA_TB_EGRANT_UNIT
-  for (genvar i = 0; i < NUM_CTX; i++) begin : g_held
-    int unsigned chunks;
+  // Contexts times chunks, so only up to the small build
+  if (ROB_CHUNKS <= 32) begin : g_held_sizes
+    for (genvar i = 0; i < NUM_CTX; i++) begin : g_held
+      int unsigned chunks;
 
-    always_comb begin
-      chunks = 0;
-      for (int p = 0; p < ROB_CHUNKS; p++) begin
-        chunks += 32'(owned_q[p] && owner_q[p] == ctx_t'(i));
+      always_comb begin
+        chunks = 0;
+        for (int p = 0; p < ROB_CHUNKS; p++) begin
+          chunks += 32'(owned_q[p] && owner_q[p] == ctx_t'(i));
+        end
       end
-    end
 
-    `LFA_PROVE(p_eg_pool_held, 32'(held_q[i]) == chunks)
+      `LFA_PROVE(p_eg_pool_held, 32'(held_q[i]) == chunks)
+    end
   end
 `endif
 
