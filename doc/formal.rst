@@ -490,8 +490,9 @@ runners of ``make test-unit`` and ``make test-top`` and ``LFA_JOBS=2``, the
 large-build unit tests took 22 s of CPU time per seed for ``lfa_egrant`` with
 the checkers (28 s without), and four top-level tests (``smoke``, ``single_cell``,
 ``mixed_classes``, ``reset_mid``) took 42 s together on the large build (33 s
-without) and 13 s on the small build (11 s without). The rob unit test took 49 s and 53 s per seed (37 s and 32 s
-without) in a run that still held the pairwise table check.
+without) and 13 s on the small build (11 s without). The large-build rob unit test took 36 s and 32 s for its two
+seeds (37 s and 32 s without), and 49 s and 53 s while the pairwise table
+check still ran at that size.
 
 Harness results
 ---------------
