@@ -109,7 +109,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 47 cycles (150 alone, 197 loaded), 47.6% delivered | `make test-top` (`review_r8_class3_vs_class0`) |
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.4% of line rate | `make test-top` (`case_class3_rate`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.9% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
-| throughput, four large adapters, uniform random destinations, 64 B to 64 KB | at least 97% at ingress and egress | missed, 73.0% at ingress and 77.2% at egress at the weakest adapters | `make perf` (`throughput4_long`) |
+| throughput, four large adapters, uniform random destinations, 64 B to 64 KB | at least 97% at ingress and egress | missed, 71.5% at ingress (node 3) and 72.3% at egress (node 9) at the weakest adapters | `make perf` (`throughput4_long`) |
 | loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 123 cycles after the request | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, with the park settings of the interface specification | at most 2 | met, 2 on both adapters from 8 cycles after the load started, no unpark | `make test-long` (`park_low_load`) |
@@ -134,15 +134,18 @@ Each line names the issue and its reason.
   `dv/known_issues.list`, and the top-level runner reports it as KNOWN
   without failing.
 - Throughput with four large adapters misses the 97% target: the weakest
-  adapters reach 73.0% at ingress and 77.2% at egress over 142,815 cycles
-  (`make perf`, `throughput4_long`). The loss comes from the test traffic
+  adapters reach 71.5% at ingress and 72.3% at egress over 142,815 cycles
+  (`make perf`, `throughput4_long`, with the switch-element model that picks
+  each link's next cell at the cell boundary; 73.0% and 77.2% with the
+  earlier model, which committed a whole cell ahead). The loss comes from the test traffic
   rather than the grant path. Each host sends all packets of one class before
   the next class, so its burst has only that class's ceiling of 335 slots
   (about 84 KB). While two or three hosts send 64 KB packets to the same
   destination, their ceilings fill and the following packets are dropped at
   admission, whatever their destination. Egress delivers what was admitted
-  for it, and in the measured window node 9 is offered only 94.8% of line
-  rate by the hosts, so no design can deliver 97% there.
+  for it, and in the measured window node 9 is offered only 93.3% of line
+  rate by the hosts, so no design can deliver 97% there. This is the second
+  attempt at the figure, and the miss stands.
 - The idle enable figure (3.93%, `make power-idle`) is measured with every
   link unparked and without the switch-element model, so the gating of parked
   links is not part of it.
@@ -190,23 +193,26 @@ Each line names the issue and its reason.
   `cur_drop_q` in lfa_egrant_restart) is waived: the register is read only
   outside the idle state and written on the way out of it, but the eqy proof
   did not finish. M18 is the other waiver (equivalent).
-- The CI time on the shared builds has not been measured on a quiet
-  machine. With warm compiler caches and 4 to 6 jobs, `make test` took 11 min
-  (25 CPU minutes) and `make mutants` 17 min (72 CPU minutes), run side by
-  side on 8 cores.
 - Proofs (`make formal`): the lfa_rob egress hold and four of its release,
-  drop and loss properties, and the lfa_egrant reorder space (no chunk
-  allocated while held, outstanding grants never above the free chunks) and
-  class pools, are unbounded proofs by k-induction. The other lfa_rob
-  properties (release order, chunk table, frees) are bounded checks to depth
-  11, which reaches no chunk free, and the other lfa_egrant properties to
-  depth 20 (pick bounds 34), which reaches no chunk reuse. The rob checks
-  leave out the restart flush. The checkers run in simulation in
-  `make formal-sim` only, not yet in the unit and top-level tests (Formal
-  checks of the reorder buffer and egress grant). `make formal` fails its
-  gate check at present: the clock gates added to lfa_rob and lfa_egrant
-  have no gate checker bound yet, so the proofs, which replace each gate by
-  a wire, are not run.
+  drop and loss properties, the lfa_egrant reorder space and class pools, and
+  the hold of every clock gate in both units are unbounded proofs by
+  k-induction. The other lfa_rob properties (release order, chunk table,
+  frees) are bounded checks to depth 10, which reaches a drop, a release and
+  a loss mark but no packet end and no chunk free, and the other lfa_egrant
+  properties to depth 19 (pick bounds 26). The depths are one to eight lower
+  than before, because the runs at the old depths took over 30 minutes. The
+  rob checks leave out the restart flush. The last full run of `make formal`
+  passed on sources that differ from the present ones only in testbench
+  switches the proofs never define and two size guards.
+- The hold proofs of the two forwarding registers in lfa_rob_check and
+  lfa_rob_edge cover only what a read can see, because the proof model loads
+  their payload while the valid bit is low. That every read checks the valid
+  bit first was found by reading the sources, not proved.
+- The proof checkers run in the rob and egrant unit testbenches and the
+  top-level tests, with the properties whose assumptions a testbench breaks
+  switched off there (listed in `doc/formal.rst`). Two checks that grow with
+  the square of the chunk count run only up to 32 chunks, so not in the large
+  build.
 - lfa_ibuf: a VOQ flush waits while dequeues run in every cycle, and a
   dequeue of a long VOQ reads the link RAM in every cycle.
 - lfa_lrx: a GRANT or VOQ_STATE held at the head of a link's queue (icred or
