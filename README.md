@@ -167,12 +167,23 @@ Each line names the issue and its reason.
   `reset_ports` fail, because the reference model does not yet allow for the
   control cells that name a node before its `NODE_ID` is written after a
   reset, so the count waits for the model.
-- A flow whose last data cell and the VOQ_STATE sent when its queue emptied
-  are both lost gives its destination no evidence of the missing cell until
-  the source sends again in that flow. This holds for class 3, and for
-  classes 0 to 2 whose sequence number stopped on a chunk boundary (no credit
-  return follows). The packet is then not counted and its chunk stays held.
-  The case was found by reasoning and has not been reproduced.
+- A lost last data cell of a flow is found through the resync repeat: a
+  resync lap reports a VOQ once more after its sent edge moved, also when the
+  queue is empty (`lost_last_cell_alone`). When the lost report was itself
+  built at a lap visit, or the repeat is lost as well, no further report
+  follows, so the destination has no evidence of the missing cell until the
+  flow sends again. The packet is then not counted and its chunk stays held
+  (`lost_last_cell`, a known issue). The emptying report can also carry a
+  sent edge one cell short, when it is built while the last cell still waits
+  in the icred output stage; the lap repeat corrects it up to one lap later.
+- `TX_RESTART_DROP` counts the cells that icred discards at dequeue, but not
+  the cells that the ingress buffer flushes from a VOQ when its peer is
+  disabled in `PEER_MASK` (`restart_counters`, a known issue).
+- The end-of-run cell accounting of the reference model is off in
+  `case_reset_first_cycle` and `case_link_reset_alone`. The model decides
+  whether a received cell names the node at its last word, and the receiver
+  decides it at the header, so a cell whose header arrives just before
+  `NODE_ID` is written is counted by the model and not by the design.
 - Hold before placement: 11,798 endpoints at the fast corner (worst
   -51.9 ps) and 488 at the slow corner (worst -2.1 ps) miss hold, all of them
   flop outputs into register-file write pins, timed with ideal clocks. They
