@@ -610,6 +610,9 @@ task automatic run_csr();
       read_while_counting(4);
       env.wait_drained();
       park_one(0, NUM_LINKS - 1);
+      // Idle VOQs return credit about IDLE_TIME after the last delivery, so the counters are
+      // compared once those returns have gone out
+      wait_cycles(env.idle_time + 2 * env.resync_period);
       counter_audit();
 
       // Reset values and access types with every link of node 0 down
