@@ -45,6 +45,8 @@ module lfa_ibuf
     input  logic                                         flush_valid_i,
     input  voq_t                                         flush_voq_i,
     output logic                                         flush_ready_o,
+    output logic                                         flush_done_o,
+    output logic       [ IBUF_CNT_W-1:0]                 flush_count_o,
     // read streams
     input  logic       [ RD_STREAMS-1:0]                 rd_valid_i,
     output logic       [ RD_STREAMS-1:0]                 rd_ready_o,
@@ -284,6 +286,9 @@ module lfa_ibuf
       .walk_take_i     (walk_valid),
       .flushed_slots_o (flushed_slots)
   );
+
+  assign flush_done_o  = flush_done;
+  assign flush_count_o = flush_count;
 
   // Flushed slots join the returns, and their class occupancy already dropped at the flush
   assign free_in_valid = {walk_valid, ret_valid};

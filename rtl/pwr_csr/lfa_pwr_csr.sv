@@ -34,6 +34,8 @@ module lfa_pwr_csr
     input  logic        [ NUM_NODES-1:0] rx_peer_sync_i,
     input  seg_evt_t                     seg_evt_i,
     input  icred_evt_t                   icred_evt_i,
+    input  logic                         flush_done_i,
+    input  logic        [IBUF_CNT_W-1:0] flush_count_i,
     input  lrx_evt_t                     lrx_evt_i,
     input  rob_evt_t                     rob_evt_i,
     input  egrant_evt_t                  egrant_evt_i,
@@ -49,7 +51,8 @@ module lfa_pwr_csr
 );
 
   localparam int unsigned NUM_INTS = 5;
-  localparam int unsigned INC_W = $clog2(NUM_LINKS) + 1;
+  // A VOQ flush adds all its cells to TX_RESTART_DROP in one cycle
+  localparam int unsigned INC_W = IBUF_CNT_W + 1;
   localparam int unsigned CNT_IDX_W = $clog2(NUM_COUNTERS);
   localparam logic [NUM_COUNTERS-1:0] COUNTER_MAPPED = ~(NUM_COUNTERS'(7) << 29);
   localparam logic [3:0] MIN_LINKS_RESET = 4'(MIN_LINKS_FLOOR);
@@ -393,7 +396,7 @@ module lfa_pwr_csr
     int_set = '0;
     int_set[INT_DROP] = |{seg_evt_i.admit_drop, seg_evt_i.ceiling_abort, seg_evt_i.bad_keep,
                           seg_evt_i.short_beat, seg_evt_i.field_change, seg_evt_i.too_long,
-                          seg_evt_i.bad_dest, icred_evt_i.restart_drop, lrx_evt_i.hdr_fail,
+                          seg_evt_i.bad_dest, icred_evt_i.restart_drop, flush_done_i && (flush_count_i != '0), lrx_evt_i.hdr_fail,
                           lrx_evt_i.crc_fail, lrx_evt_i.hunt_word, lrx_evt_i.overrun,
                           rob_evt_i.out_of_window, rob_evt_i.no_chunk, rob_evt_i.duplicate,
                           rob_evt_i.epoch_drop, rob_evt_i.restart_drop, rob_evt_i.late_drop,
@@ -443,7 +446,8 @@ module lfa_pwr_csr
     cnt_inc[CNT_FIELD_CHANGE] = inc_t'(seg_evt_i.field_change);
     cnt_inc[CNT_TOO_LONG] = inc_t'(seg_evt_i.too_long);
     cnt_inc[CNT_BAD_DEST] = inc_t'(seg_evt_i.bad_dest);
-    cnt_inc[CNT_TX_RESTART_DROP] = inc_t'(icred_evt_i.restart_drop);
+    cnt_inc[CNT_TX_RESTART_DROP] = inc_t'(icred_evt_i.restart_drop) +
+        (flush_done_i ? inc_t'(flush_count_i) : '0);
     cnt_inc[CNT_CREDIT_RETURN] = inc_t'(icred_evt_i.credit_return);
     cnt_inc[CNT_RESTART_SENT] = inc_t'(icred_evt_i.restart_sent);
     cnt_inc[CNT_HDR_FAIL] = inc_t'($countones(lrx_evt_i.hdr_fail));

@@ -75,6 +75,8 @@ module lfa_top
   logic flush_valid;
   voq_t flush_voq;
   logic flush_ready;
+  logic flush_done;
+  logic [IBUF_CNT_W-1:0] flush_count;
 
   // icred and ltx
   logic [NUM_CLASSES-1:0] class_ok;
@@ -209,6 +211,8 @@ module lfa_top
       .flush_valid_i  (flush_valid),
       .flush_voq_i    (flush_voq),
       .flush_ready_o  (flush_ready),
+      .flush_done_o   (flush_done),
+      .flush_count_o  (flush_count),
       .rd_valid_i     (rd_valid),
       .rd_ready_o     (rd_ready),
       .rd_slot_i      (rd_slot),
@@ -397,6 +401,8 @@ module lfa_top
       .rx_peer_sync_i(rx_peer_sync),
       .seg_evt_i     (seg_evt),
       .icred_evt_i   (icred_evt),
+      .flush_done_i  (flush_done),
+      .flush_count_i (flush_count),
       .lrx_evt_i     (lrx_evt),
       .rob_evt_i     (rob_evt),
       .egrant_evt_i  (egrant_evt),

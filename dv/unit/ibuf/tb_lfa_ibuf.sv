@@ -137,6 +137,8 @@ module tb_lfa_ibuf;
       .flush_valid_i  (flush_valid),
       .flush_voq_i    (flush_voq),
       .flush_ready_o  (flush_ready),
+      .flush_done_o   (),
+      .flush_count_o  (),
       .rd_valid_i     (rd_valid),
       .rd_ready_o     (rd_ready),
       .rd_slot_i      (rd_slot),

@@ -47,6 +47,8 @@ module tb_lfa_regs;
   logic [NUM_NODES-1:0] rx_sync;
   seg_evt_t seg_evt;
   icred_evt_t icred_evt;
+  logic flush_done;
+  logic [IBUF_CNT_W-1:0] flush_count;
   lrx_evt_t lrx_evt;
   rob_evt_t rob_evt;
   egrant_evt_t egrant_evt;
@@ -80,6 +82,8 @@ module tb_lfa_regs;
       .rx_peer_sync_i(rx_sync),
       .seg_evt_i     (seg_evt),
       .icred_evt_i   (icred_evt),
+      .flush_done_i  (flush_done),
+      .flush_count_i (flush_count),
       .lrx_evt_i     (lrx_evt),
       .rob_evt_i     (rob_evt),
       .egrant_evt_i  (egrant_evt),
@@ -323,6 +327,8 @@ module tb_lfa_regs;
   task automatic clear_events();
     seg_evt = '0;
     icred_evt = '0;
+    flush_done = 1'b0;
+    flush_count = '0;
     lrx_evt = '0;
     rob_evt = '0;
     egrant_evt = '0;
@@ -443,7 +449,13 @@ module tb_lfa_regs;
       4: seg_evt.field_change = 1'b1;
       5: seg_evt.too_long = 1'b1;
       6: seg_evt.bad_dest = 1'b1;
-      7: icred_evt.restart_drop = 1'b1;
+      7: begin
+        // A dequeue drop and a VOQ flush of three cells in the same cycle
+        icred_evt.restart_drop = 1'b1;
+        flush_done = 1'b1;
+        flush_count = IBUF_CNT_W'(3);
+        adds = 4;
+      end
       8: icred_evt.credit_return = 1'b1;
       9: icred_evt.restart_sent = 1'b1;
       10: lrx_evt.hdr_fail = links;
