@@ -221,7 +221,10 @@ Registers and events
 static for the units unless the interface specification says a change takes
 effect at once. Each unit reports one-cycle event pulses in its ``*_evt_t``
 struct; a vector field (one bit per link) may have several bits set in one
-cycle.
+cycle. The one event that carries a count is the VOQ flush of lfa_ibuf:
+``flush_done`` and ``flush_count`` go straight to lfa_pwr_csr, which adds
+the count of flushed cells to ``TX_RESTART_DROP`` in the same cycle as any
+cell that lfa_icred discards at dequeue.
 
 Ingress buffer table pipeline
 -----------------------------

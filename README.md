@@ -176,9 +176,6 @@ Each line names the issue and its reason.
   (`lost_last_cell`, a known issue). The emptying report can also carry a
   sent edge one cell short, when it is built while the last cell still waits
   in the icred output stage; the lap repeat corrects it up to one lap later.
-- `TX_RESTART_DROP` counts the cells that icred discards at dequeue, but not
-  the cells that the ingress buffer flushes from a VOQ when its peer is
-  disabled in `PEER_MASK` (`restart_counters`, a known issue).
 - The end-of-run cell accounting of the reference model is off in
   `case_reset_first_cycle` and `case_link_reset_alone`. The model decides
   whether a received cell names the node at its last word, and the receiver
