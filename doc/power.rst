@@ -396,10 +396,10 @@ The figures below were measured with ``make power-idle``.
      - measured
    * - flop bits with a running clock per idle cycle, large build
      - under 5%
-     - 3.93% (1,860 of 47,350 bits)
+     - 3.92% (1,865 of 47,557 bits)
    * - flop bits behind clock gates
      -
-     - 45,897 behind 232 gates
+     - 46,099 behind 238 gates
 
 The flop bits per unit, how many of them run ungated, and how many see an
 open clock in an average idle cycle, were:
@@ -420,23 +420,23 @@ open clock in an average idle cycle, were:
      - 169
      - 306
    * - ``lfa_rob``
-     - 8,612
-     - 301
-     - 301
+     - 8,613
+     - 302
+     - 302
    * - ``lfa_egrant``
      - 4,279
      - 282
      - 285
    * - ``lfa_icred``
-     - 6,688
-     - 245
-     - 269
+     - 6,709
+     - 249
+     - 273
    * - ``lfa_ibuf``
      - 2,094
      - 109
      - 109
    * - ``lfa_pwr_csr``
-     - 2,363
+     - 2,548
      - 24
      - 56
    * - ``lfa_seg``

@@ -116,8 +116,8 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | the same after 4,000 cycles of full load on every link | at most 2 | met at seed 114, 2 from 3,502 cycles after the load fell; missed at seed 118, where the longer full-load phase keeps three links for about 9,200 cycles | `make test-long` (`park_after_full_load`) |
 | class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | alone 88 cycles (met), p99 179 cycles at seed 114 (met), 195 to 221 cycles at seeds 116, 117 and 119 (missed) | `make test-long` (`park_low_load`) |
 | a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,675 cycles | `make test-top` (`park_backlog_unpark`) |
-| flop bits with a running clock per idle cycle, large build | under 5% | 3.93% | `make power-idle` |
-| flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,350, of which 45,897 behind 232 clock gates | `make power-idle` |
+| flop bits with a running clock per idle cycle, large build | under 5% | 3.92% | `make power-idle` |
+| flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,557, of which 46,099 behind 238 clock gates | `make power-idle` |
 | synthesis of the large build on ASAP7 (flat, area mapping, library clock-gate cells) | | 457,950 cells, 197 macros, 46,844 flop bits, no latch, 227,176 um2 | `make synth` |
 | worst setup slack at 3.0 ns, slow corner (WC) | no negative slack | +41.5 ps, lfa_icred enqueue address to the report register file | `make synth` |
 | worst setup slack at 3.0 ns, fast corner (BC) | no negative slack | +746.4 ps | `make synth` |
@@ -146,7 +146,7 @@ Each line names the issue and its reason.
   for it, and in the measured window node 9 is offered only 93.3% of line
   rate by the hosts, so no design can deliver 97% there. This is the second
   attempt at the figure, and the miss stands.
-- The idle enable figure (3.93%, `make power-idle`) is measured with every
+- The idle enable figure (3.92%, `make power-idle`) is measured with every
   link unparked and without the switch-element model, so the gating of parked
   links is not part of it.
 - Parking meets the link count only with the settings that the interface
