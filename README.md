@@ -181,6 +181,12 @@ Each line names the issue and its reason.
   whether a received cell names the node at its last word, and the receiver
   decides it at the header, so a cell whose header arrives just before
   `NODE_ID` is written is counted by the model and not by the design.
+- The synthesis, timing and power figures (`make synth`) come from the RTL
+  before the last changes to lfa_icred (the resync repeat fields of the
+  report register file), lfa_pwr_csr (the backlog score and the flush count
+  of `TX_RESTART_DROP`) and lfa_lrx (the allocation check). A flat run takes
+  about 40 minutes of synthesis and 30 minutes of simulation and OpenSTA, and
+  it was not repeated on the present RTL.
 - Hold before placement: 11,798 endpoints at the fast corner (worst
   -51.9 ps) and 488 at the slow corner (worst -2.1 ps) miss hold, all of them
   flop outputs into register-file write pins, timed with ideal clocks. They
