@@ -56,6 +56,7 @@ module lfa_egrant_props
 
   typedef logic [COUNT_W-1:0] count_t;
 
+  logic cfg_ok;
   `LFA_CHECKER_LIVE
   `LFA_CHECKER_CFG_STATIC
 
@@ -236,14 +237,19 @@ module lfa_egrant_props
 
   // Registers follow the software rules for pools. One phase of the egrant unit testbench sets
   // every pool to the whole buffer.
+  logic cfg_pools_ok;
+  logic cfg_reserve_ok;
+  assign cfg_pools_ok = 32'(cfg_i.class_pool[0]) + 32'(cfg_i.class_pool[1]) +
+      32'(cfg_i.class_pool[2]) + 32'(cfg_i.class_pool[3]) + 32'(standing_total) <= ROB_CHUNKS;
+  assign cfg_reserve_ok = cfg_i.owner_reserve <= cfg_i.class_pool[0] &&
+      cfg_i.owner_reserve <= cfg_i.class_pool[1] && cfg_i.owner_reserve <= cfg_i.class_pool[2];
 `ifndef LFA_TB_EGRANT_UNIT
-  `LFA_ASSUME(
-      m_cfg_pools,
-      32'(cfg_i.class_pool[0]) + 32'(cfg_i.class_pool[1]) + 32'(cfg_i.class_pool[2]) + 32'(cfg_i.class_pool[3]) + 32'(standing_total) <= ROB_CHUNKS)
+  `LFA_ASSUME_CFG(m_cfg_pools, cfg_pools_ok)
+  assign cfg_ok = cfg_pools_ok && cfg_reserve_ok;
+`else
+  assign cfg_ok = cfg_reserve_ok;
 `endif
-  `LFA_ASSUME(
-      m_cfg_reserve,
-      cfg_i.owner_reserve <= cfg_i.class_pool[0] && cfg_i.owner_reserve <= cfg_i.class_pool[1] && cfg_i.owner_reserve <= cfg_i.class_pool[2])
+  `LFA_ASSUME_CFG(m_cfg_reserve, cfg_reserve_ok)
 
   // lrx: VOQ_STATE held until taken, with edges near the grant edge. The testbenches also send
   // edges far from it: a VOQ_STATE of the old epoch that arrives after a restart, and in the

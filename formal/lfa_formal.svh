@@ -10,6 +10,8 @@
   name: assert property (@(posedge clk_i) !rst_ni || !live_q || (expr));
 `define LFA_ASSUME(name, expr) \
   name: assume property (@(posedge clk_i) !rst_ni || (expr));
+`define LFA_ASSUME_CFG(name, expr) \
+  name: assume property (@(posedge clk_i) !rst_ni || (expr));
 `define LFA_REACH(name, expr) \
   name: cover property (@(posedge clk_i) rst_ni && live_q && (expr));
 `else
@@ -20,6 +22,9 @@
 `define LFA_ASSUME(name, expr) \
   name: assert property (@(posedge clk_i) disable iff (!rst_ni) (expr)) \
     else $error("%m: stimulus broke %s", `"name`");
+// Register values outside a proof's contract are legal for software to write, so in
+// simulation they switch the checker off (cfg_ok) until the next reset instead of failing
+`define LFA_ASSUME_CFG(name, expr)
 `define LFA_REACH(name, expr) \
   name: cover property (@(posedge clk_i) disable iff (!rst_ni || !live_q) (expr));
 `endif
@@ -42,9 +47,15 @@
 `else
 `define LFA_CHECKER_LIVE \
   logic live_q; \
+  logic cfg_left_q; \
   always_ff @(posedge clk_i or negedge rst_ni) begin \
-    if (!rst_ni) live_q <= 1'b0; \
-    else live_q <= 1'b1; \
+    if (!rst_ni) begin \
+      live_q <= 1'b0; \
+      cfg_left_q <= 1'b0; \
+    end else begin \
+      live_q <= !cfg_left_q && cfg_ok; \
+      cfg_left_q <= cfg_left_q || !cfg_ok; \
+    end \
   end
 `endif
 

@@ -70,6 +70,7 @@ module lfa_rob_props
 
   localparam int unsigned BEAT_CNT_W = BEAT_IDX_W + 1;
 
+  logic cfg_ok;
   `LFA_CHECKER_LIVE
   `LFA_CHECKER_CFG_STATIC
 
@@ -243,9 +244,9 @@ module lfa_rob_props
   `LFA_ASSUME(m_no_flush, !flush_valid_i)
   `LFA_ASSUME(m_peers_synced, &peer_sync_i)
 `endif
-  `LFA_ASSUME(
-      m_weights,
-      cfg_i.egress_weight[0] != '0 && cfg_i.egress_weight[1] != '0 && cfg_i.egress_weight[2] != '0)
+  assign cfg_ok = cfg_i.egress_weight[0] != '0 && cfg_i.egress_weight[1] != '0 &&
+      cfg_i.egress_weight[2] != '0;
+  `LFA_ASSUME_CFG(m_weights, cfg_ok)
 
   // lrx streams: handshake held, beats from sop to eop, beat count from the length
   for (genvar w = 0; w < WR_STREAMS; w++) begin : g_stream
