@@ -43,8 +43,14 @@ elab:
 	if [ $$status -ne 0 ]; then echo "elab: FAILED"; exit 1; fi
 	@echo "elab: PASSED"
 
-# Unit testbenches and top-level tests
-test: test-unit test-top
+# Unit testbenches and top-level tests. The two runners go side by side, because the long
+# builds of each leave cores idle that the other can use; the unit output follows at the end.
+test:
+	@mkdir -p $(BUILD)
+	@scripts/run_unit_tests.sh $(BUILD) $(UNITS_WITH_TB) > $(BUILD)/test-unit.out 2>&1 & unit=$$!; \
+	scripts/run_top_tests.sh $(BUILD) dv/tests.list dv/known_issues.list; top=$$?; \
+	wait $$unit; units=$$?; cat $(BUILD)/test-unit.out; \
+	if [ $$top -ne 0 ] || [ $$units -ne 0 ]; then echo "test: FAILED"; exit 1; fi
 
 test-unit:
 	@scripts/run_unit_tests.sh $(BUILD) $(UNITS_WITH_TB)
