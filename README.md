@@ -87,7 +87,8 @@ CI runs these four targets in turn and prints the time each took.
 | `make formal`, `make formal-sim` | SymbiYosys proofs of lfa_rob and lfa_egrant on the proof-size build, and the same properties in simulation, outside CI |
 | `make synth` | synthesis, timing at both corners and power of the large build on ASAP7, outside CI |
 
-Every testbench is built in its own copy of the tree under `build/`, with
+`make test` runs the unit and top-level runners side by side. Every
+testbench is built in its own copy of the tree under `build/`, with
 paths relative to the copy and the same flags, through ccache. `make mutants`
 takes the builds of `make test` as its reference builds while their copy
 still matches the tree, and a mutant copy recompiles only the C++ files that
