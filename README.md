@@ -218,7 +218,11 @@ Each line names the issue and its reason.
   than before, because the runs at the old depths took over 30 minutes. The
   rob checks leave out the restart flush. The last full run of `make formal`
   passed on sources that differ from the present ones only in testbench
-  switches the proofs never define and two size guards.
+  switches the proofs never define, two size guards, and the macro that
+  turns a checker off in simulation when the registers leave its contract
+  (in the proofs those contracts stay assumptions). Five of the eleven tasks
+  (rob local and gates, egrant space, pool and gates) were rerun on the
+  present sources and passed.
 - The hold proofs of the two forwarding registers in lfa_rob_check and
   lfa_rob_edge cover only what a read can see, because the proof model loads
   their payload while the valid bit is low. That every read checks the valid
