@@ -43,8 +43,9 @@ elab:
 	if [ $$status -ne 0 ]; then echo "elab: FAILED"; exit 1; fi
 	@echo "elab: PASSED"
 
-# Unit testbenches and top-level tests. The two runners go side by side, because the long
-# builds of each leave cores idle that the other can use; the unit output follows at the end.
+# Unit testbenches and top-level tests, built with coverage, each run leaving its data file for
+# make coverage. The two runners go side by side, because the long builds of each leave cores
+# idle that the other can use; the unit output follows at the end.
 test:
 	@mkdir -p $(BUILD)
 	@scripts/run_unit_tests.sh $(BUILD) $(UNITS_WITH_TB) > $(BUILD)/test-unit.out 2>&1 & unit=$$!; \
@@ -65,9 +66,10 @@ test-long:
 # Throughput, latency and loss targets at full length; the long list holds these runs
 perf: test-long
 
-# Line and branch coverage of the RTL over the unit tests and the CI test list, outside CI
+# Line, branch and cover-point coverage from the data of make test; it runs the tests itself
+# only when no data from a run of the present tree exists
 coverage:
-	@scripts/coverage.sh $(BUILD)/coverage $(UNITS_WITH_TB)
+	@scripts/coverage.sh $(BUILD) $(UNITS_WITH_TB)
 
 # Share of flop bits with an open clock per idle cycle, large build, outside CI
 power-idle:

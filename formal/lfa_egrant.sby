@@ -19,7 +19,7 @@ space: mode prove
 space: depth 6
 pool: mode prove
 pool: depth 6
-timeout 2700
+timeout 600
 
 [engines]
 gates: smtbmc yices

@@ -16,7 +16,7 @@ core: depth 10
 egress: depth 6
 local: mode prove
 local: depth 4
-timeout 2700
+timeout 600
 
 [engines]
 gates: smtbmc yices

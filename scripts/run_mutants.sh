@@ -11,7 +11,6 @@ units=" $* "
 cores=${LFA_JOBS:-$(nproc)}
 source "$LFA_ROOT/scripts/lfa_build.sh"
 
-command -v ccache > /dev/null || { echo "FAIL: ccache is not installed"; exit 1; }
 command -v verilator > /dev/null || { echo "FAIL: verilator is not installed"; exit 1; }
 
 # Judging test as unit:<tb>:<seed>:<build> or top:<test>:<seed>:<build>. A top-level test
@@ -23,7 +22,8 @@ run_copy() {
   limit=$(awk -v n="$name" -v s="$seed" -v b="$build" '$1 == n && $2 == s && $3 == b {print $4}' \
     "$LFA_ROOT"/dv/tests.list)
   { time (cd "$dir" && timeout "${limit:-600}" ./obj/Vtb +test="$name" +seed="$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1); } 2> "$log.time"
+    +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+coverage+file+/dev/null > "$log" 2>&1); } \
+    2> "$log.time"
   local rc=$?
   if [ $rc -eq 124 ]; then
     echo timeout
@@ -50,9 +50,7 @@ reference_build() {
   local test=$1 dir kind_of name seed build
   dir=$(reference_dir "$test")
   IFS=: read -r kind_of name seed build <<< "$test"
-  if [ -x "$dir/obj/Vtb" ] && diff -rq "$LFA_ROOT"/rtl "$dir"/rtl > /dev/null &&
-    diff -rq "$LFA_ROOT"/dv "$dir"/dv > /dev/null && diff -rq "$LFA_ROOT"/sw "$dir"/sw > /dev/null &&
-    cmp -s "$LFA_ROOT"/scripts/lfa_build.sh "$dir"/lfa_build.sh; then
+  if [ -x "$dir/obj/Vtb" ] && tree_current "$dir"; then
     echo "reference build $(basename "$dir"): the build of make test is up to date"
     return 0
   fi
@@ -71,6 +69,15 @@ reference_run() {
   if [ ! -x "$dir/obj/Vtb" ]; then
     echo "FAIL reference $test: no executable"
     return 1
+  fi
+  # The run of make test on this build, where it passed, stands for the reference run
+  local kind_of name seed build log
+  IFS=: read -r kind_of name seed build <<< "$test"
+  if [ "$kind_of" = unit ]; then log=$dir/seed$seed.log; else log=$dir/$name-$seed.log; fi
+  if [ "$log" -nt "$dir/obj/Vtb" ] && tail -20 "$log" | grep -q "TEST PASSED"; then
+    touch "$dir/passed-${test//:/-}"
+    echo "reference $test: passed in make test, $(cpu_of "$log.time") s CPU"
+    return 0
   fi
   result=$(run_copy "$dir" "$test" "run-${test//:/-}.log")
   if [ "$result" != passed ]; then
@@ -115,7 +122,7 @@ open(path, "w").write("\n".join(lines))
 
   local kind_of name seed build
   IFS=: read -r kind_of name seed build <<< "$test"
-  if ! build_tree "$dir" "$kind_of" "$name" "$build"; then
+  if ! build_tree "$dir" "$kind_of" "$name" "$build" "$(reference_dir "$test")"; then
     echo "FAIL $id ($unit): build error, which is no kill (see $dir/build.log)"
     return 1
   fi
@@ -152,9 +159,10 @@ open(path, "w").write("\n".join(lines))
   fi
   echo "$id $unit $kind $test: $verdict ($((SECONDS - start)) s, CPU $(cpu_of "$dir/build.time") s" \
     "to build and $(cpu_of "$dir/run.log.time") s to run)"
+  rm -rf "$dir/obj"
   return $status
 }
-export -f copy_tree build_tree cpu_of run_copy reference_dir reference_build reference_run run_mutant
+export -f copy_tree build_tree cpu_of reuse_objects tree_current run_copy reference_dir reference_build reference_run run_mutant
 export build_root waivers proof_dir TIMEFORMAT
 
 # Rows of the requested units, top-level ones first because they build longest
@@ -171,7 +179,6 @@ waived=$(grep -c '^M' "$waivers")
 
 # A mutant build mostly verilates, links and runs on one core, so one runs per core
 mkdir -p "$build_root/mutants"
-ccache --zero-stats > /dev/null
 status=0
 tests=$(printf '%s\n' "$rows" | cut -f8 | sort -u)
 for test in $tests; do
@@ -182,5 +189,4 @@ printf '%s\n' "$tests" | xargs -P "$cores" -I{} bash -c 'reference_run "$1"' _ {
 printf '%s\n' "$rows" | tr '\t' '\037' |
   xargs -P "$cores" -d '\n' -I{} \
     bash -c 'IFS=$'"'"'\037'"'"' read -r -a f <<< "$1"; run_mutant "${f[@]}"' _ {} || status=1
-ccache --show-stats | grep -E '^ *(Hits|Misses)' || true
 exit $status

@@ -32,9 +32,9 @@ run_one() {
     echo "FAIL $name $build seed $seed: no executable"
     return 1
   fi
+  rm -f "$log.dat"
   { time timeout "$limit" "$exe" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" ${LFA_COVERAGE:+"+verilator+coverage+file+$log.dat"} > "$log" 2>&1; } \
-    2> "$log.time"
+    +verilator+seed+"$seed" +verilator+coverage+file+"$log.dat" > "$log" 2>&1; } 2> "$log.time"
   local rc=$?
   local listed cpu
   listed=$(awk -v n="$name" '$1 == n' "$known")
@@ -53,7 +53,7 @@ run_one() {
     return 1
   fi
 }
-export -f build_one run_one copy_tree build_tree cpu_of
+export -f build_one run_one copy_tree build_tree cpu_of reuse_objects tree_current
 export build_root known TIMEFORMAT
 
 # Longest time limit first, so that the long tests do not finish last on their own

@@ -23,9 +23,9 @@ run_one() {
     echo "FAIL unit $unit $build seed $seed: no executable (see $dir/build.log)"
     return 1
   fi
+  rm -f "$log.dat"
   { time timeout 600 "$dir/obj/Vtb" +seed="$seed" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" ${LFA_COVERAGE:+"+verilator+coverage+file+$log.dat"} > "$log" 2>&1; } \
-    2> "$log.time"
+    +verilator+seed+"$seed" +verilator+coverage+file+"$log.dat" > "$log" 2>&1; } 2> "$log.time"
   local rc=$?
   if [ $rc -eq 0 ] && tail -20 "$log" | grep -q "TEST PASSED"; then
     echo "PASS unit $unit $build seed $seed, $(cpu_of "$log.time") s CPU"
@@ -35,7 +35,7 @@ run_one() {
     return 1
   fi
 }
-export -f build_one run_one copy_tree build_tree cpu_of
+export -f build_one run_one copy_tree build_tree cpu_of reuse_objects tree_current
 export build_root TIMEFORMAT
 
 for unit in "$@"; do
