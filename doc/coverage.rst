@@ -2,12 +2,18 @@ Code coverage
 =============
 
 We measure line and branch coverage of the RTL with Verilator's
-``--coverage-line`` instrumentation. ``make coverage`` builds every unit
-testbench and the top-level testbench with it, runs the unit testbenches on
-both builds with seeds 1 and 2 and the top-level tests of the CI list
-(``dv/tests.list``) on their own seeds, and merges the data files with
-``verilator_coverage``. The long list is left out to keep the run time
-down, so its runs are not part of the figure.
+``--coverage-line`` instrumentation, and count the cover points of the test
+plan (the ``LFA_COVER`` macro in ``rtl/include``, which expands to a
+``cover property``) with ``--coverage-user``. Every testbench that
+``make test`` builds carries both, and every run writes its own data file
+next to its log (``seed1.log.dat`` for a unit testbench,
+``<test>-<seed>.log.dat`` for a top-level test). ``make coverage`` then only
+merges and reports those files with ``verilator_coverage``. It runs the
+unit testbenches and the CI list itself only when no data file from a run of
+the present tree exists, which it decides from the copy of the tree in each
+build folder and from the file times (a data file counts only when it is
+newer than the executable that wrote it). The long list is left out to keep
+the run time down, so its runs are not part of the figures.
 
 Counting
 --------
@@ -16,23 +22,35 @@ A line is a source line of an RTL file that Verilator gives a coverage
 point, and it is hit when its count is above zero. A branch is every point
 that is not a plain block: the taken and not-taken arm of an ``if``, each
 ``else if`` arm, each case item, and both arms of a conditional operator.
-The same point in several instances, or in both builds, counts once and is
-hit when any of them hit it. Code that only one build elaborates is counted
-from that build. Assertions and cover statements carry no line or branch
-points, but the simulation-only logic that some assertions read (for
-example the chunk ownership bitmap of ``lfa_egrant_pool``) is counted like
-the rest. Nothing is excluded.
+The same point in several instances counts once and is hit when any of them
+hit it. The two builds are merged and counted apart, so the large build
+gets its figures from the unit testbenches of the large build and the
+large and large4 top-level builds, and the small build from the rest.
+Assertions carry no line or branch points, but the simulation-only logic
+that some assertions read (for example the chunk ownership bitmap of
+``lfa_egrant_pool``) is counted like the rest. Nothing is excluded, so no
+exclusion needs a reason.
 
-The target is 90% of lines and 90% of branches over the whole RTL.
-``make coverage`` fails when a run fails, when a run left no data file,
-when a unit has no points, and when either figure is under the target. A
-test of the known-issues list that fails writes no data, because Verilator
+A cover point is named by its file and label (``rtl/seg/lfa_seg.sv:admit_drop``),
+and its count is summed over every instance, run and build. Every
+``LFA_COVER`` in the RTL sources must appear in the data and be hit at least
+once, unless it is listed in ``dv/cover_misses.list`` with the reason that
+no test reaches it.
+
+The target is 90% of lines and 90% of branches in each build.
+``make coverage`` fails when a run of the present tree left no data file,
+when a unit has no points, when either figure of either build is under the
+target, when a line of the data or of its lcov export does not parse, and
+when a cover point has no data or is never hit without being listed. A test
+of the known-issues list that fails writes no data, because Verilator
 writes its data only at a normal finish, and the target then reports it and
 leaves it out of the figure.
 
-Results are in ``$(BUILD)/coverage``: ``per_unit.txt`` and ``per_file.txt``
-hold the figures, ``uncovered.txt`` lists every line and branch that no run
-reached, and ``annotated/`` holds the sources with the count of every point.
+Results are in ``$(BUILD)/coverage``: ``large-per-unit.txt``,
+``small-per-unit.txt`` and the per-file reports hold the figures,
+``large-uncovered.txt`` and ``small-uncovered.txt`` list every line and
+branch that no run reached, and ``cover-points.txt`` the count of every
+cover point.
 
 Results
 -------

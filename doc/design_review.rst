@@ -14,11 +14,10 @@ The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
 (``dv/tests_long.list``), unit testbenches in ``make test-unit``, where a
 phase or case of a testbench is named as it is printed in its log. A case
-that no test or run shows is marked "not covered". ``make formal`` fails at
-present before any proof runs, because the rob and egrant sources hold more
-clock gates than the bind files give gate checkers, so a row that names a
-proof is shown at present only by the other runs of that row and by
-``make formal-sim``, which runs the same properties in simulation.
+that no test or run shows is marked "not covered". ``make formal`` runs in
+CI and passed on the present sources with every task at the depth that the
+proofs page gives, and ``make formal-sim`` runs the same properties in
+simulation.
 
 .. list-table::
    :header-rows: 1
@@ -68,9 +67,8 @@ proof is shown at present only by the other runs of that row and by
      - Slot state filling from header acceptance to the last beat. A filling
        slot is never marked lost, and its chunk is not freed.
      - ``make formal`` (``p_rob_lost_not_filling`` proved by induction,
-       ``p_rob_free_not_filling`` bounded to depth 11, which reaches no chunk
-       free, both not run at present), ``make formal-sim``, ``make model``
-       (``rob_pipe``)
+       ``p_rob_free_not_filling`` bounded to depth 10, which reaches no chunk
+       free), ``make formal-sim``, ``make model`` (``rob_pipe``)
    * - R5
      - A class 0 VOQ empties in mid-packet because the host interleaved
        another class. Its credit return marks slots skipped, the destination
@@ -122,8 +120,7 @@ proof is shown at present only by the other runs of that row and by
        chunks ahead of ``E``.
      - ``tb_lfa_egrant`` grant checks (every grant against demand or
        standing credit, in every phase, ``make test-unit``), ``make formal``
-       (``p_eg_grant_reason``, depth 20, not run at present),
-       ``make formal-sim``
+       (``p_eg_grant_reason``, bounded to depth 19), ``make formal-sim``
    * - R10
      - The host ports interleave classes with the same ``tid`` and ``tdest``,
        which AXI4-Stream forbids, so a standard FIFO or router on the host

@@ -34,13 +34,23 @@ cycles from reset, reset cycles included, and says nothing beyond it.
 Running
 -------
 
-``make formal`` runs every task, at most two at a time under ``nice``, and
-fails on any FAIL, ERROR, UNKNOWN or timeout, and on a task that left no
-status. An induction step that does not close is UNKNOWN, so an undecided
-proof fails ``make formal``. Each task stops at the time limit of its sby file
-(2,700 s of wall-clock time). After the tasks it runs the gate check described
-below. ``make formal-sim`` builds the harness and runs it for 6,000 cycles with
-three seeds, failing on any assertion. Results are in ``$(BUILD)/formal``.
+``make formal`` runs every task, as many at a time as ``LFA_JOBS`` allows
+(the core count by default), under ``nice``. It fails on any FAIL, ERROR,
+UNKNOWN or TIMEOUT status and on a task that left no status. An induction
+step that does not close is UNKNOWN, so an undecided proof fails
+``make formal``. Each task stops at the timeout of its sby file (600 s of
+wall-clock time), and a task still running 1,200 s after its start is killed
+and fails, so a stuck solver cannot hang CI. Each task prints one line with
+its status, its mode and depth (a bounded check says that nothing beyond
+its depth is proved), and its wall-clock and CPU seconds. After the tasks it
+runs the gate check described below. ``make formal-sim`` builds the harness
+and runs it for 6,000 cycles with three seeds, failing on any assertion.
+Results are in ``$(BUILD)/formal``.
+
+``make formal-deep`` runs the three bounded checks deeper,
+outside CI, from a copy of each sby file in which only the task's depth and
+the timeout (5,400 s) differ. Its tasks and depths are listed in
+``formal/formal.mk`` and its results below.
 
 Abstractions
 ------------
@@ -434,14 +444,35 @@ marked BMC 19 are not checked across chunk reuse except in simulation. The
 two pick bounds are checked to depth 26, past the first chunk reuse. The
 reorder space and class pool rows are proofs, so reuse is covered there.
 
-Deeper checks did not fit the time limit on the shared machine. With the
-clock gates in the sources, ``core`` of ``lfa_rob`` at depth 11 and ``core``
-and ``bound`` of ``lfa_egrant`` at depths 20 and 34 each ran past 1,800 s of
-wall-clock time, with the machine's load near 20 on 8 cores. Unbounded proofs
-of the rob rows and of the egrant edge rows would need helper invariants over
-rob's release pipeline and chunk table (the expected edge per context against
-the chunks held) and over egrant's per-context records, which we have not
-written.
+Deeper checks run in ``make formal-deep``, outside CI. Each solver step
+costs more than the one before, so one or two cycles of depth cost several
+times the whole CI task. The figures below are CPU seconds of single runs on
+the shared machine with its load between 35 and 50 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - CI depth, CPU time
+     - deeper run
+   * - ``lfa_rob`` ``core``
+     - 10, 44 s
+     - depth 12 passed in 341 s (steps 10 and 11 alone took about 300 s)
+   * - ``lfa_egrant`` ``bound``
+     - 26, 30 s
+     - depth 32 passed in 320 s
+   * - ``lfa_egrant`` ``core``
+     - 19, 17 s
+     - a run at depth 24 had checked steps 0 to 20 without a failure when
+       it was stopped after 16 minutes, so ``make formal-deep`` uses depth
+       21, which has not been run as its own task
+
+Depth 12 of the rob check still ends before the first chunk free (after
+cycle 12), so the rows about frees keep resting on simulation. Unbounded
+proofs of the rob rows and of the egrant edge rows would need helper
+invariants over rob's release pipeline and chunk table (the expected edge per
+context against the chunks held) and over egrant's per-context records,
+which we have not written.
 
 Checkers in the testbenches
 ---------------------------

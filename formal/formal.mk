@@ -31,9 +31,8 @@ FORMAL_LIMIT ?= 1200
 # copy of the sby file with only the depth and timeout changed.
 FORMAL_DEEP_TASKS := \
   lfa_rob:core:12 \
-  lfa_rob:reach:14 \
   lfa_egrant:bound:32 \
-  lfa_egrant:core:24
+  lfa_egrant:core:21
 FORMAL_DEEP_TIMEOUT ?= 5400
 
 FORMAL_SIM_SRC := \

@@ -156,7 +156,7 @@ for build in large small; do
 done
 
 # Cover points of the RTL (LFA_COVER): each must be hit in some run, or be listed with a reason
-awk '$1 == "cover" {split($2, k, ":"); hits[$2] += $3} END {for (k in hits) print k, hits[k]}' \
+awk '$1 == "cover" {hits[$2] += $3} END {for (point in hits) print point, hits[point]}' \
   "$cov_root"/*.points 2> /dev/null | sort > "$cov_root/cover-points.txt"
 grep -rnoE 'LFA_COVER\([A-Za-z0-9_]+' rtl --include='*.sv' |
   sed -E 's/^([^:]+):[0-9]+:`?LFA_COVER\(/\1:/' | sort -u > "$cov_root/cover-sources.txt"
