@@ -55,13 +55,19 @@ cover point.
 Results
 -------
 
-The figures below come from the builds and runs of ``make coverage`` on the
-present tree: the 24 unit testbench runs and the 67 runs of the CI list.
-Every run passed except the three known issues (``csr_map`` on both builds
-and ``throughput4``), which wrote no data. The unit part ran under the
-target's own runner, and the top-level part was driven with the same build
-and run commands in two streams because of machine load, so the target has
-not yet been run end to end as one command.
+The present target has not yet been run end to end over every unit run and
+the whole CI list. One partial run of its merge and report, on the data of
+five top-level tests of the large build (``smoke``, ``registers``,
+``mixed_classes``, ``link_spread`` and ``link_drop``), gave 97.3% of lines
+(3,791 of 3,898) and 95.0% of branches (1,550 of 1,631) for the large build,
+and hit 52 of the 74 cover points. Which cover points the whole suite leaves
+unhit is therefore not known yet, and ``make coverage`` fails on each of
+them until a test reaches it or it is listed with its reason.
+
+The table below comes from the earlier version of the target, which merged
+both builds into one figure: the 24 unit testbench runs and the 67 runs of
+the CI list of that time. Every run passed except the three known issues
+(``csr_map`` on both builds and ``throughput4``), which wrote no data.
 
 .. list-table::
    :header-rows: 1
@@ -103,8 +109,8 @@ not yet been run end to end as one command.
 Both figures meet the 90% target. Note that Verilator's line points sit on
 procedural blocks and their branches, so continuous assignments are counted
 only through the arms of their conditional operators, and a point that is
-reached is not necessarily checked. Toggle and expression coverage and the
-cover points of the test plan are not measured.
+reached is not necessarily checked. Toggle and expression coverage are not
+measured.
 
 Uncovered points
 ----------------

@@ -14,13 +14,13 @@ copy_tree() {
     "$LFA_ROOT"/scripts/lfa_coverage.vlt "$1"/
 }
 
-# True when the copy in DIR holds the present sources and build function. The test lists are
-# no input of a build, so a new line in them keeps the build current.
+# True when the copy in DIR holds the present sources and build function. The test lists and
+# the proof scripts are no input of a build, so a change to them keeps the build current.
 tree_current() {
   diff -rq "$LFA_ROOT"/rtl "$1"/rtl > /dev/null 2>&1 &&
     diff -rq -x '*.list' "$LFA_ROOT"/dv "$1"/dv > /dev/null 2>&1 &&
     diff -rq "$LFA_ROOT"/sw "$1"/sw > /dev/null 2>&1 &&
-    diff -rq "$LFA_ROOT"/formal "$1"/formal > /dev/null 2>&1 &&
+    diff -rq -x '*.sby' -x '*.mk' -x '*.py' "$LFA_ROOT"/formal "$1"/formal > /dev/null 2>&1 &&
     cmp -s "$LFA_ROOT"/scripts/lfa_build.sh "$1"/lfa_build.sh &&
     cmp -s "$LFA_ROOT"/scripts/lfa_coverage.vlt "$1"/lfa_coverage.vlt
 }

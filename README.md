@@ -69,35 +69,106 @@ table pipelines are in `doc/units.rst`, the design review is
 The test command:
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
-CI runs these four targets in turn and prints the time each took.
+CI (`.ci/run`) installs the Debian packages it uses after one
+`apt-get update`, fails when any other tool it uses is not on the path, runs
+these six targets in turn, and prints the wall-clock and CPU seconds of each
+and a closing count of targets passed and failed. Every runner sizes its
+parallel jobs from `LFA_JOBS`, which defaults to the core count (`nproc`), so
+the same CI runs on two cores or on eight.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint_waivers.vlt` and next to the code, and Verible formatting of every RTL, testbench and proof source with the flags in `.verible-format` |
-| `make test` | unit testbenches of lfa_icred, lfa_rob, lfa_egrant, lfa_ibuf, the link park handshake and the registers (against `sw/lfa_regs.h`), and the top-level tests of `dv/tests.list` with two and four adapters, on fixed seeds, assertions on, random initial state |
+| `make test` | unit testbenches of lfa_icred, lfa_rob, lfa_egrant, lfa_ibuf, the link park handshake and the registers (against `sw/lfa_regs.h`), and the top-level tests of `dv/tests.list` with two and four adapters, on fixed seeds, assertions on, random initial state, every build with line, branch and cover-point coverage |
 | `make elab` | Yosys elaboration of both builds: no latch other than the clock-gate latch, no combinational loop, no undriven or multiply driven net |
-| `make mutants` | the deliberate test bugs of `mutants/table.tsv` (29 rows, 15 in control logic), each applied to its own copy of the tree and judged by the test named in its row; a survivor needs an eqy proof next to the table or one of at most two waivers with a reason (`mutants/waivers.tsv`) |
+| `make coverage` | merges the coverage data that the runs of `make test` left and reports lines and branches per build and the cover points of the RTL against their targets (`doc/coverage.rst`); it runs the tests itself only when no data from a run of the present tree exists |
+| `make formal` | every SymbiYosys task of lfa_rob and lfa_egrant on the proof-size build, each with a timeout, and the check that every clock gate has a proved hold check (`doc/formal.rst`) |
+| `make mutants` | the deliberate test bugs of `mutants/table.tsv` (30 rows, 15 in control logic), each applied to its own copy of the tree and judged by the test named in its row; a survivor needs an eqy proof next to the table or one of at most two waivers with a reason (`mutants/waivers.tsv`) |
 | `make test-long`, `make perf` | longer runs of the top-level tests and the target measurements (`dv/tests_long.list`), outside CI |
-| `make coverage` | line and branch coverage of the RTL (Verilator `--coverage-line`) over the unit and top-level tests, merged with verilator_coverage and reported per file, outside CI |
+| `make formal-deep`, `make formal-sim` | the bounded proof tasks at greater depth, and the same properties in simulation, outside CI |
 | `make power-idle` | share of flop bits with a running clock per idle cycle, large build, counted as `doc/power.rst` describes, outside CI |
 | `make model` | the Murphi models in `model/` (needs the rumur package), outside CI |
-| `make formal`, `make formal-sim` | SymbiYosys proofs of lfa_rob and lfa_egrant on the proof-size build, and the same properties in simulation, outside CI |
 | `make synth` | synthesis, timing at both corners and power of the large build on ASAP7, outside CI |
 
 `make test` runs the unit and top-level runners side by side. Every
-testbench is built in its own copy of the tree under `build/`, with
-paths relative to the copy and the same flags, through ccache. `make mutants`
-takes the builds of `make test` as its reference builds while their copy
-still matches the tree, and a mutant copy recompiles only the C++ files that
-its fault changes. The runners print the CPU time of every build, test run
-and mutant row, and the top-level tests start longest first.
+testbench is built in its own copy of the tree under `build/`, with paths
+relative to the copy and the same flags, and every run writes its coverage
+data next to its log. `make coverage` and `make mutants` take the builds of
+`make test` while their copy still matches the tree. A mutant copy starts
+from the object files of its reference build: Verilator rewrites every C++
+file, so each file whose text did not change gets back the time stamp of the
+reference copy, and make recompiles only the files that the fault changed.
+The runners print the CPU time of every build, test run and mutant row, and
+the top-level tests start longest first.
 
-Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, eqy, ccache and
-zlib (`zlib1g-dev`), rumur for `make model`, SymbiYosys for `make formal`, and
-the OpenROAD flow scripts for `make synth`.
+Tools: Verilator 5.052 with verilator_coverage, slang, Verible, Yosys with
+read_slang, SymbiYosys with yices and bitwuzla, eqy, ccache, GNU time and
+zlib (`zlib1g-dev`), rumur for `make model`, and the OpenROAD flow scripts
+for `make synth`.
+
+### CI budget
+
+CI must finish within 100 minutes on two cores, which allows at most
+12,000 CPU seconds, and aims at 30 minutes on eight. The table gives the CPU
+seconds of each target on the shared eight-core machine (load between 35 and
+50, so the figures are high), and says which were measured and which were
+derived. No target has been run on two cores, and the full `.ci/run` has not
+been run on the present scripts, so every wall-clock figure below is derived
+as the CPU seconds divided by the jobs that can run at once, plus the longest
+chain that cannot be split.
+
+| target | CPU seconds | how it was found | wall on 8 cores, derived | wall on 2 cores, derived |
+|---|---|---|---|---|
+| `make lint` | 45 | measured (`make lint`) | about 50 s (serial) | about 50 s |
+| `make test` | about 8,500 | derived: unit builds 2,230, top-level builds 2,600 and runs 3,660, from the measured figures below | about 1,100 s | about 4,250 s |
+| `make elab` | 52 | measured (`make elab`, two builds side by side) | about 30 s | about 30 s |
+| `make coverage` | under 30 | measured on the data of five top-level runs; it only merges | 30 s | 30 s |
+| `make formal` | 230 | measured: the sum of the eleven tasks run one by one at the CI depths, the longest `lfa_rob` `core` at 44 s and `reach` at 71 s | 110 s | 130 s |
+| `make mutants` | about 2,600 | derived from the rows run: a unit row takes 17 to 129 s to build and 0 to 2 s to run (about 60 s in all), a top-level row 77 to 247 s to build; 23 unit rows and 7 top-level rows | about 400 s | about 1,300 s |
+| total | about 11,450 | | about 29 min | about 96 min |
+
+The measured pieces of `make test` are these. Builds without coverage (the
+last full build of the present tree, empty compiler cache): unit testbenches
+2,788 CPU seconds (lfa_rob 550 and 589, lfa_ibuf 323 and 621, the others 65
+to 133 each), top-level builds 355 (small), 503 (large), 631 (small4) and 876
+(large4). The test runs of that `make test` were not measured, so they are
+taken as the rest of its 7,900 CPU seconds, about 2,750. With coverage on, the top-level builds took
+1.5 times as long (543 against 355 for small, 740 against 503 for large,
+the latter before the testbench was taken out of the counters), and two
+small-build runs 1.33 times as long (`mixed_classes` 9 against 6.7 s,
+`reset_mid` 11 against 8.4 s). The unit builds with coverage and without
+C++ optimisation took 0.80 times their earlier figure (lfa_egrant 101
+against 96, lfa_ibuf 200 against 323, lfa_icred 108 against 93). The
+derived `make test` figure applies these ratios to the whole build set and
+to the runs, with the four moved small4 runs still counted. It misses the
+aim of 8,000 to 9,000 CPU seconds for all six targets by about 2,500, and
+two cores would need about 96 of the 100 minutes, so the next test that
+lands with a build or a long run of its own breaks the two-core limit.
+
+Changes that fit the budget:
+
+- Unit testbenches are compiled without C++ optimisation (`-O0`), because a
+  unit run takes seconds and its build minutes.
+- Coverage counts the RTL only (`scripts/lfa_coverage.vlt`), so the
+  testbench classes and the bound checkers carry no counters.
+- A mutant build starts from the objects of its reference build, so it
+  verilates again but compiles only the C++ files whose text changed (3 of
+  22 files for a unit testbench, 27 of 166 for a top-level fault in lfa_seg).
+- Seven mutant rows are judged by cheaper tests that were run against them
+  and seen to kill them: M01, M14, M24 and M30 by the link park unit
+  testbench (1 s against 6 to 25 s of the top-level test and a unit build
+  instead of a top-level one), M16 by the register unit testbench, and M26
+  and M28 by `smoke` instead of `mixed_classes`.
+- Moved from `dv/tests.list` to `dv/tests_long.list` because the budget
+  needs it: the four tests of the small four-adapter build (`spray4`,
+  `loss4`, `restart4` and `link_flap4` on `small4`), whose build alone takes
+  631 CPU seconds before coverage while the same four tests run on `large4` in
+  CI, and whose long variant (`loss4_long` on `small4`) already runs in
+  `make test-long`.
+
 
 ## Results
 
@@ -125,7 +196,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | worst hold slack before placement, ideal clocks | no negative slack | -2.1 ps at WC (488 endpoints), -51.9 ps at BC (11,798 endpoints), flop to register-file write data | `make synth` |
 | OpenSTA power, idle (registers test after synchronisation) | reported | 270.1 mW at WC (3.2 mW in standard cells), 321.0 mW at BC (4.4 mW) | `make synth` |
 | OpenSTA power, full load (`throughput_pair`, a beat every cycle at ingress and egress) | reported | 309.3 mW at WC (39.1 mW in standard cells), 391.6 mW at BC (67.9 mW) | `make synth` |
-| line and branch coverage of the RTL over the unit tests and the CI list | 90% of lines and of branches | 99.8% of lines (3,792 of 3,798), 98.2% of branches (1,589 of 1,618) | `make coverage` |
+| line and branch coverage of the RTL over the unit tests and the CI list | 90% of lines and of branches in each build | not measured on the present target; the earlier version, which merged both builds, gave 99.8% of lines (3,792 of 3,798) and 98.2% of branches (1,589 of 1,618) | `make coverage` |
 
 ## Known issues
 
@@ -203,26 +274,24 @@ Each line names the issue and its reason.
   whose library models charge a fixed energy on every clock edge whether
   the macro is enabled or not (267 of 270 mW at idle, WC). The standard
   cells alone take 3.2 mW at idle and 39.1 mW at full load.
-- Mutants: M20, M25 and M29 left the table because their lines are gone, and a
-  later draw added M31 and M32, so it holds 29 rows. M32 (the reset value of
-  `cur_drop_q` in lfa_egrant_restart) is waived: the register is read only
+- Mutants: M20, M25 and M29 left the table because their lines are gone, and
+  later draws added M31, M32 and M33, so it holds 30 rows. M32 (the reset value
+  of `cur_drop_q` in lfa_egrant_restart) is waived: the register is read only
   outside the idle state and written on the way out of it, but the eqy proof
-  did not finish. M18 is the other waiver (equivalent).
+  did not finish. M18 is the other waiver (equivalent). M33 was drawn as the 30th row and committed before its first run.
 - Proofs (`make formal`): the lfa_rob egress hold and four of its release,
   drop and loss properties, the lfa_egrant reorder space and class pools, and
   the hold of every clock gate in both units are unbounded proofs by
   k-induction. The other lfa_rob properties (release order, chunk table,
   frees) are bounded checks to depth 10, which reaches a drop, a release and
   a loss mark but no packet end and no chunk free, and the other lfa_egrant
-  properties to depth 19 (pick bounds 26). The depths are one to eight lower
-  than before, because the runs at the old depths took over 30 minutes. The
-  rob checks leave out the restart flush. The last full run of `make formal`
-  passed on sources that differ from the present ones only in testbench
-  switches the proofs never define, two size guards, and the macro that
-  turns a checker off in simulation when the registers leave its contract
-  (in the proofs those contracts stay assumptions). Five of the eleven tasks
-  (rob local and gates, egrant space, pool and gates) were rerun on the
-  present sources and passed.
+  properties to depth 19 (pick bounds 26). `make formal-deep` runs them to
+  depths 12, 21 and 32 outside CI. The rob checks leave out the restart
+  flush. Every task passed on the present sources when run one by one, each
+  within 71 CPU seconds. A run of `make formal` itself on the shared machine
+  at a load near 48 stopped lfa_rob `core` at its 600 s wall-clock timeout,
+  which fails the target as it should; on an unloaded machine that task
+  takes about 110 s.
 - The hold proofs of the two forwarding registers in lfa_rob_check and
   lfa_rob_edge cover only what a read can see, because the proof model loads
   their payload while the valid bit is low. That every read checks the valid
@@ -244,9 +313,10 @@ Each line names the issue and its reason.
 - lfa_ltx: the LINK_SYNC and LINK_INIT timers are shared by all links.
 - Per-destination restart times (lfa_icred guard stamps, lfa_egrant answer
   times) are still in flops.
-- Coverage counts lines and branches only (no toggle or expression
-  coverage), over the unit tests and the CI list, not the long list. The
-  figures come from the builds and runs that `make coverage` makes, driven in
-  two streams on a loaded machine; the target itself has not been run end to
-  end in one command. The largest unreached groups are listed in
-  `doc/coverage.rst`.
+- Coverage counts lines, branches and the cover points of the RTL (no
+  toggle or expression coverage), over the unit tests and the CI list, not
+  the long list. The present target, with a figure per build and the cover
+  points, has been run only on the data of five top-level tests, so the
+  cover points that the whole suite leaves unhit are not known yet; each
+  fails `make coverage` until a test reaches it or it is listed with a
+  reason in `dv/cover_misses.list` (`doc/coverage.rst`).
