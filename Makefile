@@ -9,6 +9,11 @@ YOSYS ?= yosys
 RTL_F := -f rtl/lfa.f
 MACRO_F := -f rtl/macros.f
 UNITS_WITH_TB := icred rob egrant ibuf regs link
+# Unit testbenches of make test: a unit alone runs on both builds, unit:build on that build only.
+# The small-build rob and ibuf testbenches take about 600 CPU seconds each to build, so they run
+# in make test-long, outside CI.
+UNIT_RUNS := icred egrant regs link rob:large ibuf:large
+UNIT_RUNS_LONG := rob:small ibuf:small
 
 .PHONY: all lint elab test test-unit test-top test-long perf power-idle coverage model mutants clean
 
@@ -48,7 +53,7 @@ elab:
 # idle that the other can use; the unit output follows at the end.
 test:
 	@mkdir -p $(BUILD)
-	@scripts/run_unit_tests.sh $(BUILD) $(UNITS_WITH_TB) > $(BUILD)/test-unit.out 2>&1 & unit=$$!; \
+	@scripts/run_unit_tests.sh $(BUILD) $(UNIT_RUNS) > $(BUILD)/test-unit.out 2>&1 & unit=$$!; \
 	scripts/run_top_tests.sh $(BUILD) dv/tests.list dv/known_issues.list; top=$$?; \
 	wait $$unit; units=$$?; cat $(BUILD)/test-unit.out; \
 	if [ $$top -ne 0 ] || [ $$units -ne 0 ]; then echo "test: FAILED"; exit 1; fi
@@ -61,7 +66,9 @@ test-top:
 
 # Longer runs of the same tests, outside CI
 test-long:
-	@scripts/run_top_tests.sh $(BUILD) dv/tests_long.list dv/known_issues.list
+	@scripts/run_unit_tests.sh $(BUILD) $(UNIT_RUNS_LONG); units=$$?; \
+	scripts/run_top_tests.sh $(BUILD) dv/tests_long.list dv/known_issues.list; top=$$?; \
+	[ $$units -eq 0 ] && [ $$top -eq 0 ]
 
 # Throughput, latency and loss targets at full length; the long list holds these runs
 perf: test-long
@@ -69,7 +76,7 @@ perf: test-long
 # Line, branch and cover-point coverage from the data of make test; it runs the tests itself
 # only when no data from a run of the present tree exists
 coverage:
-	@scripts/coverage.sh $(BUILD) $(UNITS_WITH_TB)
+	@scripts/coverage.sh $(BUILD) $(UNIT_RUNS)
 
 # Share of flop bits with an open clock per idle cycle, large build, outside CI
 power-idle:

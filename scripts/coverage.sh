@@ -19,9 +19,12 @@ status=0
 
 # Every run that make test makes: build folder, data file, and whether a failure is a known issue
 runs() {
-  local unit build seed
-  for unit in $units; do
-    for build in large small; do
+  local entry unit build builds seed
+  for entry in $units; do
+    unit=${entry%%:*}
+    builds="large small"
+    [ "${entry#*:}" != "$entry" ] && builds=${entry#*:}
+    for build in $builds; do
       for seed in ${UNIT_SEEDS:-1 2}; do
         echo "unit-$unit-$build seed$seed.log.dat $build unit:$unit:$seed -"
       done

@@ -45,7 +45,6 @@ reuse_objects() {
 # With REFERENCE, a build folder of the same testbench, its objects are reused where they fit.
 build_tree() {
   local dir=$1 kind=$2 name=$3 build=$4 reference=${5:-} defs="" cflags="" sources opt="" objcache=""
-  local fast=-O1
   case $build in
     large) ;;
     small) defs="+define+LFA_SMALL" ;;
@@ -62,8 +61,6 @@ build_tree() {
     sources="$sources $(cd "$dir" && ls dv/unit/"$name"/*.f 2> /dev/null | sed 's/^/-f /')"
     sources="$sources --top-module tb_lfa_$name"
     opt=-O2
-    # A unit test runs for seconds while its build takes minutes, so its C++ is not optimised
-    fast=-O0
   else
     sources="-f dv/dv.f"
   fi
@@ -84,7 +81,7 @@ build_tree() {
     -Mdir obj -o Vtb -f rtl/lfa.f -f rtl/macros.f $sources > build.log 2>&1 &&
     { [ -z "$reference" ] || reuse_objects obj "$reference/obj"; } &&
     make -C obj -f "$(cd obj && ls V*.mk | grep -v '_classes.mk$')" -j "${LFA_BUILD_JOBS:-2}" $objcache \
-      OPT_SLOW=-O0 OPT_FAST=$fast OPT_GLOBAL=-O1 >> build.log 2>&1); } 2> "$dir/build.time"
+      OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1 >> build.log 2>&1); } 2> "$dir/build.time"
 }
 
 # CPU seconds (user and system) of a time file written above

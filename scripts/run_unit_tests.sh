@@ -38,22 +38,21 @@ run_one() {
 export -f build_one run_one copy_tree build_tree cpu_of reuse_objects tree_current
 export build_root TIMEFORMAT
 
-for unit in "$@"; do
+# Each argument is a unit, run on both builds, or unit:build for one build only
+for entry in "$@"; do
+  unit=${entry%%:*}
   [ -f dv/unit/$unit/tb_lfa_$unit.sv ] || { echo "FAIL unit $unit: testbench missing"; fail=1; }
 done
+pairs=$(for entry in "$@"; do
+  if [ "${entry#*:}" != "$entry" ]; then echo "${entry%%:*} ${entry#*:}"; else echo "$entry large"; echo "$entry small"; fi
+done)
 
 # Builds, then runs, in parallel
-for unit in "$@"; do
-  for build in large small; do
-    echo "$unit $build"
-  done
-done | xargs -P $((cores / 2 > 0 ? cores / 2 : 1)) -L 1 bash -c 'build_one "$0" "$1"'
+printf '%s\n' "$pairs" | xargs -P $((cores / 2 > 0 ? cores / 2 : 1)) -L 1 bash -c 'build_one "$0" "$1"'
 
-for unit in "$@"; do
-  for build in large small; do
-    for seed in $seeds; do
-      echo "$unit $build $seed"
-    done
+printf '%s\n' "$pairs" | while read -r unit build; do
+  for seed in $seeds; do
+    echo "$unit $build $seed"
   done
 done | xargs -P "$cores" -L 1 bash -c 'run_one "$0" "$1" "$2"' || fail=1
 exit $fail
