@@ -84,6 +84,16 @@ build_tree() {
       OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1 >> build.log 2>&1); } 2> "$dir/build.time"
 }
 
+# Run a simulation with a limit of LIMIT CPU seconds, and four times that in wall-clock time
+# for a run that waits without spinning. The limit is on CPU time so that a loaded machine,
+# or two cores shared by several runs, does not cut a run short. Over the limit the exit
+# status is 124 (wall clock) or 152 (CPU).
+run_limited() {
+  local limit=$1
+  shift
+  timeout $((limit * 4)) bash -c 'ulimit -t "$0"; exec "$@"' "$limit" "$@"
+}
+
 # CPU seconds (user and system) of a time file written above
 cpu_of() {
   awk '{printf "%.0f", $1 + $2}' "$1" 2> /dev/null

@@ -21,11 +21,11 @@ run_copy() {
   IFS=: read -r kind_of name seed build <<< "$test"
   limit=$(awk -v n="$name" -v s="$seed" -v b="$build" '$1 == n && $2 == s && $3 == b {print $4}' \
     "$LFA_ROOT"/dv/tests.list)
-  { time (cd "$dir" && timeout "${limit:-600}" ./obj/Vtb +test="$name" +seed="$seed" \
+  { time (cd "$dir" && run_limited "${limit:-600}" ./obj/Vtb +test="$name" +seed="$seed" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+coverage+file+/dev/null > "$log" 2>&1); } \
     2> "$log.time"
   local rc=$?
-  if [ $rc -eq 124 ]; then
+  if [ $rc -eq 124 ] || [ $rc -eq 152 ]; then
     echo timeout
   elif [ $rc -eq 0 ] && tail -20 "$log" | grep -q "TEST PASSED"; then
     echo passed
@@ -131,7 +131,7 @@ open(path, "w").write("\n".join(lines))
   result=$(run_copy "$dir" "$test")
   case $result in
     failed) verdict=KILLED ;;
-    timeout) verdict="SURVIVED (wall-clock time-out, no kill)" ;;
+    timeout) verdict="SURVIVED (time limit reached, no kill)" ;;
     *) verdict=SURVIVED ;;
   esac
 
@@ -162,7 +162,7 @@ open(path, "w").write("\n".join(lines))
   rm -rf "$dir/obj"
   return $status
 }
-export -f copy_tree build_tree cpu_of reuse_objects tree_current run_copy reference_dir reference_build reference_run run_mutant
+export -f copy_tree build_tree cpu_of reuse_objects tree_current run_limited run_copy reference_dir reference_build reference_run run_mutant
 export build_root waivers proof_dir TIMEFORMAT
 
 # Rows of the requested units, top-level ones first because they build longest

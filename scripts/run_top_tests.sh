@@ -33,7 +33,7 @@ run_one() {
     return 1
   fi
   rm -f "$log.dat"
-  { time timeout "$limit" "$exe" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
+  { time run_limited "$limit" "$exe" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
     +verilator+seed+"$seed" +verilator+coverage+file+"$log.dat" > "$log" 2>&1; } 2> "$log.time"
   local rc=$?
   local listed cpu
@@ -53,7 +53,7 @@ run_one() {
     return 1
   fi
 }
-export -f build_one run_one copy_tree build_tree cpu_of reuse_objects tree_current
+export -f build_one run_one copy_tree build_tree cpu_of reuse_objects tree_current run_limited
 export build_root known TIMEFORMAT
 
 # Longest time limit first, so that the long tests do not finish last on their own

@@ -24,7 +24,7 @@ run_one() {
     return 1
   fi
   rm -f "$log.dat"
-  { time timeout 600 "$dir/obj/Vtb" +seed="$seed" +verilator+rand+reset+2 \
+  { time run_limited 600 "$dir/obj/Vtb" +seed="$seed" +verilator+rand+reset+2 \
     +verilator+seed+"$seed" +verilator+coverage+file+"$log.dat" > "$log" 2>&1; } 2> "$log.time"
   local rc=$?
   if [ $rc -eq 0 ] && tail -20 "$log" | grep -q "TEST PASSED"; then
@@ -35,7 +35,7 @@ run_one() {
     return 1
   fi
 }
-export -f build_one run_one copy_tree build_tree cpu_of reuse_objects tree_current
+export -f build_one run_one copy_tree build_tree cpu_of reuse_objects tree_current run_limited
 export build_root TIMEFORMAT
 
 # Each argument is a unit, run on both builds, or unit:build for one build only

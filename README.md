@@ -82,12 +82,12 @@ the same CI runs on two cores or on eight.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint_waivers.vlt` and next to the code, and Verible formatting of every RTL, testbench and proof source with the flags in `.verible-format` |
-| `make test` | unit testbenches of lfa_icred, lfa_rob, lfa_egrant, lfa_ibuf, the link park handshake and the registers (against `sw/lfa_regs.h`), and the top-level tests of `dv/tests.list` with two and four adapters, on fixed seeds, assertions on, random initial state, every build with line, branch and cover-point coverage |
+| `make test` | unit testbenches of lfa_icred, lfa_rob, lfa_egrant, lfa_ibuf, the link park handshake and the registers (against `sw/lfa_regs.h`) on both builds, lfa_rob and lfa_ibuf on the large build only, and the top-level tests of `dv/tests.list` with two and four adapters, on fixed seeds, assertions on, random initial state, every build with line, branch and cover-point coverage |
 | `make elab` | Yosys elaboration of both builds: no latch other than the clock-gate latch, no combinational loop, no undriven or multiply driven net |
 | `make coverage` | merges the coverage data that the runs of `make test` left and reports lines and branches per build and the cover points of the RTL against their targets (`doc/coverage.rst`); it runs the tests itself only when no data from a run of the present tree exists |
 | `make formal` | every SymbiYosys task of lfa_rob and lfa_egrant on the proof-size build, each with a timeout, and the check that every clock gate has a proved hold check (`doc/formal.rst`) |
 | `make mutants` | the deliberate test bugs of `mutants/table.tsv` (30 rows, 15 in control logic), each applied to its own copy of the tree and judged by the test named in its row; a survivor needs an eqy proof next to the table or one of at most two waivers with a reason (`mutants/waivers.tsv`) |
-| `make test-long`, `make perf` | longer runs of the top-level tests and the target measurements (`dv/tests_long.list`), outside CI |
+| `make test-long`, `make perf` | the small-build unit testbenches of lfa_rob and lfa_ibuf, and longer runs of the top-level tests and the target measurements (`dv/tests_long.list`), outside CI |
 | `make formal-deep`, `make formal-sim` | the bounded proof tasks at greater depth, and the same properties in simulation, outside CI |
 | `make power-idle` | share of flop bits with a running clock per idle cycle, large build, counted as `doc/power.rst` describes, outside CI |
 | `make model` | the Murphi models in `model/` (needs the rumur package), outside CI |
@@ -123,35 +123,39 @@ chain that cannot be split.
 | target | CPU seconds | how it was found | wall on 8 cores, derived | wall on 2 cores, derived |
 |---|---|---|---|---|
 | `make lint` | 45 | measured (`make lint`) | about 50 s (serial) | about 50 s |
-| `make test` | about 8,500 | derived: unit builds 2,230, top-level builds 2,600 and runs 3,660, from the measured figures below | about 1,100 s | about 4,250 s |
+| `make test` | about 8,200 | derived: unit builds 1,970, top-level builds 2,600 and runs 3,620, from the measured figures below | about 1,050 s | about 4,100 s |
 | `make elab` | 52 | measured (`make elab`, two builds side by side) | about 30 s | about 30 s |
 | `make coverage` | under 30 | measured on the data of five top-level runs; it only merges | 30 s | 30 s |
 | `make formal` | 230 | measured: the sum of the eleven tasks run one by one at the CI depths, the longest `lfa_rob` `core` at 44 s and `reach` at 71 s | 110 s | 130 s |
-| `make mutants` | about 2,600 | derived from the rows run: a unit row takes 17 to 129 s to build and 0 to 2 s to run (about 60 s in all), a top-level row 77 to 247 s to build; 23 unit rows and 7 top-level rows | about 400 s | about 1,300 s |
-| total | about 11,450 | | about 29 min | about 96 min |
+| `make mutants` | about 2,700 | derived from the rows run: a unit row takes 17 to 129 s to build and 0 to 28 s to run (about 70 s in all), a top-level row 75 to 247 s to build and 0 to 25 s to run; 23 unit rows and 7 top-level rows | about 400 s | about 1,350 s |
+| total | about 11,250 | | about 28 min | about 95 min |
 
 The measured pieces of `make test` are these. Builds without coverage (the
 last full build of the present tree, empty compiler cache): unit testbenches
 2,788 CPU seconds (lfa_rob 550 and 589, lfa_ibuf 323 and 621, the others 65
 to 133 each), top-level builds 355 (small), 503 (large), 631 (small4) and 876
 (large4). The test runs of that `make test` were not measured, so they are
-taken as the rest of its 7,900 CPU seconds, about 2,750. With coverage on, the top-level builds took
-1.5 times as long (543 against 355 for small, 740 against 503 for large,
-the latter before the testbench was taken out of the counters), and two
-small-build runs 1.33 times as long (`mixed_classes` 9 against 6.7 s,
-`reset_mid` 11 against 8.4 s). The unit builds with coverage and without
-C++ optimisation took 0.80 times their earlier figure (lfa_egrant 101
-against 96, lfa_ibuf 200 against 323, lfa_icred 108 against 93). The
-derived `make test` figure applies these ratios to the whole build set and
-to the runs, with the four moved small4 runs still counted. It misses the
-aim of 8,000 to 9,000 CPU seconds for all six targets by about 2,500, and
-two cores would need about 96 of the 100 minutes, so the next test that
-lands with a build or a long run of its own breaks the two-core limit.
+taken as the rest of its 7,900 CPU seconds, about 2,750. With coverage on,
+the top-level builds took 1.5 times as long (543 against 355 for small, 740
+against 503 for large, the latter before the testbench was taken out of the
+counters), the unit builds 1.15 to 1.33 times (lfa_icred 124 against 93, link
+153 against 133), and two small-build runs 1.33 times (`mixed_classes` 9
+against 6.7 s, `reset_mid` 11 against 8.4 s). Unit builds without C++
+optimisation were cheaper (lfa_ibuf 200 against 323), but the lfa_icred unit
+run then took over 90 s against 13 s, so the unit builds stay at `-O1`. The
+derived `make test` figure applies these ratios (1.25 for unit builds) to the
+builds that CI keeps and to the runs, with the moved runs still counted. It
+misses the aim of 8,000 to 9,000 CPU seconds for all six targets by about
+2,500, and two cores would need about 95 of the 100 minutes, so the next test
+that lands with a build or a long run of its own breaks the two-core limit.
 
 Changes that fit the budget:
 
-- Unit testbenches are compiled without C++ optimisation (`-O0`), because a
-  unit run takes seconds and its build minutes.
+- The small-build testbenches of lfa_rob and lfa_ibuf run in
+  `make test-long` instead of `make test` (`UNIT_RUNS` in the `Makefile`),
+  because their builds take 589 and 621 CPU seconds before coverage, the most
+  of any unit build, while their large-build testbenches and the small-build
+  top-level tests stay in CI.
 - Coverage counts the RTL only (`scripts/lfa_coverage.vlt`), so the
   testbench classes and the bound checkers carry no counters.
 - A mutant build starts from the objects of its reference build, so it
