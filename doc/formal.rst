@@ -339,16 +339,16 @@ and the eight cap-queue helpers (``p_gate_helper``) are proofs of the
    * - ``lfa_rob`` ``gates``
      - the 18 rob gate checks
      - smtbmc yices, k-induction, depth 4
-     - PASS, proof (10 s)
+     - PASS, proof (11 s)
    * - ``lfa_rob`` ``core``
      - rob rows marked BMC 10
      - smtbmc bitwuzla, BMC depth 10
-     - PASS (2,484 s)
+     - PASS (44 s)
    * - ``lfa_rob`` ``local``
      - the four rob rows about releases, drops and loss marks that are
        marked proof
      - smtbmc yices, k-induction, depth 4
-     - PASS, proof (4 s)
+     - PASS, proof (6 s)
    * - ``lfa_rob`` ``egress``
      - rob egress rows marked proof
      - smtbmc yices, k-induction, depth 6
@@ -356,39 +356,42 @@ and the eight cap-queue helpers (``p_gate_helper``) are proofs of the
    * - ``lfa_rob`` ``reach``
      - rob events below, except the end of a packet
      - smtbmc bitwuzla, cover depth 10
-     - PASS (767 s)
+     - PASS (71 s)
    * - ``lfa_egrant`` ``gates``
      - the 17 egrant gate checks and the cap-queue helpers
      - smtbmc yices, k-induction, depth 4
-     - PASS, proof (4 s)
+     - PASS, proof (5 s)
    * - ``lfa_egrant`` ``space``
      - reorder space rows and their helpers
      - smtbmc yices, k-induction, depth 6
-     - PASS, proof (4 s)
+     - PASS, proof (5 s)
    * - ``lfa_egrant`` ``pool``
      - class pool rows and their helpers, with the space helpers
      - smtbmc yices, k-induction, depth 6
-     - PASS, proof (59 s)
+     - PASS, proof (15 s)
    * - ``lfa_egrant`` ``core``
      - egrant rows marked BMC 19
      - smtbmc yices, BMC depth 19
-     - PASS (189 s)
+     - PASS (17 s)
    * - ``lfa_egrant`` ``bound``
      - the two pick bounds
      - smtbmc yices, BMC depth 26
-     - PASS (2,108 s)
+     - PASS (30 s)
    * - ``lfa_egrant`` ``reach``
      - egrant events below
      - smtbmc yices, cover depth 40
-     - PASS (151 s)
+     - PASS (21 s)
 
-The results are from one ``make formal`` run, which passed as a whole,
-including its gate check (18 gates and 18 proved hold checks in rob, 17 and 17
-in egrant). The times are wall-clock seconds per task on the shared machine
-with a load near 20 on 8 cores, and the whole run took about 50 minutes. The
-checker sources have changed since that run only in parts that the proofs do
-not compile (the testbench switches below) and in two loops guarded by size,
-which the proof size keeps.
+Each task was run on its own on the present sources, one after another, with
+the depths above, and passed. The times are CPU seconds per task (solver and
+Yosys together) on the shared machine with its load near 35 on 8 cores, so
+the eleven tasks take about 230 CPU seconds in all. A ``make formal`` run of
+the five shortest tasks (both ``gates`` tasks, ``local``, ``egress`` and
+``space``) passed with its gate check (18 gates and 18 proved hold checks in
+rob, 17 and 17 in egrant). A run of the whole target at a load near 48, with
+every task under ``nice``, stopped ``lfa_rob`` ``core`` and ``reach`` at their
+600 s timeout, which fails the target, so the whole target has not passed
+as one run on this machine.
 
 What the bounds cover
 ---------------------

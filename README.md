@@ -102,7 +102,11 @@ from the object files of its reference build: Verilator rewrites every C++
 file, so each file whose text did not change gets back the time stamp of the
 reference copy, and make recompiles only the files that the fault changed.
 The runners print the CPU time of every build, test run and mutant row, and
-the top-level tests start longest first.
+the top-level tests start longest first. The time limit of a run (the last
+column of a test list, 600 s for a unit testbench) is on CPU seconds, with
+four times that in wall-clock time for a run that hangs without spinning, so
+that a loaded machine or two cores shared by several runs do not cut a run
+short.
 
 Tools: Verilator 5.052 with verilator_coverage, slang, Verible, Yosys with
 read_slang, SymbiYosys with yices and bitwuzla, eqy, ccache, GNU time and
