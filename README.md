@@ -127,12 +127,12 @@ chain that cannot be split.
 | target | CPU seconds | how it was found | wall on 8 cores, derived | wall on 2 cores, derived |
 |---|---|---|---|---|
 | `make lint` | 45 | measured (`make lint`) | about 50 s (serial) | about 50 s |
-| `make test` | about 8,200 | derived: unit builds 1,970, top-level builds 2,600 and runs 3,620, from the measured figures below | about 1,050 s | about 4,100 s |
+| `make test` | about 8,300 | derived: unit builds 2,050, top-level builds 2,600 and runs 3,620, from the measured figures below | about 1,050 s | about 4,150 s |
 | `make elab` | 52 | measured (`make elab`, two builds side by side) | about 30 s | about 30 s |
 | `make coverage` | under 30 | measured on the data of five top-level runs; it only merges | 30 s | 30 s |
 | `make formal` | 230 | measured: the sum of the eleven tasks run one by one at the CI depths, the longest `lfa_rob` `core` at 44 s and `reach` at 71 s | 110 s | 130 s |
 | `make mutants` | about 2,700 | derived from the rows run: a unit row takes 17 to 129 s to build and 0 to 28 s to run (about 70 s in all), a top-level row 75 to 247 s to build and 0 to 25 s to run; 23 unit rows and 7 top-level rows | about 400 s | about 1,350 s |
-| total | about 11,250 | | about 28 min | about 95 min |
+| total | about 11,350 | | about 28 min | about 96 min |
 
 The measured pieces of `make test` are these. Builds without coverage (the
 last full build of the present tree, empty compiler cache): unit testbenches
@@ -142,15 +142,15 @@ to 133 each), top-level builds 355 (small), 503 (large), 631 (small4) and 876
 taken as the rest of its 7,900 CPU seconds, about 2,750. With coverage on,
 the top-level builds took 1.5 times as long (543 against 355 for small, 740
 against 503 for large, the latter before the testbench was taken out of the
-counters), the unit builds 1.15 to 1.33 times (lfa_icred 124 against 93, link
-153 against 133), and two small-build runs 1.33 times (`mixed_classes` 9
+counters), the unit builds 1.15 to 1.43 times (lfa_icred 124 against 93, link
+153 against 133, registers 100 against 70), and two small-build runs 1.33 times (`mixed_classes` 9
 against 6.7 s, `reset_mid` 11 against 8.4 s). Unit builds without C++
 optimisation were cheaper (lfa_ibuf 200 against 323), but the lfa_icred unit
 run then took over 90 s against 13 s, so the unit builds stay at `-O1`. The
-derived `make test` figure applies these ratios (1.25 for unit builds) to the
+derived `make test` figure applies these ratios (1.3 for unit builds) to the
 builds that CI keeps and to the runs, with the moved runs still counted. It
 misses the aim of 8,000 to 9,000 CPU seconds for all six targets by about
-2,500, and two cores would need about 95 of the 100 minutes, so the next test
+2,500, and two cores would need about 96 of the 100 minutes, so the next test
 that lands with a build or a long run of its own breaks the two-core limit.
 
 Changes that fit the budget:
@@ -286,7 +286,15 @@ Each line names the issue and its reason.
   later draws added M31, M32 and M33, so it holds 30 rows. M32 (the reset value
   of `cur_drop_q` in lfa_egrant_restart) is waived: the register is read only
   outside the idle state and written on the way out of it, but the eqy proof
-  did not finish. M18 is the other waiver (equivalent). M33 was drawn as the 30th row and committed before its first run.
+  did not finish. M18 is the other waiver (equivalent). M33 was drawn as the 30th row and committed before its first run;
+  `unit:icred:1:large` kills it (the assertion `a_rr_any` of lfa_icred_rr).
+  `make mutants` has not been run end to end on the present scripts. The rows
+  run on them were M01 to M06, M14, M16, M24, M26, M27, M28, M30 and M33,
+  each killed by the test in its row. M27 was first cut off by the
+  wall-clock limit of `link_drop` on the loaded machine, and killed when run
+  without it (33 CPU seconds against the limit of 120), which is why run
+  limits are now on CPU time. The other rows were killed or waived in
+  earlier runs of the table and were not run again.
 - Proofs (`make formal`): the lfa_rob egress hold and four of its release,
   drop and loss properties, the lfa_egrant reorder space and class pools, and
   the hold of every clock gate in both units are unbounded proofs by
