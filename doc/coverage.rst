@@ -25,7 +25,9 @@ that is not a plain block: the taken and not-taken arm of an ``if``, each
 The same point in several instances counts once and is hit when any of them
 hit it. The two builds are merged and counted apart, so the large build
 gets its figures from the unit testbenches of the large build and the
-large and large4 top-level builds, and the small build from the rest.
+large and large4 top-level builds, and the small build from the rest. The
+small-build testbenches of ``lfa_rob`` and ``lfa_ibuf`` run only in
+``make test-long``, so they are not part of the small-build figures.
 Assertions carry no line or branch points, but the simulation-only logic
 that some assertions read (for example the chunk ownership bitmap of
 ``lfa_egrant_pool``) is counted like the rest. Nothing is excluded, so no

@@ -15,9 +15,9 @@ run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
 (``dv/tests_long.list``), unit testbenches in ``make test-unit``, where a
 phase or case of a testbench is named as it is printed in its log. A case
 that no test or run shows is marked "not covered". ``make formal`` runs in
-CI and passed on the present sources with every task at the depth that the
-proofs page gives, and ``make formal-sim`` runs the same properties in
-simulation.
+CI, and every one of its tasks passed on the present sources when run on its
+own at the depth that the proofs page gives. ``make formal-sim`` runs the
+same properties in simulation.
 
 .. list-table::
    :header-rows: 1
