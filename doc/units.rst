@@ -277,6 +277,12 @@ bitmap with one bit per slot marks the slot that holds ``E`` of its context
 (the expected-slot map, ``exp``). With it the release finds the head chunk and
 ``E`` itself from the chunk table, so only the header check reads ``E`` from a
 table.
+
+The flop tables (chunk table, slot states, expected slots, missing heads and
+ready bits) sit in ``lfa_rob_table``. It collects the writes of the header
+check, the write streams, the sweep, the returned slots, the release, the
+grant, the free and the restart flush, and gives each table its own clock gate.
+
 Ingress credit table pipeline
 -----------------------------
 

@@ -26,7 +26,7 @@ local: smtbmc yices
 core: smtbmc bitwuzla
 
 [script]
-read_slang -D LFA_TINY -D SYNTHESIS -D FORMAL -I . --top lfa_rob lfa_pkg.sv lfa_rob_pkg.sv lfa_ram_1r1w.sv lfa_ram_sp_abstract.sv lfa_clk_gate_abstract.sv lfa_gate_props.sv lfa_gate_stable_props.sv lfa_gate_helper_props.sv lfa_rob_arb.sv lfa_rob_arrive.sv lfa_rob_cellmem.sv lfa_rob_check.sv lfa_rob_edge.sv lfa_rob_flush.sv lfa_rob_out.sv lfa_rob_release.sv lfa_rob_sweep.sv lfa_rob.sv lfa_rob_props.sv lfa_rob_out_props.sv lfa_rob_bind.sv
+read_slang -D LFA_TINY -D SYNTHESIS -D FORMAL -I . --top lfa_rob lfa_pkg.sv lfa_rob_pkg.sv lfa_ram_1r1w.sv lfa_ram_sp_abstract.sv lfa_clk_gate_abstract.sv lfa_gate_props.sv lfa_gate_stable_props.sv lfa_gate_helper_props.sv lfa_rob_arb.sv lfa_rob_arrive.sv lfa_rob_cellmem.sv lfa_rob_check.sv lfa_rob_edge.sv lfa_rob_flush.sv lfa_rob_out.sv lfa_rob_release.sv lfa_rob_sweep.sv lfa_rob_table.sv lfa_rob.sv lfa_rob_props.sv lfa_rob_out_props.sv lfa_rob_bind.sv
 prep -top lfa_rob
 gates: chformal -assert -remove lfa_rob/c:* lfa_rob/c:*p_gate_* %d
 reach: chformal -assert -remove
@@ -55,6 +55,7 @@ lfa_gate_helper_props.sv
 ../rtl/rob/lfa_rob_out.sv
 ../rtl/rob/lfa_rob_release.sv
 ../rtl/rob/lfa_rob_sweep.sv
+../rtl/rob/lfa_rob_table.sv
 ../rtl/rob/lfa_rob.sv
 lfa_rob_props.sv
 lfa_rob_out_props.sv

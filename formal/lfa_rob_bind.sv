@@ -4,7 +4,7 @@ bind lfa_rob lfa_rob_props u_rob_props (.*);
 bind lfa_rob_out lfa_rob_out_props u_out_props (.*);
 
 // One hold check per clock gate, named after its gate
-bind lfa_rob lfa_gate_props #(
+bind lfa_rob_table lfa_gate_props #(
     .WIDTH($bits({state_q}))
 ) u_state_gate_props (
     .clk_i (clk_i),
@@ -13,7 +13,7 @@ bind lfa_rob lfa_gate_props #(
     .d_i   ({state_d}),
     .q_i   ({state_q})
 );
-bind lfa_rob lfa_gate_props #(
+bind lfa_rob_table lfa_gate_props #(
     .WIDTH($bits({ct_valid_q, ct_ctx_q, ct_chunk_q}))
 ) u_table_gate_props (
     .clk_i (clk_i),
@@ -22,7 +22,7 @@ bind lfa_rob lfa_gate_props #(
     .d_i   ({ct_valid_d, ct_ctx_d, ct_chunk_d}),
     .q_i   ({ct_valid_q, ct_ctx_q, ct_chunk_q})
 );
-bind lfa_rob lfa_gate_props #(
+bind lfa_rob_table lfa_gate_props #(
     .WIDTH($bits({expect_q, head_missing_q}))
 ) u_expect_gate_props (
     .clk_i (clk_i),
@@ -31,7 +31,7 @@ bind lfa_rob lfa_gate_props #(
     .d_i   ({expect_d, head_missing_d}),
     .q_i   ({expect_q, head_missing_q})
 );
-bind lfa_rob lfa_gate_props #(
+bind lfa_rob_table lfa_gate_props #(
     .WIDTH($bits({ready_q}))
 ) u_ready_gate_props (
     .clk_i (clk_i),

@@ -46,6 +46,7 @@ ${LFA_ROOT}/rtl/rob/lfa_rob_flush.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_out.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_release.sv
 ${LFA_ROOT}/rtl/rob/lfa_rob_sweep.sv
+${LFA_ROOT}/rtl/rob/lfa_rob_table.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_account.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_cap.sv

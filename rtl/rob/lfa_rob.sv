@@ -53,16 +53,14 @@ module lfa_rob
     output rob_evt_t                                      evt_o
 );
 
-  // Chunk table
-  logic [ROB_CHUNKS-1:0] ct_valid_q, ct_valid_d;
-  ctx_t [ROB_CHUNKS-1:0] ct_ctx_q, ct_ctx_d;
-  chunk_no_t [ROB_CHUNKS-1:0] ct_chunk_q, ct_chunk_d;
-
-  // Slots and contexts
-  slot_state_e [ROB_SLOTS-1:0] state_q, state_d;
-  logic [ROB_SLOTS-1:0] expect_q, expect_d;
-  logic [NUM_CTX-1:0] ready_q, ready_d;
-  logic [NUM_CTX-1:0] head_missing_q, head_missing_d;
+  // Tables, named as the registers they show for the bound checkers
+  logic [ROB_CHUNKS-1:0] ct_valid_q;
+  ctx_t [ROB_CHUNKS-1:0] ct_ctx_q;
+  chunk_no_t [ROB_CHUNKS-1:0] ct_chunk_q;
+  slot_state_e [ROB_SLOTS-1:0] state_q;
+  logic [ROB_SLOTS-1:0] expect_q;
+  logic [NUM_CTX-1:0] ready_q;
+  logic [NUM_CTX-1:0] head_missing_q;
 
   // Write streams and header check
   logic [WR_STREAMS-1:0] ws_req;
@@ -116,7 +114,6 @@ module lfa_rob
   logic b_next_valid;
   rslot_t b_next_slot;
   logic b_next_fresh;
-  logic b_ready_next;
   logic b_push;
   out_entry_t b_entry;
   logic b_owner_idle;
@@ -342,9 +339,6 @@ module lfa_rob
       .orphan_o            (b_orphan)
   );
 
-  // Ready again after this cell: the next slot has already settled
-  assign b_ready_next = b_next_valid && !b_next_fresh && slot_done(state_d[b_next_slot]);
-
   // ---------------------------------------------------------------------------
   // Egress queue, reader and host port
   // ---------------------------------------------------------------------------
@@ -468,173 +462,44 @@ module lfa_rob
   );
 
   // ---------------------------------------------------------------------------
-  // Table updates
+  // Tables
   // ---------------------------------------------------------------------------
 
-  // Slot states
-  always_comb begin
-    state_d = state_q;
-    if (h_accept) begin
-      state_d[h_slot] = SLOT_FILLING;
-    end
-    for (int w = 0; w < WR_STREAMS; w++) begin
-      if (ws_complete[w]) begin
-        state_d[ws_slot[w]] = SLOT_ARRIVED;
-      end
-    end
-    if (sw_mark) begin
-      state_d[sw_slot] = SLOT_LOST;
-    end
-    for (int i = 0; i < 4; i++) begin
-      if (e2_ret[i]) begin
-        state_d[slot_of(e2_pchunk, 2'(i))] = SLOT_RETURNED;
-      end
-    end
-    if (fr_valid) begin
-      for (int i = 0; i < 4; i++) begin
-        state_d[slot_of(fr_pchunk, 2'(i))] = SLOT_EMPTY;
-      end
-    end
-  end
-
-  // Chunk table, expected slots and missing heads
-  always_comb begin
-    ct_valid_d = ct_valid_q;
-    ct_ctx_d = ct_ctx_q;
-    ct_chunk_d = ct_chunk_q;
-    expect_d = expect_q;
-    head_missing_d = head_missing_q;
-    if (fr_valid) begin
-      ct_valid_d[fr_pchunk] = 1'b0;
-      for (int i = 0; i < SLOTS_PER_CHUNK; i++) begin
-        expect_d[slot_of(fr_pchunk, 2'(i))] = 1'b0;
-      end
-    end
-    if (b_step) begin
-      expect_d[b_slot] = 1'b0;
-      if (b_next_valid) begin
-        expect_d[b_next_slot] = 1'b1;
-      end else begin
-        head_missing_d[b_ctx] = 1'b1;
-      end
-    end
-    if (alloc_valid_i) begin
-      ct_valid_d[alloc_i.pchunk] = 1'b1;
-      ct_ctx_d[alloc_i.pchunk]   = alloc_i.ctx;
-      ct_chunk_d[alloc_i.pchunk] = alloc_i.chunk_no;
-      if (head_missing_q[alloc_i.ctx]) begin
-        expect_d[slot_of(alloc_i.pchunk, 2'd0)] = 1'b1;
-        head_missing_d[alloc_i.ctx] = 1'b0;
-      end
-    end
-    if (fl_reset) begin
-      head_missing_d[fl_ctx] = 1'b1;
-    end
-  end
-
-  // Ready bits
-  always_comb begin
-    ready_d = ready_q;
-    for (int w = 0; w < WR_STREAMS; w++) begin
-      if (ws_complete[w] && expect_q[ws_slot[w]]) begin
-        ready_d[ws_ctx[w]] = 1'b1;
-      end
-    end
-    if (sw_mark) begin
-      ready_d[sw_ctx] = 1'b1;
-    end
-    if (|(e2_ret & chunk_bits(expect_q, e2_pchunk))) begin
-      ready_d[e2_ctx] = 1'b1;
-    end
-    if (b_step) begin
-      ready_d[b_ctx] = b_ready_next;
-    end
-    if (fl_free || fl_reset) begin
-      ready_d[fl_ctx] = 1'b0;
-    end
-  end
-
-  // One gate per table, open on any request that writes it
-  logic state_en;
-  logic state_clk;
-  logic table_en;
-  logic table_clk;
-  logic expect_en;
-  logic expect_clk;
-  logic ready_en;
-  logic ready_clk;
-
-  assign state_en = h_accept || (|ws_complete) || sw_mark || (|e2_ret) || fr_valid || !rst_ni;
-  assign table_en = fr_valid || alloc_valid_i || !rst_ni;
-  assign expect_en = fr_valid || b_step || alloc_valid_i || fl_reset || !rst_ni;
-  assign ready_en = (|ws_complete) || sw_mark || (|e2_ret) || b_step || fl_free || fl_reset ||
-      !rst_ni;
-
-  lfa_clk_gate u_state_gate (
-      .clk_i    (clk_i),
-      .en_i     (state_en),
-      .test_en_i(1'b0),
-      .gclk_o   (state_clk)
+  lfa_rob_table u_table (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .accept_i       (h_accept),
+      .accept_slot_i  (h_slot),
+      .complete_i     (ws_complete),
+      .complete_slot_i(ws_slot),
+      .complete_ctx_i (ws_ctx),
+      .mark_i         (sw_mark),
+      .mark_slot_i    (sw_slot),
+      .mark_ctx_i     (sw_ctx),
+      .ret_i          (e2_ret),
+      .ret_ctx_i      (e2_ctx),
+      .ret_pchunk_i   (e2_pchunk),
+      .step_i         (b_step),
+      .step_ctx_i     (b_ctx),
+      .step_slot_i    (b_slot),
+      .next_valid_i   (b_next_valid),
+      .next_slot_i    (b_next_slot),
+      .next_fresh_i   (b_next_fresh),
+      .alloc_valid_i  (alloc_valid_i),
+      .alloc_i        (alloc_i),
+      .free_valid_i   (fr_valid),
+      .free_pchunk_i  (fr_pchunk),
+      .flush_free_i   (fl_free),
+      .flush_reset_i  (fl_reset),
+      .flush_ctx_i    (fl_ctx),
+      .ct_valid_o     (ct_valid_q),
+      .ct_ctx_o       (ct_ctx_q),
+      .ct_chunk_o     (ct_chunk_q),
+      .state_o        (state_q),
+      .expect_o       (expect_q),
+      .ready_o        (ready_q),
+      .head_missing_o (head_missing_q)
   );
-
-  lfa_clk_gate u_table_gate (
-      .clk_i    (clk_i),
-      .en_i     (table_en),
-      .test_en_i(1'b0),
-      .gclk_o   (table_clk)
-  );
-
-  lfa_clk_gate u_expect_gate (
-      .clk_i    (clk_i),
-      .en_i     (expect_en),
-      .test_en_i(1'b0),
-      .gclk_o   (expect_clk)
-  );
-
-  lfa_clk_gate u_ready_gate (
-      .clk_i    (clk_i),
-      .en_i     (ready_en),
-      .test_en_i(1'b0),
-      .gclk_o   (ready_clk)
-  );
-
-  always_ff @(posedge state_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= '{default: SLOT_EMPTY};
-    end else begin
-      state_q <= state_d;
-    end
-  end
-
-  always_ff @(posedge table_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ct_valid_q <= '0;
-      ct_ctx_q   <= '0;
-      ct_chunk_q <= '0;
-    end else begin
-      ct_valid_q <= ct_valid_d;
-      ct_ctx_q   <= ct_ctx_d;
-      ct_chunk_q <= ct_chunk_d;
-    end
-  end
-
-  always_ff @(posedge expect_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      expect_q <= '0;
-      head_missing_q <= '1;
-    end else begin
-      expect_q <= expect_d;
-      head_missing_q <= head_missing_d;
-    end
-  end
-
-  always_ff @(posedge ready_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= '0;
-    end else begin
-      ready_q <= ready_d;
-    end
-  end
 
   assign owner_valid_o = own_valid;
   assign owner_node_o  = own_node;
@@ -685,15 +550,6 @@ module lfa_rob
     `LFA_ASSERT_HANDSHAKE(a_rxs_data, rxs_valid_i[w], rxs_ready_o[w], rxs_data_i[w], clk_i, rst_ni)
   end
 
-  `LFA_ASSERT(a_state_gate, !state_en |-> state_d == state_q, clk_i, rst_ni)
-  `LFA_ASSERT(
-      a_table_gate,
-      !table_en |-> (ct_valid_d == ct_valid_q) && (ct_ctx_d == ct_ctx_q) && (ct_chunk_d == ct_chunk_q),
-      clk_i, rst_ni)
-  `LFA_ASSERT(a_expect_gate,
-              !expect_en |-> (expect_d == expect_q) && (head_missing_d == head_missing_q), clk_i,
-              rst_ni)
-  `LFA_ASSERT(a_ready_gate, !ready_en |-> ready_d == ready_q, clk_i, rst_ni)
   `LFA_ASSERT(a_alloc_unused, !alloc_valid_i || !ct_valid_q[alloc_i.pchunk], clk_i, rst_ni)
   `LFA_ASSERT(a_free_valid, !fr_valid || ct_valid_q[fr_pchunk], clk_i, rst_ni)
   `LFA_ASSERT(a_free_not_filling, !fr_valid || (state_q[slot_of(fr_pchunk, 2'd0
