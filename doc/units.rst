@@ -1236,8 +1236,11 @@ Submodules
    * - module
      - contents
    * - ``lfa_egrant``
-     - input registers, pick, source cap, class pool flags, hungry and
-       known bitmaps, wiring
+     - input registers, commit register, source cap, class counters, hungry
+       and known bitmaps, wiring
+   * - ``lfa_egrant_pick``
+     - class pool flags, request bitmaps, the three round robins and the
+       pick
    * - ``lfa_egrant_vs``
      - VOQ_STATE stages, ``u_vs_ram``, ``u_vs_edge_ram``, rob edge output
    * - ``lfa_egrant_account``

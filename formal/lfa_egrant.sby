@@ -30,7 +30,7 @@ pool: smtbmc yices
 bound: smtbmc yices
 
 [script]
-read_slang -D LFA_TINY -D SYNTHESIS -D FORMAL -I . --top lfa_egrant lfa_pkg.sv lfa_ram_1r1w.sv lfa_clk_gate_abstract.sv lfa_gate_props.sv lfa_gate_stable_props.sv lfa_gate_helper_props.sv lfa_egrant_account.sv lfa_egrant_cap.sv lfa_egrant_owner.sv lfa_egrant_pacer.sv lfa_egrant_pool.sv lfa_egrant_queue.sv lfa_egrant_restart.sv lfa_egrant_rr.sv lfa_egrant_vs.sv lfa_egrant.sv lfa_egrant_props.sv lfa_egrant_bind.sv
+read_slang -D LFA_TINY -D SYNTHESIS -D FORMAL -I . --top lfa_egrant lfa_pkg.sv lfa_ram_1r1w.sv lfa_clk_gate_abstract.sv lfa_gate_props.sv lfa_gate_stable_props.sv lfa_gate_helper_props.sv lfa_egrant_account.sv lfa_egrant_cap.sv lfa_egrant_owner.sv lfa_egrant_pacer.sv lfa_egrant_pick.sv lfa_egrant_pool.sv lfa_egrant_queue.sv lfa_egrant_restart.sv lfa_egrant_rr.sv lfa_egrant_vs.sv lfa_egrant.sv lfa_egrant_props.sv lfa_egrant_bind.sv
 prep -top lfa_egrant
 gates: chformal -assert -remove lfa_egrant/c:* lfa_egrant/c:*p_gate_* %d
 reach: chformal -assert -remove
@@ -52,6 +52,7 @@ lfa_gate_helper_props.sv
 ../rtl/egrant/lfa_egrant_cap.sv
 ../rtl/egrant/lfa_egrant_owner.sv
 ../rtl/egrant/lfa_egrant_pacer.sv
+../rtl/egrant/lfa_egrant_pick.sv
 ../rtl/egrant/lfa_egrant_pool.sv
 ../rtl/egrant/lfa_egrant_queue.sv
 ../rtl/egrant/lfa_egrant_restart.sv

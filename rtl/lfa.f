@@ -51,6 +51,7 @@ ${LFA_ROOT}/rtl/egrant/lfa_egrant.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_account.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_cap.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_pacer.sv
+${LFA_ROOT}/rtl/egrant/lfa_egrant_pick.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_pool.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_queue.sv
 ${LFA_ROOT}/rtl/egrant/lfa_egrant_owner.sv

@@ -42,12 +42,10 @@ module lfa_egrant
 );
 
   localparam int unsigned HELD_W = PCHUNK_CNT_W;
-  localparam int unsigned ROOM_W = HELD_W + 2;
   localparam class_t TOP = class_t'(NUM_CLASSES - 1);
   localparam int unsigned STANDING_W = $bits(cfg_i.standing_credit);
 
   typedef logic [HELD_W-1:0] held_t;
-  typedef logic signed [ROOM_W-1:0] room_t;
 
   // Context bitmaps
   logic [NUM_CTX-1:0] hungry_q;
@@ -107,32 +105,18 @@ module lfa_egrant
   logic free_ok;
   logic tokens_low_ok;
   logic tokens_top_ok;
+  // Pick state, named for the bound formal checkers
+  // verilator lint_off UNUSEDSIGNAL
   logic [2:0] class_one_q;
   logic [2:0] class_two_q;
-  logic [2:0] other_one_q;
-  logic [2:0] other_two_q;
-  logic top_one_q;
-  logic top_two_q;
-  logic [2:0] class_ok;
-  logic [2:0] other_ok;
-  logic top_ok;
-  ctx_t [2:0] owner_ctx;
-  logic [NUM_CTX-1:0] owner_hot;
   logic [NUM_NODES-1:0] top_req;
-  logic [2:0] owner_req;
   logic [NUM_CTX-1:0] other_req;
   logic top_valid;
-  node_t top_node;
   logic owner_valid;
-  logic [1:0] owner_pick;
-  logic other_valid;
-  ctx_t other_ctx;
+  // verilator lint_on UNUSEDSIGNAL
   logic inject_valid;
   node_t inject_node;
   logic take_inject;
-  logic take_top;
-  logic take_owner;
-  logic take_other;
   logic pick_valid;
   ctx_t pick_ctx;
 
@@ -302,66 +286,6 @@ module lfa_egrant
       .ok_top_o      (tokens_top_ok)
   );
 
-  // Class pools. Each flag pair is computed from the counts at the start of the cycle less
-  // the commit under way, and the pick in the next cycle discounts the commit then.
-  always_comb begin
-    for (int c = 0; c < 3; c++) begin
-      owner_ctx[c] = voq_of(owner_node_q[c], class_t'(c));
-    end
-    owner_hot = '0;
-    for (int c = 0; c < 3; c++) begin
-      if (owner_valid_q[c]) begin
-        owner_hot[owner_ctx[c]] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      class_one_q <= '0;
-      class_two_q <= '0;
-      other_one_q <= '0;
-      other_two_q <= '0;
-      top_one_q   <= 1'b0;
-      top_two_q   <= 1'b0;
-    end else begin
-      for (int c = 0; c < 3; c++) begin
-        room_t class_room;
-        room_t other_room;
-        logic  class_taking;
-        logic  other_taking;
-        class_taking = commit_valid_q && commit_class == class_t'(c);
-        other_taking = class_taking && !(owner_valid_q[c] && commit_ctx_q == owner_ctx[c]);
-        class_room = room_t'(cfg_i.class_pool[c]) - room_t'(class_held_q[c]) -
-            room_t'(class_taking);
-        other_room = room_t'(cfg_i.class_pool[c]) - room_t'(cfg_i.owner_reserve) -
-            (room_t'(class_held_q[c]) - room_t'(owner_held[c])) - room_t'(other_taking);
-        class_one_q[c] <= class_room >= room_t'(1);
-        class_two_q[c] <= class_room >= room_t'(2);
-        other_one_q[c] <= other_room >= room_t'(1);
-        other_two_q[c] <= other_room >= room_t'(2);
-      end
-      begin
-        room_t top_room;
-        top_room = room_t'(cfg_i.class_pool[TOP]) - room_t'(top_extra_q) -
-            room_t'(commit_valid_q && commit_class == TOP);
-        top_one_q <= top_room >= room_t'(1);
-        top_two_q <= top_room >= room_t'(2);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < 3; c++) begin
-      logic class_taking;
-      class_taking = commit_valid_q && commit_class == class_t'(c);
-      class_ok[c] = class_two_q[c] || (class_one_q[c] && !class_taking);
-      other_ok[c] = !owner_changed_q[c] && (other_two_q[c] || (other_one_q[c] &&
-          !(class_taking && !(owner_valid_q[c] && commit_ctx_q == owner_ctx[c]))));
-    end
-    top_ok = top_two_q || (top_one_q && !(commit_valid_q && commit_class == TOP));
-  end
-
   // ---------------------------------------------------------------------------
   // Source cap
   // ---------------------------------------------------------------------------
@@ -389,82 +313,39 @@ module lfa_egrant
   // Pick
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    for (int n = 0; n < NUM_NODES; n++) begin
-      ctx_t ctx;
-      ctx = voq_of(node_t'(n), TOP);
-      top_req[n] = node_ok[n] && !(commit_valid_q && commit_ctx_q == ctx) && tokens_top_ok &&
-          free_ok &&
-          (standing[n] || (hungry_q[ctx] && top_ok));
-    end
-    for (int c = 0; c < 3; c++) begin
-      owner_req[c] = owner_valid_q[c] && hungry_q[owner_ctx[c]] && node_ok[owner_node_q[c]] &&
-          !(commit_valid_q && commit_ctx_q == owner_ctx[c]) && class_ok[c] && tokens_low_ok &&
-          free_ok;
-    end
-    for (int i = 0; i < NUM_CTX; i++) begin
-      class_t cls;
-      cls = voq_class(ctx_t'(i));
-      other_req[i] = 1'b0;
-      if (cls != TOP) begin
-        other_req[i] = hungry_q[i] && !owner_hot[i] && node_ok[voq_node(ctx_t'(i))] &&
-            !(commit_valid_q && commit_ctx_q == ctx_t'(i)) && class_ok[cls[1:0]] &&
-            other_ok[cls[1:0]] && tokens_low_ok && free_ok;
-      end
-    end
-  end
-
-  lfa_egrant_rr #(
-      .WIDTH(NUM_NODES)
-  ) u_top_rr (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (top_req),
-      .advance_i(take_top),
-      .valid_o  (top_valid),
-      .idx_o    (top_node)
+  lfa_egrant_pick u_pick (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .class_pool_i   (cfg_i.class_pool),
+      .owner_reserve_i(cfg_i.owner_reserve),
+      .class_held_i   (class_held_q),
+      .top_extra_i    (top_extra_q),
+      .owner_valid_i  (owner_valid_q),
+      .owner_node_i   (owner_node_q),
+      .owner_changed_i(owner_changed_q),
+      .owner_held_i   (owner_held),
+      .commit_valid_i (commit_valid_q),
+      .commit_ctx_i   (commit_ctx_q),
+      .commit_class_i (commit_class),
+      .hungry_i       (hungry_q),
+      .node_ok_i      (node_ok),
+      .standing_i     (standing),
+      .tokens_low_ok_i(tokens_low_ok),
+      .tokens_top_ok_i(tokens_top_ok),
+      .free_ok_i      (free_ok),
+      .hold_i         (free_valid_i),
+      .inject_valid_i (inject_valid),
+      .inject_node_i  (inject_node),
+      .pick_valid_o   (pick_valid),
+      .pick_ctx_o     (pick_ctx),
+      .take_inject_o  (take_inject),
+      .top_req_o      (top_req),
+      .other_req_o    (other_req),
+      .top_valid_o    (top_valid),
+      .owner_valid_o  (owner_valid),
+      .class_one_o    (class_one_q),
+      .class_two_o    (class_two_q)
   );
-
-  lfa_egrant_rr #(
-      .WIDTH(3)
-  ) u_owner_rr (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (owner_req),
-      .advance_i(take_owner),
-      .valid_o  (owner_valid),
-      .idx_o    (owner_pick)
-  );
-
-  lfa_egrant_rr #(
-      .WIDTH(NUM_CTX)
-  ) u_other_rr (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (other_req),
-      .advance_i(take_other),
-      .valid_o  (other_valid),
-      .idx_o    (other_ctx)
-  );
-
-  // A free arriving now takes the record port of the account stage, so nothing is picked
-  assign take_inject = !free_valid_i && inject_valid && free_ok;
-  assign take_top = !free_valid_i && !take_inject && top_valid;
-  assign take_owner = !free_valid_i && !take_inject && !top_valid && owner_valid;
-  assign take_other = !free_valid_i && !take_inject && !top_valid && !owner_valid && other_valid;
-  assign pick_valid = take_inject || take_top || take_owner || take_other;
-
-  always_comb begin
-    if (take_inject) begin
-      pick_ctx = voq_of(inject_node, TOP);
-    end else if (take_top) begin
-      pick_ctx = voq_of(top_node, TOP);
-    end else if (take_owner) begin
-      pick_ctx = owner_ctx[owner_pick];
-    end else begin
-      pick_ctx = other_ctx;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -722,11 +603,6 @@ module lfa_egrant
   `LFA_ASSERT_KNOWN(a_eg_vs_known, vs_valid_i, clk_i, rst_ni)
   `LFA_ASSERT(a_eg_alloc_payload_known, alloc_valid_o |-> !$isunknown(alloc_o), clk_i, rst_ni)
   // verilator lint_on SYNCASYNCNET
-  `LFA_COVER(c_eg_owner_pick, take_owner, clk_i, rst_ni)
-  `LFA_COVER(c_eg_top_over_other, take_top && other_valid, clk_i, rst_ni)
-  `LFA_COVER(c_eg_free_holds_pick,
-             free_valid_i && (inject_valid || top_valid || owner_valid || other_valid), clk_i,
-             rst_ni)
   `LFA_COVER(c_eg_vs_meets_commit, vs_update && commit_valid_q && vs1_ctx == commit_ctx_q, clk_i,
              rst_ni)
 
