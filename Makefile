@@ -8,7 +8,7 @@ YOSYS ?= yosys
 
 RTL_F := -f rtl/lfa.f
 MACRO_F := -f rtl/macros.f
-UNITS_WITH_TB := icred rob egrant ibuf regs link
+UNITS_WITH_TB := icred rob egrant ibuf regs link ram
 
 .PHONY: all lint elab test test-unit test-top test-long perf power-idle coverage model mutants clean
 

@@ -383,6 +383,71 @@ whole window. The link gate of ``lfa_lrx`` no longer looks at the park
 state, so an idle link stops between control cells whether or not it is
 parked.
 
+RAM clocks
+----------
+
+The register-file and SRAM macros draw most of the idle power, because their
+models charge energy on every clock edge (see "Macros" below). The RAM
+wrappers therefore gate the clock of every macro in front of its clock pin,
+through ``lfa_clk_gate``, one gate per row of macros:
+
+.. list-table::
+   :header-rows: 1
+
+   * - wrapper
+     - gates per macro row
+     - gate open when
+   * - ``lfa_ram_1r1w``
+     - 2 (``u_wclk_gate``, ``u_rclk_gate``)
+     - the row is written (``we_i`` and the row decode of ``waddr_i``), and
+       separately the row is read (``re_i`` and the row decode of
+       ``raddr_i``)
+   * - ``lfa_ram_sp``
+     - 1 (``u_clk_gate``)
+     - the row is read or written (``en_i`` and the row decode of
+       ``addr_i``)
+
+The macro enable pins keep the same enables, so the macros see the same
+accesses as before. Tables small enough to stay in flops inside the wrappers
+(below 32 entries for a register file, 4,096 bits or less for a single-port
+RAM) have no gate, and their flops count in the idle figure as before. The
+tables that the loss sweep of ``lfa_rob`` reads in every cycle (the arrival
+evidence, the sent edges and the sweep stamps) tie their read enable high, so
+their read clocks keep running.
+
+Read data hold. With the read clock stopped, a macro's output register keeps
+its value, and the wrapper's row select register changes only with a read.
+The register-file wrapper therefore holds its read data until the next read,
+and the single-port wrapper until the next read or write, because a write
+clocks the same macro row. Each wrapper states this at its top and checks it
+with ``a_read_hold`` in every simulation (a cycle without a read, or without
+an access for ``lfa_ram_sp``, leaves ``rdata_o`` unchanged). Before the gates
+the macro models drove unknown read data in every cycle without a read, so no
+unit can have relied on a longer hold. The simulations run with
+``--x-assign unique``, so a gate that opened in a cycle without an access would
+load random read data and fail the assertion.
+
+Timing. The enable passes the gate's latch, which is transparent while the
+clock is low, so it has to settle before the rising edge at the gate instead
+of at the macro pins. The row decode compares at most the two address bits
+above the macro depth. The port enables are mostly pipeline valids and write
+strobes, registered or a few gates after flops (the header pick of
+``lfa_rob_arrive``, for example, is an OR of the stream valids). The deepest
+one we found is the read of the record table in ``lfa_egrant_account``, which
+follows the pick of ``lfa_egrant_pick`` through its round-robin trees. These
+paths already ended at the macro enable pins, and the gate moves their end
+point ahead by the clock-gate insertion delay. The
+gate also delays the macro clock by the same amount, so the read data of each
+macro reaches its consumer later by about one gate delay. The gated wrappers
+have not yet been through ``make synth``, so these paths are not timed.
+
+In the idle window of ``make power-idle`` (large build), 241 of the 250 macro
+clock gates never opened. The read clocks of the three sweep tables of
+``lfa_rob`` ran in every cycle, and six read clocks of the ``lfa_icred``
+walker tables in half of the cycles. The idle figure itself does not change,
+because no flop sits behind these gates. ``make elab`` passes with the new
+latches, which are the enable latches of ``lfa_clk_gate`` like every other.
+
 Results
 -------
 
@@ -400,6 +465,9 @@ The figures below were measured with ``make power-idle``.
    * - flop bits behind clock gates
      -
      - 46,099 behind 238 gates
+   * - macro clock gates in the RAM wrappers
+     -
+     - 250, of which 241 never opened in the window
 
 The flop bits per unit, how many of them run ungated, and how many see an
 open clock in an average idle cycle, were:
@@ -591,17 +659,21 @@ Macros
 
 The liberty models of the PDK's ``fakeram`` and ``fakeregfile`` macros charge
 a fixed energy on every rising and falling clock edge, whether or not the
-macro is enabled, and a small energy per input transition. Their share is
-therefore nearly the same at idle and at full load, and it says nothing about
-how often the RAMs are used. The standard-cell groups of the report
+macro is enabled, and a small energy per input transition. Without clock
+gates their share is therefore nearly the same at idle and at full load, and
+it says nothing about how often the RAMs are used. The RAM clock gates (section
+"RAM clocks") stop the clock pin of every macro row in cycles without an
+access, so with them the macro share follows the accesses. The standard-cell groups of the report
 (sequential, combinational and clock) are the part that follows the activity,
 and ``report.py`` prints their sum next to the total.
 
 Results
 ~~~~~~~
 
-Measured with ``make synth`` on the flat large build. Every flop output of
-the netlist (46,844) took its activity from the simulation at both loads.
+Measured with ``make synth`` on the flat large build, before the RAM clock
+gates were added. Every flop output of the netlist (46,844) took its activity
+from the simulation at both loads. ``make synth`` has not been run on the
+gated wrappers, so the table does not show their effect.
 
 .. list-table::
    :header-rows: 1

@@ -1,5 +1,8 @@
 // Register-file wrapper: one write and one read per cycle, read data the next cycle.
-// A read of the address written in the same cycle returns the old contents.
+// A read of the address written in the same cycle returns the old contents, and read
+// data holds until the next read.
+
+`include "lfa_assert.svh"
 
 module lfa_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
@@ -69,8 +72,26 @@ module lfa_ram_1r1w #(
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_we;
       logic row_re;
+      logic row_wclk;
+      logic row_rclk;
       assign row_we = we_i && (wrow == ROW_W'(row));
       assign row_re = re_i && (rrow == ROW_W'(row));
+
+      // The macros charge energy on every clock edge, so each port clock runs only with its
+      // enable. The read clock stopping is also what holds the read data.
+      lfa_clk_gate u_wclk_gate (
+          .clk_i    (clk_i),
+          .en_i     (row_we),
+          .test_en_i(1'b0),
+          .gclk_o   (row_wclk)
+      );
+
+      lfa_clk_gate u_rclk_gate (
+          .clk_i    (clk_i),
+          .en_i     (row_re),
+          .test_en_i(1'b0),
+          .gclk_o   (row_rclk)
+      );
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         logic [MACRO_WIDTH-1:0] col_rdata;
@@ -78,8 +99,8 @@ module lfa_ram_1r1w #(
 
         if (KIND == 0) begin : g_m
           fakeregfile_128x64 u_macro (
-              .rclk     (clk_i),
-              .wclk     (clk_i),
+              .rclk     (row_rclk),
+              .wclk     (row_wclk),
               .ren_in   (row_re),
               .wen_in   (row_we),
               .raddr_in (MACRO_AW'(raddr_i)),
@@ -90,8 +111,8 @@ module lfa_ram_1r1w #(
           );
         end else if (KIND == 1) begin : g_m
           fakeregfile_64x64 u_macro (
-              .rclk     (clk_i),
-              .wclk     (clk_i),
+              .rclk     (row_rclk),
+              .wclk     (row_wclk),
               .ren_in   (row_re),
               .wen_in   (row_we),
               .raddr_in (MACRO_AW'(raddr_i)),
@@ -102,8 +123,8 @@ module lfa_ram_1r1w #(
           );
         end else begin : g_m
           fakeregfile_32x46 u_macro (
-              .rclk     (clk_i),
-              .wclk     (clk_i),
+              .rclk     (row_rclk),
+              .wclk     (row_wclk),
               .ren_in   (row_re),
               .wen_in   (row_we),
               .raddr_in (MACRO_AW'(raddr_i)),
@@ -116,5 +137,8 @@ module lfa_ram_1r1w #(
       end
     end
   end
+
+  // Read data hold
+  `LFA_ASSERT_NEXT(a_read_hold, !re_i, $stable(rdata_o), clk_i, 1'b1)
 
 endmodule

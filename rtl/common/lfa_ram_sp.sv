@@ -1,4 +1,7 @@
-// Single-port RAM wrapper: one read or one write per cycle, read data the next cycle
+// Single-port RAM wrapper: one read or one write per cycle, read data the next cycle.
+// Read data holds until the next read or write.
+
+`include "lfa_assert.svh"
 
 module lfa_ram_sp #(
     parameter int unsigned DEPTH = 256,
@@ -67,7 +70,17 @@ module lfa_ram_sp #(
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_en;
+      logic row_clk;
       assign row_en = en_i && (row_sel == ROW_W'(row));
+
+      // The macros charge energy on every clock edge, so the clock runs only with an access.
+      // A write to the row last read therefore changes the read data.
+      lfa_clk_gate u_clk_gate (
+          .clk_i    (clk_i),
+          .en_i     (row_en),
+          .test_en_i(1'b0),
+          .gclk_o   (row_clk)
+      );
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         logic [MACRO_WIDTH-1:0] col_wdata;
@@ -77,7 +90,7 @@ module lfa_ram_sp #(
 
         if (KIND == 0) begin : g_m
           fakeram7_256x256 u_macro (
-              .clk    (clk_i),
+              .clk    (row_clk),
               .ce_in  (row_en),
               .we_in  (we_i),
               .addr_in(macro_addr),
@@ -86,7 +99,7 @@ module lfa_ram_sp #(
           );
         end else if (KIND == 1) begin : g_m
           fakeram7_64x256 u_macro (
-              .clk    (clk_i),
+              .clk    (row_clk),
               .ce_in  (row_en),
               .we_in  (we_i),
               .addr_in(macro_addr),
@@ -95,7 +108,7 @@ module lfa_ram_sp #(
           );
         end else if (KIND == 2) begin : g_m
           fakeram_256x128 u_macro (
-              .clk    (clk_i),
+              .clk    (row_clk),
               .ce_in  (row_en),
               .we_in  (we_i),
               .addr_in(macro_addr),
@@ -104,7 +117,7 @@ module lfa_ram_sp #(
           );
         end else if (KIND == 3) begin : g_m
           fakeram_256x64 u_macro (
-              .clk    (clk_i),
+              .clk    (row_clk),
               .ce_in  (row_en),
               .we_in  (we_i),
               .addr_in(macro_addr),
@@ -113,7 +126,7 @@ module lfa_ram_sp #(
           );
         end else begin : g_m
           fakeram7_256x32 u_macro (
-              .clk    (clk_i),
+              .clk    (row_clk),
               .ce_in  (row_en),
               .we_in  (we_i),
               .addr_in(macro_addr),
@@ -124,5 +137,8 @@ module lfa_ram_sp #(
       end
     end
   end
+
+  // Read data hold
+  `LFA_ASSERT_NEXT(a_read_hold, !en_i, $stable(rdata_o), clk_i, 1'b1)
 
 endmodule

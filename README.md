@@ -55,7 +55,8 @@ AXIS out <--| lfa_rob |<-----------------| lfa_lrx   |<--| links in   |
   with one owning pipeline stage (`doc/units.rst`).
 - Link parking from a long load average, with the park handshake, repeats and
   a software park mask, and clock gates on the register groups of every unit,
-  whose enables come from the groups' own write enables (`doc/power.rst`).
+  whose enables come from the groups' own write enables, and on the clock of
+  every RAM macro, opened by its port enables (`doc/power.rst`).
 - APB4 register block with 32-bit event counters and one interrupt.
 
 The interface specification is `doc/interface.rst`, the unit connections and
@@ -118,7 +119,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | alone 88 cycles (met), p99 179 cycles at seed 114 (met), 195 to 221 cycles at seeds 116, 117 and 119 (missed) | `make test-long` (`park_low_load`) |
 | a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,675 cycles | `make test-top` (`park_backlog_unpark`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.92% | `make power-idle` |
-| flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,557, of which 46,099 behind 238 clock gates | `make power-idle` |
+| flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,557, of which 46,099 behind 238 clock gates (250 more gate the RAM macro clocks) | `make power-idle` |
 | synthesis of the large build on ASAP7 (flat, area mapping, library clock-gate cells) | | 457,950 cells, 197 macros, 46,844 flop bits, no latch, 227,176 um2 | `make synth` |
 | worst setup slack at 3.0 ns, slow corner (WC) | no negative slack | +41.5 ps, lfa_icred enqueue address to the report register file | `make synth` |
 | worst setup slack at 3.0 ns, fast corner (BC) | no negative slack | +746.4 ps | `make synth` |
@@ -202,7 +203,10 @@ Each line names the issue and its reason.
 - The power figures are dominated by the register-file and RAM macros,
   whose library models charge a fixed energy on every clock edge whether
   the macro is enabled or not (267 of 270 mW at idle, WC). The standard
-  cells alone take 3.2 mW at idle and 39.1 mW at full load.
+  cells alone take 3.2 mW at idle and 39.1 mW at full load. These figures
+  come from before the RAM wrappers gated the macro clocks; `make synth` has
+  not been run since, so the saving and the timing of the gate enables are
+  not measured.
 - Mutants: M20, M25 and M29 left the table because their lines are gone, and a
   later draw added M31 and M32, so it holds 29 rows. M32 (the reset value of
   `cur_drop_q` in lfa_egrant_restart) is waived: the register is read only
@@ -218,9 +222,11 @@ Each line names the issue and its reason.
   than before, because the runs at the old depths took over 30 minutes. The
   rob checks leave out the restart flush. The last full run of `make formal`
   passed on sources that differ from the present ones only in testbench
-  switches the proofs never define, two size guards, and the macro that
+  switches the proofs never define, two size guards, the macro that
   turns a checker off in simulation when the registers leave its contract
-  (in the proofs those contracts stay assumptions). Five of the eleven tasks
+  (in the proofs those contracts stay assumptions), the move of the rob flop
+  tables and the egrant pick into submodules of their own, and the RAM clock
+  gates, which lie outside the proofs. Five of the eleven tasks
   (rob local and gates, egrant space, pool and gates) were rerun on the
   present sources and passed.
 - The hold proofs of the two forwarding registers in lfa_rob_check and
