@@ -81,8 +81,19 @@ sites, found by reading the sources, not proved).
 After the tasks, ``make formal`` reads the status database of each ``gates``
 task and fails unless the task ran in prove mode, passed, and proved a hold
 check for every ``lfa_clk_gate`` instance in the rob and egrant sources
-(matched by instance name). A gate added without its check therefore fails
-``make formal``.
+(matched by instance name). It also reads the elaborated model of each
+``gates`` task and fails when the model holds a gate, found by its
+hierarchical path, that has no proved hold check at the same path. A gate
+added without its check therefore fails ``make formal``, wherever it sits.
+
+The RAM wrappers gate the clock of every macro row (see "Power", section "RAM
+clocks"). These gates lie outside the proofs. The single-port wrapper is
+replaced by the stand-in below, and at the proof size every register file
+stays in flops on the free-running clock, where the wrapper has no gate. The
+macro models are not read into the proofs, so a table that grew into the macro
+branch would stop the proof at elaboration instead of entering it with an
+unchecked gate. The ``gates`` tasks of rob and egrant find 18 and 17 gates in
+their models, the same as in the sources.
 
 The single-port RAM behind the egress cell memory becomes a stand-in whose
 read data is free in every cycle. That covers any contents the macros could

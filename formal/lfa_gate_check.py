@@ -19,6 +19,20 @@ def gates_in_sources(unit):
     return names
 
 
+def gates_in_model(task_dir):
+    """Gate instances of the elaborated proof model, by hierarchical path."""
+    paths = set()
+    try:
+        with open(f"{task_dir}/model/design.il") as model:
+            for line in model:
+                match = re.match(r"\s*wire\b.*\s\\(\S+)\.gclk_o\s*$", line)
+                if match:
+                    paths.add(match.group(1))
+    except OSError as error:
+        return None, str(error)
+    return paths, None
+
+
 def proved_checks(task_dir):
     """Hold checks with a final PASS in a prove-mode task that passed as a whole."""
     try:
@@ -39,11 +53,14 @@ def proved_checks(task_dir):
     if modes != ["prove"]:
         return None, f"the task ran in mode {modes}, not prove"
     names = collections.Counter()
+    paths = set()
     for name, status in last.items():
         match = re.search(r"(u_\w+?)_props\.p_gate_hold$", name)
         if match and status == "PASS":
             names[match.group(1)] += 1
-    return names, None
+            path = re.sub(r"_props\.p_gate_hold$", "", name.split(".", 1)[1]).replace("\\", "")
+            paths.add(path)
+    return (names, paths), None
 
 
 def main():
@@ -51,11 +68,25 @@ def main():
     failed = False
     for unit in ("rob", "egrant"):
         gates = gates_in_sources(unit)
-        proved, error = proved_checks(f"{formal_dir}/lfa_{unit}_gates")
-        if proved is None:
+        task_dir = f"{formal_dir}/lfa_{unit}_gates"
+        result, error = proved_checks(task_dir)
+        if result is None:
             print(f"formal: gate checks of {unit} not proved ({error})")
             failed = True
             continue
+        proved, proved_paths = result
+        # Every gate that the proof model elaborates, the RAM wrappers' included, needs its own
+        # check, because the proof replaces each gate by a wire
+        model_paths, error = gates_in_model(task_dir)
+        if model_paths is None:
+            print(f"formal: proof model of {unit} not readable ({error})")
+            failed = True
+            continue
+        unchecked = sorted(model_paths - proved_paths)
+        print(f"formal: {len(model_paths)} clock gates in the {unit} proof model")
+        if unchecked:
+            print(f"formal: no proved hold check for {unit} gates {' '.join(unchecked)}")
+            failed = True
         if not gates:
             print(f"formal: no clock gate found in rtl/{unit}, so the gate count cannot be checked")
             failed = True
