@@ -429,17 +429,18 @@ load random read data and fail the assertion.
 
 Timing. The enable passes the gate's latch, which is transparent while the
 clock is low, so it has to settle before the rising edge at the gate instead
-of at the macro pins. The row decode compares at most the two address bits
-above the macro depth. The port enables are mostly pipeline valids and write
-strobes, registered or a few gates after flops (the header pick of
-``lfa_rob_arrive``, for example, is an OR of the stream valids). The deepest
-one we found is the read of the record table in ``lfa_egrant_account``, which
-follows the pick of ``lfa_egrant_pick`` through its round-robin trees. These
-paths already ended at the macro enable pins, and the gate moves their end
-point ahead by the clock-gate insertion delay. The
-gate also delays the macro clock by the same amount, so the read data of each
-macro reaches its consumer later by about one gate delay. The gated wrappers
-have not yet been through ``make synth``, so these paths are not timed.
+of at the macro pins. The row decode compares the address bits above the macro
+depth, at most three of them (eight rows, in the ibuf VOQ tables of the large
+build). The port enables are mostly pipeline valids and write strobes,
+registered or a few gates after flops (the header pick of ``lfa_rob_arrive``,
+for example, is an OR of the stream valids). The deepest ones we found are the
+reads of the record and demand tables in ``lfa_egrant_account``, which follow
+the pick of ``lfa_egrant_pick`` through its round-robin trees. These paths
+already ended at the macro enable pins, and the gate moves their end point
+ahead by the clock-gate insertion delay. The gate also delays the macro clock
+by the same amount, so the read data of each macro reaches its consumer later
+by about one gate delay. The gated wrappers have not yet been through ``make
+synth``, so these paths are not timed.
 
 In the idle window of ``make power-idle`` (large build), 241 of the 250 macro
 clock gates never opened. The read clocks of the three sweep tables of
