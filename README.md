@@ -55,7 +55,8 @@ AXIS out <--| lfa_rob |<-----------------| lfa_lrx   |<--| links in   |
   with one owning pipeline stage (`doc/units.rst`).
 - Link parking from a long load average, with the park handshake, repeats and
   a software park mask, and clock gates on the register groups of every unit,
-  whose enables come from the groups' own write enables (`doc/power.rst`).
+  whose enables come from the groups' own write enables, and on the clock of
+  every RAM macro, opened by its port enables (`doc/power.rst`).
 - APB4 register block with 32-bit event counters and one interrupt.
 
 The interface specification is `doc/interface.rst`, the unit connections and
@@ -197,7 +198,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | alone 88 cycles (met), p99 179 cycles at seed 114 (met), 195 to 221 cycles at seeds 116, 117 and 119 (missed) | `make test-long` (`park_low_load`) |
 | a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,675 cycles | `make test-top` (`park_backlog_unpark`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.92% | `make power-idle` |
-| flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,557, of which 46,099 behind 238 clock gates | `make power-idle` |
+| flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,557, of which 46,099 behind 238 clock gates (250 more gate the RAM macro clocks) | `make power-idle` |
 | synthesis of the large build on ASAP7 (flat, area mapping, library clock-gate cells) | | 457,950 cells, 197 macros, 46,844 flop bits, no latch, 227,176 um2 | `make synth` |
 | worst setup slack at 3.0 ns, slow corner (WC) | no negative slack | +41.5 ps, lfa_icred enqueue address to the report register file | `make synth` |
 | worst setup slack at 3.0 ns, fast corner (BC) | no negative slack | +746.4 ps | `make synth` |
@@ -281,7 +282,10 @@ Each line names the issue and its reason.
 - The power figures are dominated by the register-file and RAM macros,
   whose library models charge a fixed energy on every clock edge whether
   the macro is enabled or not (267 of 270 mW at idle, WC). The standard
-  cells alone take 3.2 mW at idle and 39.1 mW at full load.
+  cells alone take 3.2 mW at idle and 39.1 mW at full load. These figures
+  come from before the RAM wrappers gated the macro clocks; `make synth` has
+  not been run since, so the saving and the timing of the gate enables are
+  not measured.
 - Mutants: M20, M25 and M29 left the table because their lines are gone, and
   later draws added M31, M32 and M33, so it holds 30 rows. M32 (the reset value
   of `cur_drop_q` in lfa_egrant_restart) is waived: the register is read only
@@ -303,7 +307,7 @@ Each line names the issue and its reason.
   a loss mark but no packet end and no chunk free, and the other lfa_egrant
   properties to depth 19 (pick bounds 26). `make formal-deep` runs them to
   depths 12, 21 and 32 outside CI. The rob checks leave out the restart
-  flush. Every task passed on the present sources when run one by one, each
+  flush. The RAM clock gates lie outside the proofs, whose RAM models are abstract. Every task passed on the sources before the move of the rob flop tables and the egrant pick into submodules of their own when run one by one, each
   within 71 CPU seconds. A run of `make formal` itself on the shared machine
   at a load near 48 stopped lfa_rob `core` at its 600 s wall-clock timeout,
   which fails the target as it should; on an unloaded machine that task
