@@ -77,6 +77,7 @@ include model/model.mk
 include syn/syn.mk
 include formal/formal.mk
 include mutants/mutants.mk
+include pnr/pnr.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
+set lfa_stage 3_place
+source [file join [file dirname [info script]] .. slack.tcl]
