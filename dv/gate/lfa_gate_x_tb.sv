@@ -79,8 +79,10 @@ module lfa_gate_x_tb;
   int unsigned unknown;
   bit checking;
 
-  // Control outputs, and the data that goes with a valid beat or word
-  always @(negedge clk) begin
+  // Control outputs, and the data that goes with a valid beat or word, sampled 2 ns
+  // before the next rising edge, once the zero-delay netlist has settled
+  always @(posedge clk) begin
+    #8;
     if (checking) begin
       checked++;
       if ($isunknown(
