@@ -4,7 +4,8 @@ PNR_BUILD ?= $(BUILD)/pnr
 PNR_CORES ?= 3
 PNR_NICE := nice -n 5
 # Layout runs as unit:size, one at a time
-PNR_RUNS ?= lfa_icred:small
+PNR_RUNS ?= lfa_icred:small lfa_egrant:small lfa_ibuf:small lfa_pwr_csr:small lfa_seg:small \
+	lfa_rob:tiny lfa_lrx:tiny lfa_ltx:tiny
 PNR_FLOW = $(PNR_NICE) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(LFA_ROOT)/pnr/config.mk \
 	LFA_UNIT=$(1) LFA_SIZE=$(2) WORK_HOME=$(PNR_BUILD)/$(1)-$(2) NUM_CORES=$(PNR_CORES) TMPDIR=/tmp
 

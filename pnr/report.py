@@ -56,7 +56,7 @@ def check_run(build, run):
     logs = build / f"{unit}-{size}" / "logs" / "asap7" / nickname / "base"
 
     synth = read(reports / "synth_stat.txt")
-    figures = {"synth_cells": number(synth, r"^\s+(\d+)\s+[\d.]+\s+cells$", "cell count", "synth_stat.txt")}
+    figures = {"synth_cells": number(synth, r"^\s+(\d+)\s+[\d.Ee+-]+\s+cells$", "cell count", "synth_stat.txt")}
 
     route = json.loads(read(logs / "5_2_route.json"))
     if "detailedroute__route__drc_errors" not in route:

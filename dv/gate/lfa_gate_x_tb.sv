@@ -79,15 +79,37 @@ module lfa_gate_x_tb;
   int unsigned unknown;
   bit checking;
 
+  // One test per signal, because Icarus reported the first concatenation it saw as unknown
+  // while every part of it was known
+  function automatic bit control_unknown();
+    bit found;
+    found = $isunknown(s_axis_tready);
+    found |= $isunknown(m_axis_tvalid);
+    found |= $isunknown(link_tx_valid);
+    found |= $isunknown(link_rx_ready);
+    found |= $isunknown(pready);
+    found |= $isunknown(pslverr);
+    found |= $isunknown(irq);
+    return found;
+  endfunction
+
+  function automatic bit sideband_unknown();
+    bit found;
+    found = $isunknown(m_axis_tkeep);
+    found |= $isunknown(m_axis_tlast);
+    found |= $isunknown(m_axis_tid);
+    found |= $isunknown(m_axis_tdest);
+    found |= $isunknown(m_axis_tuser);
+    return found;
+  endfunction
+
   // Control outputs, and the data that goes with a valid beat or word, sampled 2 ns
   // before the next rising edge, once the zero-delay netlist has settled
   always @(posedge clk) begin
     #8;
     if (checking) begin
       checked++;
-      if ($isunknown(
-              {s_axis_tready, m_axis_tvalid, link_tx_valid, link_rx_ready, pready, pslverr, irq}
-          )) begin
+      if (control_unknown()) begin
         unknown++;
         if (unknown <= 10) begin
           $display(
@@ -96,9 +118,7 @@ module lfa_gate_x_tb;
               irq);
         end
       end
-      if (m_axis_tvalid === 1'b1 && $isunknown(
-              {m_axis_tkeep, m_axis_tlast, m_axis_tid, m_axis_tdest, m_axis_tuser}
-          )) begin
+      if (m_axis_tvalid === 1'b1 && sideband_unknown()) begin
         unknown++;
         $display("gate-x: unknown egress sideband with tvalid at %0t", $time);
       end

@@ -86,6 +86,9 @@ CI runs these four targets in turn and prints the time each took.
 | `make model` | the Murphi models in `model/` (needs the rumur package), outside CI |
 | `make formal`, `make formal-sim` | SymbiYosys proofs of lfa_rob and lfa_egrant on the proof-size build, and the same properties in simulation, outside CI |
 | `make synth` | synthesis, timing at both corners and power of the large build on ASAP7, outside CI |
+| `make pnr` | layout of single units on ASAP7 at 333 MHz through the OpenROAD flow scripts, one run at a time (`PNR_RUNS`, or one unit with `make pnr-run PNR_UNIT=lfa_icred PNR_SIZE=small`), then `make pnr-report`, outside CI |
+| `make pnr-report` | fails a run whose reports or figures are missing, with an unrouted net, a router DRC violation, or negative setup or hold slack at WC or BC |
+| `make gate-synth`, `make gate-sim`, `make gate-x` | flow synthesis of the whole small build, one top-level test on its netlist in Verilator, and a reset from unknown values in Icarus, outside CI |
 
 `make test` runs the unit and top-level runners side by side. Every
 testbench is built in its own copy of the tree under `build/`, with
@@ -97,7 +100,8 @@ and mutant row, and the top-level tests start longest first.
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, eqy, ccache and
 zlib (`zlib1g-dev`), rumur for `make model`, SymbiYosys for `make formal`, and
-the OpenROAD flow scripts for `make synth`.
+the OpenROAD flow scripts for `make synth`, `make pnr` and `make gate-synth`, and
+Icarus Verilog for `make gate-x`.
 
 ## Results
 
@@ -126,6 +130,51 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | OpenSTA power, idle (registers test after synchronisation) | reported | 270.1 mW at WC (3.2 mW in standard cells), 321.0 mW at BC (4.4 mW) | `make synth` |
 | OpenSTA power, full load (`throughput_pair`, a beat every cycle at ingress and egress) | reported | 309.3 mW at WC (39.1 mW in standard cells), 391.6 mW at BC (67.9 mW) | `make synth` |
 | line and branch coverage of the RTL over the unit tests and the CI list | 90% of lines and of branches | 99.8% of lines (3,792 of 3,798), 98.2% of branches (1,589 of 1,618) | `make coverage` |
+
+## Layout and gate-level checks
+
+The large build synthesizes to 457,950 cells (`make synth`) and the whole
+small build to 197,249 cells (`make gate-synth`). Both are far past the 40,000
+cells that one layout can take on a shared machine in about an hour, so the
+units are laid out one by one, each from its own flow synthesis. A unit runs
+in the small build where it stays under about 40,000 cells, and in the
+proof-size build otherwise (`LFA_TINY`: 2 links, 2 nodes, 16 ingress slots, 4
+chunks). `make pnr` runs the list below in this order, one layout at a time.
+
+| unit | size | small build after synthesis: cells, macros | why this size |
+|---|---|---|---|
+| lfa_icred | small | 24,131, 9 register files | the worst setup path of `make synth`, and hold misses into register-file pins before the clock tree |
+| lfa_egrant | small | 18,881, 7 register files | fits |
+| lfa_ibuf | small | 15,612, 16 single-port RAMs and 10 register files | fits, with the most macros of any unit |
+| lfa_pwr_csr | small | 18,763, none | fits |
+| lfa_seg | small | 3,412, none | fits |
+| lfa_rob | tiny | 40,302, 16 single-port RAMs and 9 register files | at the limit before the flow adds buffers and hold cells |
+| lfa_lrx | tiny | 43,714, 12 register files | past the limit |
+| lfa_ltx | tiny | 41,933, 8 register files | past the limit |
+
+The cell counts come from the synthesis step of `make pnr` (flow synthesis,
+area mapping as in `make synth`). The sum over the units, 206,748, is 5% above
+the flat small build, which optimizes across unit boundaries. lfa_rst_sync
+(two flops) is laid out only as part of the top level, which has no layout.
+
+The flow uses `pnr/config.mk` and `pnr/constraints.sdc`. The clock, its
+uncertainty and the minimum and maximum delays of every port are those of
+`syn/constraints.sdc`, the reset port included, because inside the chip a
+unit's reset comes from the flop of the reset synchroniser. The port delays are
+taken from the clock pin of one register of the unit rather than from the clock
+port. The neighbouring units hang on the same clock tree, so their registers
+launch and capture with its insertion delay. In the first lfa_icred run the
+delays were taken from the port, and once the tree was built 2,421 input paths
+missed hold by up to 366 ps, because the capture registers sat 370 ps down the
+tree at WC. The flow repairs timing at the slow corner (WC) and reports both.
+Hooks in `pnr/hooks` write the worst setup and hold slack per corner before the
+clock tree, after the clock tree and hold repair, and after routing, and
+`pnr/report.py` checks them together with the router's DRC count and a count of
+signal nets without wires.
+
+LAYOUT_RESULTS
+
+GATE_RESULTS
 
 ## Known issues
 
