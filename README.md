@@ -174,7 +174,29 @@ signal nets without wires.
 
 LAYOUT_RESULTS
 
-GATE_RESULTS
+The gate-level checks use the netlist of `make gate-synth`: the whole small
+build (lfa_top) through the flow's synthesis step with the settings of
+`pnr/config.mk`, 197,249 cells and 87 macros. `make gate-x` runs it in Icarus
+with the platform's ASAP7 cell models (`*RVT*.v` and `empty.v`) and the macro
+models of `rtl/macros.f`, so every flop, latch and macro word starts unknown.
+Every input is idle and known and the links are up. Reset is held for 20
+cycles, and from 8 cycles after its release the testbench
+(`dv/gate/lfa_gate_x_tb.sv`) checks in each of 3,000 cycles that
+s_axis_tready, m_axis_tvalid, link_tx_valid, link_rx_ready, pready, pslverr and
+irq are known, that the sideband of a valid egress beat and the word of a valid
+link cycle are known, and that four register reads (ID, BUILD, CTRL and an
+unmapped address) return known data.
+
+| check | measured | make target |
+|---|---|---|
+| reset of the small-build netlist from unknown values | passed: 3,012 cycles checked, 16 link words sent, no unknown value (396 s) | `make gate-x` |
+| the same testbench with reset never asserted (a copy, run once) | failed as it must: 33 unknown values in 32 cycles | `make gate-x` on a copy |
+| `smoke` (seed 21) on the small-build netlist, two adapters, in Verilator | GATE_SIM_RESULT | `make gate-sim` |
+
+`make gate-sim` builds the top-level testbench of `make test` around two copies
+of the same netlist, with the same cell and macro models, in Verilator. The
+formal checkers are left out, because they bind to RTL modules that the flat
+netlist no longer has.
 
 ## Known issues
 
