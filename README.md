@@ -172,7 +172,18 @@ clock tree, after the clock tree and hold repair, and after routing, and
 `pnr/report.py` checks them together with the router's DRC count and a count of
 signal nets without wires.
 
-LAYOUT_RESULTS
+Results of the layout runs, as `make pnr-report` prints them (slack in ps,
+failing endpoints in parentheses):
+
+| run | stage | cells, macros | WC setup | WC hold | BC setup | BC hold | make target |
+|---|---|---|---|---|---|---|---|
+| lfa_icred small | placed, ideal clocks | 24,001, 9 | +546.7 | -13.6 (2) | +924.6 | -44.5 (612) | `make pnr` |
+| lfa_icred small | clock tree built, hold repaired (530 hold buffers) | 25,031, 9 | +224.1 | +10.4 | +858.5 | +0.0 | `make pnr` |
+ICRED_FINAL_ROW
+
+The hold misses before the clock tree are those of `make synth`: flop outputs
+into the address and data pins of the register files, timed with ideal clocks.
+ICRED_HOLD_TEXT
 
 The gate-level checks use the netlist of `make gate-synth`: the whole small
 build (lfa_top) through the flow's synthesis step with the settings of
