@@ -183,7 +183,9 @@ ICRED_FINAL_ROW
 
 The hold misses before the clock tree are those of `make synth`: flop outputs
 into the address and data pins of the register files, timed with ideal clocks.
-ICRED_HOLD_TEXT
+After the clock tree was built, 369 endpoints missed hold, and the flow's hold
+repair inserted 530 buffers, after which no endpoint missed setup or hold at
+either corner.
 
 The gate-level checks use the netlist of `make gate-synth`: the whole small
 build (lfa_top) through the flow's synthesis step with the settings of
@@ -273,8 +275,10 @@ Each line names the issue and its reason.
 - Hold before placement: 11,798 endpoints at the fast corner (worst
   -51.9 ps) and 488 at the slow corner (worst -2.1 ps) miss hold, all of them
   flop outputs into register-file write pins, timed with ideal clocks. They
-  are left to the hold repair of the flow after clock-tree synthesis, which
-  this project does not run; no layout of the large build exists.
+  are left to the hold repair of the flow after clock-tree synthesis. No
+  layout of the large build exists. The unit layouts of `make pnr` run that
+  repair, and in lfa_icred (small build) the 614 misses before the clock tree
+  (612 at BC, 2 at WC) were gone after it (see the layout results above).
 - Timing before placement relies on two written exceptions in the timing
   script: paths from the reset synchroniser are not timed, and the load pins
   of its unbuffered tree are given the library's maximum transition of
