@@ -279,6 +279,18 @@ Each line names the issue and its reason.
   layout of the large build exists. The unit layouts of `make pnr` run that
   repair, and in lfa_icred (small build) the 614 misses before the clock tree
   (612 at BC, 2 at WC) were gone after it (see the layout results above).
+- Layout: of the eight runs of `make pnr`, only lfa_icred (small build) has
+  been run. The other seven units have been through the synthesis step only,
+  for the cell counts of the split. The proof-size synthesis of lfa_rob was
+  stopped after 25 minutes in ABC on a loaded machine, so the cell counts of
+  lfa_rob, lfa_lrx and lfa_ltx in the proof-size build, and whether they stay
+  under 40,000 cells, are not known. In that build every table under 32
+  entries is held in flops (`lfa_ram_1r1w`), so those runs will not place the
+  register files of the three units.
+- The unit layouts time each port against a register of the unit, with the
+  900 ps and 50 ps port delays of `syn/constraints.sdc`. Whether the paths
+  between units fit these budgets is checked only by the flat timing of
+  `make synth`, before placement.
 - Timing before placement relies on two written exceptions in the timing
   script: paths from the reset synchroniser are not timed, and the load pins
   of its unbuffered tree are given the library's maximum transition of
