@@ -93,6 +93,9 @@ the same CI runs on two cores or on eight.
 | `make power-idle` | share of flop bits with a running clock per idle cycle, large build, counted as `doc/power.rst` describes, outside CI |
 | `make model` | the Murphi models in `model/` (needs the rumur package), outside CI |
 | `make synth` | synthesis, timing at both corners and power of the large build on ASAP7, outside CI |
+| `make pnr` | layout of single units on ASAP7 at 333 MHz through the OpenROAD flow scripts, one run at a time (`PNR_RUNS`, or one unit with `make pnr-run PNR_UNIT=lfa_icred PNR_SIZE=small`), then `make pnr-report`, outside CI |
+| `make pnr-report` | fails a run whose reports or figures are missing, with an unrouted net, a router DRC violation, or negative setup or hold slack at WC or BC |
+| `make gate-synth`, `make gate-sim`, `make gate-x` | flow synthesis of the whole small build, one top-level test on its netlist in Verilator, and a reset from unknown values in Icarus, outside CI |
 
 `make test` runs the unit and top-level runners side by side. Every
 testbench is built in its own copy of the tree under `build/`, with paths
@@ -111,8 +114,9 @@ short.
 
 Tools: Verilator 5.052 with verilator_coverage, slang, Verible, Yosys with
 read_slang, SymbiYosys with yices and bitwuzla, eqy, ccache, GNU time and
-zlib (`zlib1g-dev`), rumur for `make model`, and the OpenROAD flow scripts
-for `make synth`.
+zlib (`zlib1g-dev`), rumur for `make model`, the OpenROAD flow scripts for
+`make synth`, `make pnr` and `make gate-synth`, and Icarus Verilog for
+`make gate-x`.
 
 ### CI budget
 
@@ -207,6 +211,86 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | OpenSTA power, full load (`throughput_pair`, a beat every cycle at ingress and egress) | reported | 309.3 mW at WC (39.1 mW in standard cells), 391.6 mW at BC (67.9 mW) | `make synth` |
 | line and branch coverage of the RTL over the unit tests and the CI list | 90% of lines and of branches in each build | not measured on the present target; the earlier version, which merged both builds, gave 99.8% of lines (3,792 of 3,798) and 98.2% of branches (1,589 of 1,618) | `make coverage` |
 
+## Layout and gate-level checks
+
+The large build synthesizes to 457,950 cells (`make synth`) and the whole
+small build to 197,249 cells (`make gate-synth`). Both are far past the 40,000
+cells that one layout can take on a shared machine in about an hour, so the
+units are laid out one by one, each from its own flow synthesis. A unit runs
+in the small build where it stays under about 40,000 cells, and in the
+proof-size build otherwise (`LFA_TINY`: 2 links, 2 nodes, 16 ingress slots, 4
+chunks). `make pnr` runs the list below in this order, one layout at a time.
+
+| unit | size | small build after synthesis: cells, macros | why this size |
+|---|---|---|---|
+| lfa_icred | small | 24,131, 9 register files | the worst setup path of `make synth`, and hold misses into register-file pins before the clock tree |
+| lfa_egrant | small | 18,881, 7 register files | fits |
+| lfa_ibuf | small | 15,612, 16 single-port RAMs and 10 register files | fits, with the most macros of any unit |
+| lfa_pwr_csr | small | 18,763, none | fits |
+| lfa_seg | small | 3,412, none | fits |
+| lfa_rob | tiny | 40,302, 16 single-port RAMs and 9 register files | at the limit before the flow adds buffers and hold cells |
+| lfa_lrx | tiny | 43,714, 12 register files | past the limit |
+| lfa_ltx | tiny | 41,933, 8 register files | past the limit |
+
+The cell counts come from the synthesis step of `make pnr` (flow synthesis,
+area mapping as in `make synth`). The sum over the units, 206,748, is 5% above
+the flat small build, which optimizes across unit boundaries. lfa_rst_sync
+(two flops) is laid out only as part of the top level, which has no layout.
+
+The flow uses `pnr/config.mk` and `pnr/constraints.sdc`. The clock, its
+uncertainty and the minimum and maximum delays of every port are those of
+`syn/constraints.sdc`, the reset port included, because inside the chip a
+unit's reset comes from the flop of the reset synchroniser. The port delays are
+taken from the clock pin of one register of the unit rather than from the clock
+port. The neighbouring units hang on the same clock tree, so their registers
+launch and capture with its insertion delay. In the first lfa_icred run the
+delays were taken from the port, and once the tree was built 2,421 input paths
+missed hold by up to 366 ps, because the capture registers sat 370 ps down the
+tree at WC. The flow repairs timing at the slow corner (WC) and reports both.
+Hooks in `pnr/hooks` write the worst setup and hold slack per corner before the
+clock tree, after the clock tree and hold repair, and after routing, and
+`pnr/report.py` checks them together with the router's DRC count and a count of
+signal nets without wires.
+
+Results of the layout runs, as `make pnr-report` prints them (slack in ps,
+failing endpoints in parentheses):
+
+| run | stage | cells, macros | WC setup | WC hold | BC setup | BC hold | make target |
+|---|---|---|---|---|---|---|---|
+| lfa_icred small | placed, ideal clocks | 24,001, 9 | +546.7 | -13.6 (2) | +924.6 | -44.5 (612) | `make pnr` |
+| lfa_icred small | clock tree built, hold repaired (530 hold buffers) | 25,031, 9 | +224.1 | +10.4 | +858.5 | +0.0 | `make pnr` |
+ICRED_FINAL_ROW
+
+The hold misses before the clock tree are those of `make synth`: flop outputs
+into the address and data pins of the register files, timed with ideal clocks.
+After the clock tree was built, 369 endpoints missed hold, and the flow's hold
+repair inserted 530 buffers, after which no endpoint missed setup or hold at
+either corner.
+
+The gate-level checks use the netlist of `make gate-synth`: the whole small
+build (lfa_top) through the flow's synthesis step with the settings of
+`pnr/config.mk`, 197,249 cells and 87 macros. `make gate-x` runs it in Icarus
+with the platform's ASAP7 cell models (`*RVT*.v` and `empty.v`) and the macro
+models of `rtl/macros.f`, so every flop, latch and macro word starts unknown.
+Every input is idle and known and the links are up. Reset is held for 20
+cycles, and from 8 cycles after its release the testbench
+(`dv/gate/lfa_gate_x_tb.sv`) checks in each of 3,000 cycles that
+s_axis_tready, m_axis_tvalid, link_tx_valid, link_rx_ready, pready, pslverr and
+irq are known, that the sideband of a valid egress beat and the word of a valid
+link cycle are known, and that four register reads (ID, BUILD, CTRL and an
+unmapped address) return known data.
+
+| check | measured | make target |
+|---|---|---|
+| reset of the small-build netlist from unknown values | passed: 3,012 cycles checked, 16 link words sent, no unknown value (396 s) | `make gate-x` |
+| the same testbench with reset never asserted (a copy, run once) | failed as it must: 33 unknown values in 32 cycles | `make gate-x` on a copy |
+| `smoke` (seed 21) on the small-build netlist, two adapters, in Verilator | GATE_SIM_RESULT | `make gate-sim` |
+
+`make gate-sim` builds the top-level testbench of `make test` around two copies
+of the same netlist, with the same cell and macro models, in Verilator. The
+formal checkers are left out, because they bind to RTL modules that the flat
+netlist no longer has.
+
 ## Known issues
 
 Each line names the issue and its reason.
@@ -271,8 +355,22 @@ Each line names the issue and its reason.
 - Hold before placement: 11,798 endpoints at the fast corner (worst
   -51.9 ps) and 488 at the slow corner (worst -2.1 ps) miss hold, all of them
   flop outputs into register-file write pins, timed with ideal clocks. They
-  are left to the hold repair of the flow after clock-tree synthesis, which
-  this project does not run; no layout of the large build exists.
+  are left to the hold repair of the flow after clock-tree synthesis. No
+  layout of the large build exists. The unit layouts of `make pnr` run that
+  repair, and in lfa_icred (small build) the 614 misses before the clock tree
+  (612 at BC, 2 at WC) were gone after it (see the layout results above).
+- Layout: of the eight runs of `make pnr`, only lfa_icred (small build) has
+  been run. The other seven units have been through the synthesis step only,
+  for the cell counts of the split. The proof-size synthesis of lfa_rob was
+  stopped after 25 minutes in ABC on a loaded machine, so the cell counts of
+  lfa_rob, lfa_lrx and lfa_ltx in the proof-size build, and whether they stay
+  under 40,000 cells, are not known. In that build every table under 32
+  entries is held in flops (`lfa_ram_1r1w`), so those runs will not place the
+  register files of the three units.
+- The unit layouts time each port against a register of the unit, with the
+  900 ps and 50 ps port delays of `syn/constraints.sdc`. Whether the paths
+  between units fit these budgets is checked only by the flat timing of
+  `make synth`, before placement.
 - Timing before placement relies on two written exceptions in the timing
   script: paths from the reset synchroniser are not timed, and the load pins
   of its unbuffered tree are given the library's maximum transition of
