@@ -449,6 +449,15 @@ walker tables in half of the cycles. The idle figure itself does not change,
 because no flop sits behind these gates. ``make elab`` passes with the new
 latches, which are the enable latches of ``lfa_clk_gate`` like every other.
 
+The wrappers have a testbench of their own (``dv/unit/ram``). It drives
+every macro kind and both flop kinds against a reference array, with idle
+cycles between the reads in which the read data must hold. With the gates,
+``make lint``, ``make elab``, ``make power-idle`` and ``make formal-sim``
+passed, and so did the unit tests of ``ram``, ``icred`` and ``egrant`` on both
+builds, of ``rob`` on the large build, and the top-level tests ``smoke``,
+``mixed_classes``, ``reorder_window``, ``park_class3`` and
+``throughput_pair`` (large build) and ``timeout_race`` (small build).
+
 Results
 -------
 
