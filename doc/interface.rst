@@ -450,8 +450,11 @@ A packet of one cell has ``first`` and ``last`` both set.
    * - 39
      - 4
      - ``restart_ack``
-   * - 87:40
-     - 5 to 10
+   * - 55:40
+     - 5, 6
+     - ``sent_edge``: the sent edge the destination holds for the flow
+   * - 87:56
+     - 7 to 10
      - reserved
    * - 95:88
      - 11
@@ -862,27 +865,57 @@ c. when the queue becomes empty,
 d. on a credit return (below),
 e. from a background sweep, once every ``RESYNC_PERIOD`` cycles for every
    active VOQ. A VOQ is active when it holds cells, when its last reported
-   demand is above ``N``, when its sent edge has moved since the sweep's last
-   resync visit, or when a restart is pending.
+   demand differs from its demand, when its sent edge is unconfirmed (below),
+   or when a restart is pending.
 
 Only the first of (a) and (b) in a chunk sends a message, so a steady flow
 costs at most one VOQ_STATE per chunk plus the sweep. The sweep starts a lap
 over all VOQs at most once every ``RESYNC_PERIOD`` cycles and sends at most
-one VOQ_STATE per VOQ in each lap.
+one VOQ_STATE per VOQ in each lap, so one VOQ's visits are at most
+``RESYNC_PERIOD + 4 x NUM_VOQ`` cycles apart.
 
-The sweep reports a VOQ once more after its sent edge has moved, even when the
-queue is empty by then. This repeats a lost report (c). Without the repeat, a
-flow whose last data cell and emptying VOQ_STATE are both lost would leave its
-destination with no evidence of the missing cell until the source sends again
-in that flow. Class 3, and classes 0 to 2 that stop on a chunk boundary, have
-no credit return to carry the edge instead. The repeat is built within
-``RESYNC_PERIOD + 4 x NUM_VOQ`` cycles after the sent edge last moved, and
-then waits only for the VOQ_STATE output. For example, a class 3 flow that
-stops at ``N`` = 0x0043 sends its emptying VOQ_STATE with ``sent`` 0x0043,
-sends exactly one more with ``sent``, ``demand`` and ``skip`` all 0x0043 at
-the next resync visit, and then nothing until ``N`` moves again.
-When a new cell is enqueued at the time of that visit, the repeat carries the
-new demand. A credit return (d) is not repeated.
+Confirmation. Every GRANT carries in ``sent_edge`` the sent edge that the
+destination holds for the flow. The source marks a VOQ's sent edge confirmed
+when it takes a GRANT of the current epoch of a synchronised flow, without
+``restart`` or ``restart_ack``, whose ``sent_edge`` equals the VOQ's ``N``.
+This holds whether or not the GRANT's edge is newer. The mark is cleared
+whenever ``N`` moves (a cell is numbered, or a credit return moves it), and
+set by a restart, an adopt or a disable of the destination, which leave
+``N`` at 0. A GRANT and a cell numbered in the same cycle leave the VOQ
+unconfirmed. Because the destination's sent edge never falls within an
+epoch, a confirmed VOQ needs no more reports for its sent edge.
+
+So the sweep reports an empty VOQ at every resync visit until a GRANT
+confirms its sent edge, however many of these reports are lost. Without the
+repeat, a flow whose last data cell and emptying VOQ_STATE are both lost
+would leave its destination with no evidence of the missing cell until the
+source sends again in that flow. For example, a class 3 flow stops at ``N`` =
+0x0043, and its last cell 0x0042 and the emptying VOQ_STATE are lost. The
+next resync visit reports ``sent``, ``demand`` and ``skip`` all 0x0043. If
+that report is lost as well, the visit after it sends the same report again,
+and so on. The first report that arrives is answered with ``sent_edge``
+0x0043, and from then on the VOQ is not reported until ``N`` moves or a cell
+is queued. Without loss the emptying report's answer normally confirms the
+VOQ before the next visit, and at most one repeat is sent when the visit
+comes before the answer.
+
+The sent edge of a report counts only cells handed to the link transmitter,
+so an emptying report built while the last cell still waits in the
+transmitter's input stage carries an edge one cell short. Its answer then
+does not confirm ``N``, and the next resync visit reports the final edge.
+
+When a new cell is enqueued at the time of a resync visit, the report carries
+the demand with or without it, and the VOQ is reported again because it
+holds cells. A credit return (d) that is not confirmed is repeated with its
+returned range: while ``N`` is still the edge the return moved it to and the
+queue is empty, the repeat carries ``skip`` at the old ``N``. For example, a
+class 0 flow at ``N`` = 0x0106 returns ``skip`` 0x0106 and ``sent`` 0x0108.
+If that VOQ_STATE is lost, every resync visit sends the same ``skip`` and
+``sent`` until a GRANT with ``sent_edge`` 0x0108 arrives. Once a cell is
+numbered from 0x0108, reports carry ``skip`` equal to ``sent``. A
+disabled destination is sent no reports, and its flow starts again through a
+restart when it is enabled (see `Restart`_), so a report lost before or
+during the flush of a disabled destination's VOQs is not repeated.
 
 A GRANT is taken only if its edge is newer, ``chunk_lt(G, grant_edge)``,
 and only if it carries the current epoch of a synchronised flow. An older or
@@ -915,11 +948,15 @@ Per context the destination keeps ``G``, the demand edge ``D`` and the sent
 edge. A received VOQ_STATE of the current epoch raises ``D`` and the sent
 edge to the received values when those are newer in serial arithmetic, so a
 late VOQ_STATE never lowers them. Every VOQ_STATE is answered with a GRANT
-carrying the current ``G`` of its class. A VOQ_STATE of another epoch from a
-synchronised source is dropped and counted in ``STALE_VS``. A repeated
-VOQ_STATE of the current epoch whose edges the destination already holds is
-not stale. It changes neither edge, returns no numbers and is granted nothing
-more, and only its GRANT answer is sent.
+carrying the current ``G`` of its class. Every GRANT of a flow, answer or
+not, carries in ``sent_edge`` the sent edge held for the flow when the GRANT
+is built (0 before the first VOQ_STATE of the epoch). A VOQ_STATE of another
+epoch from a synchronised source is dropped and counted in ``STALE_VS``. A
+repeated VOQ_STATE of the current epoch whose edges the destination already
+holds is not stale. It changes neither edge and is granted nothing more, and
+only its GRANT answer is sent. Its returned range, if any, marks only slots
+that are still empty and whose chunk is still held, so a repeated credit
+return changes nothing once the first has arrived.
 
 The destination grants one chunk at a time per cycle, raising ``G`` by one
 and reserving one free chunk of its reorder buffer. A GRANT message carries
@@ -1011,10 +1048,11 @@ source's resync repeat (see `Source side`_) brings it. For example, a class 0
 flow stops at ``N`` = 0x0208, and both its last cell 0x0207 and the emptying
 VOQ_STATE are lost. The repeat reports ``sent`` 0x0208, cell 0x0207 is marked
 lost one loss timeout later, its packet ends as below, ``E`` moves to 0x0208
-and chunk 0x081 is freed. The chunk is therefore freed no later than
-``RESYNC_PERIOD + 4 x NUM_VOQ + LOSS_TIMEOUT + 2 x NUM_NODES x 4`` cycles plus
-the fabric delay after the loss, which is less than two resync periods at the
-reset values.
+and chunk 0x081 is freed. When the emptying report and the next ``k``
+repeats are all lost, the chunk is freed no later than
+``(k + 1) x (RESYNC_PERIOD + 4 x NUM_VOQ) + LOSS_TIMEOUT + 2 x NUM_NODES x 4``
+cycles plus the fabric delay after the emptying report. For ``k`` = 0 that is
+less than two resync periods at the reset values.
 
 After a lost cell, the context drops its cells up to the next cell with
 ``first`` set, and counts them in ``ORPHAN_DROP``. If the context's packet
@@ -1617,6 +1655,9 @@ both.
    * - the resync repeat of an empty VOQ, and an enqueue to that VOQ
      - either: the repeat carries the demand with or without the new cell, and
        a later VOQ_STATE carries the new demand
+   * - a GRANT whose ``sent_edge`` equals ``N``, and a cell of that VOQ
+       numbered in the same cycle
+     - the VOQ stays unconfirmed, and the next resync visit reports it
    * - ``link_up_i`` falling during a cell on that link
      - the cell is abandoned in both directions
    * - ``CTRL.enable`` cleared while a packet is open at ingress

@@ -555,6 +555,10 @@ Hazards and their checks
      - ``G``, 14 bits (copy)
      - account stage
      - GRANT queue, in its select cycle
+   * - ``u_queue_sent_ram``
+     - ``sent``, 16 bits (copy)
+     - VOQ_STATE stage
+     - GRANT queue, in its select cycle
    * - ``u_owner_held_ram``
      - ``H``, 8 bits (copy)
      - account stage
@@ -755,6 +759,10 @@ prefetch, 540 in the read data path and 44 in the class occupancy.
      - ``G``
      - account commit of the same context
      - ``acct_wr_q``
+   * - GRANT queue
+     - ``sent``
+     - VOQ_STATE update of the same context in the select cycle
+     - the update's ``sent``, taken in the select cycle
    * - owner cache
      - ``H``
      - account write of the same context
@@ -816,8 +824,10 @@ again.
 GRANT queue
 ~~~~~~~~~~~
 
-The queue selects the next pending context as before and issues the read of
-``u_queue_edge_ram``. The message is built in the next cycle from the data and
+The queue selects the next pending context as before and issues the reads of
+``u_queue_edge_ram`` and ``u_queue_sent_ram``. The message is built in the
+next cycle from the data (``sent_edge`` reads 0 while ``sent_known`` of the
+context is clear) and
 goes to the output register, or into a one-entry skid register when ltx holds
 the output. A new select is made only when the skid register will be empty
 in the next cycle, so one GRANT per cycle still leaves when ltx takes one
@@ -1014,8 +1024,8 @@ clears ``ready``.
      - grant stage G (``lfa_icred_grant``)
      - G, P
    * - report word
-     - last reported demand (16), sent edge at the last resync visit
-       ``lap_sent`` (16), deferred repeat ``repeat_pend`` (1), idle stamp
+     - last reported demand (16), start of the last returned range
+       ``ret_skip`` (16), deferred repeat ``repeat_pend`` (1), idle stamp
        (13 large, 11 small)
      - report stage R (``lfa_icred_report``)
      - R
@@ -1044,6 +1054,11 @@ Flop bitmaps, one entry per VOQ:
    * - ``vs_pend``, ``chk``
      - report due, demand edge to be checked
      - P2, G, enqueue, R
+   * - ``heard``
+     - a GRANT has confirmed the VOQ's ``dseq`` as the destination's sent
+       edge
+     - P2 (clears when ``dseq`` moves), G (sets), restart, adopt and
+       disable (set)
    * - zero flags
      - the entry reads as zero: enqueue total, pick word, ``dseq`` alone,
        grant edge, reported demand
@@ -1102,7 +1117,11 @@ decided in the next cycle, as before, writes the edge and rewrites ``cred``
 from the forwarded ``dseq``. When P2 works on the same VOQ in that cycle, P2's
 ``cred`` write wins because it has already seen G's edge. G sets ``vs_pend``
 when the new edge makes ``dseq``'s chunk the last granted one while cells are
-queued.
+queued. Every GRANT of the current epoch of a synchronised destination that
+carries neither restart flag sets ``heard`` when its ``sent_edge`` equals the
+forwarded ``dseq``, also when its edge is not newer. P2 clears ``heard`` in
+every cycle in which it writes ``dseq`` of the VOQ, and the clear wins over
+G's set of the same cycle.
 
 Restart, adopt and disable touch four VOQs at once. They set the zero flags of
 the pick word's ``dseq``, the grant edge and the reported demand instead of
@@ -1126,21 +1145,23 @@ inside icred, or while its last emptying report is pending (the stamp is
 written by that report). A separate walker steps every
 cycle for RESTART repeats and the end of each guard time, which need no table.
 
-A resync lap also finds a report due when the sent edge differs from
-``lap_sent``, and every lap visit that finds a report due writes the sent edge
-it saw into ``lap_sent``, also when the report is deferred through
-``vs_pend``. A VOQ whose sent edge moved is thus reported at one more lap after
-it empties, and then not again until the edge moves. This repeats a lost
-emptying report. The sent edge can still lag ``dseq`` in an emptying report,
-because the last cell may wait in icred's output queue when the report is
-built, and the repeat then carries the final edge as well. A credit return
-writes its new edge into ``lap_sent``, because a repeat without the returned
-range would turn the returned numbers into losses at the destination. A lap
-report of an empty VOQ whose demand was reported already leaves the idle stamp
-alone, so the repeat does not put off a credit return. When such a repeat is
-deferred, the lap sets ``repeat_pend``, and the report built later from
-``vs_pend`` leaves the stamp alone as well if its demand is still the one
-reported.
+A resync lap also finds a report due while ``heard`` of the VOQ is clear, so
+an empty VOQ is reported at every lap until a GRANT confirms its sent edge.
+This repeats a lost emptying report, and its repeats in turn. The sent edge
+can lag ``dseq`` in an emptying report, because the last cell may wait in
+icred's output queue when the report is built. The answer then echoes the
+short edge, ``heard`` stays clear and the next lap carries the final edge.
+A credit return writes the old ``dseq`` into ``ret_skip``. While the queue
+is empty and the sent edge is still ``round_up(ret_skip)``, a report carries
+``skip`` = ``ret_skip``, so a repeat of an unconfirmed return carries its
+returned range, and a repeat without it cannot turn the returned numbers into
+losses at the destination. Every other report writes its sent edge into
+``ret_skip``, so the range is not carried again once a cell has been
+numbered. A lap report of an empty VOQ whose demand was reported already
+leaves the idle stamp alone, so the repeat does not put off a credit return.
+When such a repeat is deferred, the lap sets ``repeat_pend``, and the report
+built later from ``vs_pend`` leaves the stamp alone as well if its demand is
+still the one reported.
 
 Source cap
 ~~~~~~~~~~
@@ -1240,7 +1261,8 @@ Submodules
    * - ``lfa_egrant_owner``
      - owner cache and fetch, ``u_owner_held_ram``
    * - ``lfa_egrant_queue``
-     - GRANT queue, ``u_queue_edge_ram``, skid register
+     - GRANT queue, ``u_queue_edge_ram``, ``u_queue_sent_ram``, skid
+       register
    * - ``lfa_egrant_pool``
      - free chunk list, ``u_list_ram``
    * - ``lfa_egrant_cap``
@@ -1365,6 +1387,9 @@ placed edge) and by an end condition of its own.
    * - resync sweep meets a pick of the VOQ
      - R forwards P2's write, as for any report
      - unit case "resync laps meeting back-to-back dequeues"
+   * - a GRANT confirming ``dseq`` while P2 numbers a cell of the VOQ
+     - G compares with the forwarded ``dseq``, and P2's clear wins
+     - unit case "confirming GRANT meeting a pick"
    * - lap repeat of a lost emptying report meets an enqueue of the VOQ
      - R forwards the enqueue stage's write, and the repeat carries the new
        demand
