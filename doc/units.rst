@@ -1059,6 +1059,10 @@ Flop bitmaps, one entry per VOQ:
        edge
      - P2 (clears when ``dseq`` moves), G (sets), restart, adopt and
        disable (set)
+   * - ``ret_open``
+     - ``dseq`` was last moved by a credit return
+     - P2 (sets on a return, clears on any other move of ``dseq``),
+       restart, adopt and disable (clear)
    * - zero flags
      - the entry reads as zero: enqueue total, pick word, ``dseq`` alone,
        grant edge, reported demand
@@ -1151,13 +1155,13 @@ This repeats a lost emptying report, and its repeats in turn. The sent edge
 can lag ``dseq`` in an emptying report, because the last cell may wait in
 icred's output queue when the report is built. The answer then echoes the
 short edge, ``heard`` stays clear and the next lap carries the final edge.
-A credit return writes the old ``dseq`` into ``ret_skip``. While the queue
-is empty and the sent edge is still ``round_up(ret_skip)``, a report carries
-``skip`` = ``ret_skip``, so a repeat of an unconfirmed return carries its
-returned range, and a repeat without it cannot turn the returned numbers into
-losses at the destination. Every other report writes its sent edge into
-``ret_skip``, so the range is not carried again once a cell has been
-numbered. A lap report of an empty VOQ whose demand was reported already
+A credit return writes the old ``dseq`` into ``ret_skip``. While
+``ret_open`` is set, the queue is empty and the sent edge is
+``round_up(ret_skip)``, a report carries ``skip`` = ``ret_skip``, so a
+repeat of an unconfirmed return carries its returned range, and a repeat
+without it cannot turn the returned numbers into losses at the destination.
+Once a cell has been numbered, ``ret_open`` is clear and reports carry
+``skip`` equal to ``sent``. A lap report of an empty VOQ whose demand was reported already
 leaves the idle stamp alone, so the repeat does not put off a credit return.
 When such a repeat is deferred, the lap sets ``repeat_pend``, and the report
 built later from ``vs_pend`` leaves the stamp alone as well if its demand is

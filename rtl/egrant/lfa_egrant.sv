@@ -85,6 +85,7 @@ module lfa_egrant
   // verilator lint_on UNUSEDSIGNAL
   ctx_t vs1_ctx;
   logic vs_update;
+  seq_t sent_new;
   seq_t demand_new;
   logic vs_hungry;
   logic vs_wr_valid;
@@ -230,6 +231,7 @@ module lfa_egrant
       .acct_wr_ctx_i  (acct_wr_ctx),
       .acct_wr_edge_i (acct_wr_edge),
       .demand_new_o   (demand_new),
+      .sent_new_o     (sent_new),
       .hungry_o       (vs_hungry),
       .vs_wr_valid_o  (vs_wr_valid),
       .vs_wr_ctx_o    (vs_wr_ctx),
@@ -655,6 +657,8 @@ module lfa_egrant
       .epoch_i        (peer_epoch_o),
       .answer_valid_i (vs_update),
       .answer_ctx_i   (vs1_ctx),
+      .answer_sent_i  (sent_new),
+      .sent_known_i   (sent_known_q),
       .commit_valid_i (commit_valid_q && !commit_inject_q),
       .commit_ctx_i   (commit_ctx_q),
       .ack_set_i      (ack_set),

@@ -1,7 +1,7 @@
 // GRANT queue to ltx with one pending bit per context, coalesced because G is cumulative.
 // A select reads the context's grant edge from a copy of the G table, the message is built
-// in the next cycle and goes to the output register, or to a skid register while ltx holds
-// the output. A new select is made only when the skid register is sure to be free.
+// in the next cycle, with the sent edge held for the context from a copy of the VOQ_STATE
+// record, and goes to the output register, or to a skid register while ltx holds the output. A new select is made only when the skid register is sure to be free.
 
 `include "lfa_assert.svh"
 
@@ -18,6 +18,8 @@ module lfa_egrant_queue
     // pending sets
     input  logic                       answer_valid_i,
     input  ctx_t                       answer_ctx_i,
+    input  seq_t                       answer_sent_i,
+    input  logic       [  NUM_CTX-1:0] sent_known_i,
     input  logic                       commit_valid_i,
     input  ctx_t                       commit_ctx_i,
     input  logic       [NUM_NODES-1:0] ack_set_i,
@@ -55,6 +57,10 @@ module lfa_egrant_queue
   ctx_t select_ctx;
   chunk_no_t edge_rdata;
   chunk_no_t edge_now;
+  seq_t sent_rdata;
+  seq_t sent_now;
+  logic sent_fwd_q;
+  seq_t sent_fwd_data_q;
   grant_msg_t msg;
   logic out_free;
 
@@ -129,21 +135,51 @@ module lfa_egrant_queue
       .rdata_o(edge_rdata)
   );
 
+  lfa_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(SEQ_W)
+  ) u_queue_sent_ram (
+      .clk_i  (clk_i),
+      .we_i   (answer_valid_i),
+      .waddr_i(answer_ctx_i),
+      .wdata_i(answer_sent_i),
+      .re_i   (select),
+      .raddr_i(select_ctx),
+      .rdata_o(sent_rdata)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q   <= 1'b0;
-      read_ack_q     <= 1'b0;
-      read_restart_q <= 1'b0;
-      read_node_q    <= '0;
-      read_ctx_q     <= '0;
+      read_valid_q    <= 1'b0;
+      read_ack_q      <= 1'b0;
+      read_restart_q  <= 1'b0;
+      read_node_q     <= '0;
+      read_ctx_q      <= '0;
+      sent_fwd_q      <= 1'b0;
+      sent_fwd_data_q <= '0;
     end else begin
       read_valid_q <= select;
       if (select) begin
-        read_ack_q     <= load_ack;
-        read_restart_q <= load_restart;
-        read_node_q    <= load_ack ? ack_node : load_restart ? restart_node : voq_node(ctx_pick);
-        read_ctx_q     <= select_ctx;
+        read_ack_q      <= load_ack;
+        read_restart_q  <= load_restart;
+        read_node_q     <= load_ack ? ack_node : load_restart ? restart_node : voq_node(ctx_pick);
+        read_ctx_q      <= select_ctx;
+        sent_fwd_q      <= answer_valid_i && (answer_ctx_i == select_ctx);
+        sent_fwd_data_q <= answer_sent_i;
       end
+    end
+  end
+
+  // The VOQ_STATE updates of the select and build cycles are not in the RAM word yet
+  always_comb begin
+    if (answer_valid_i && answer_ctx_i == read_ctx_q) begin
+      sent_now = answer_sent_i;
+    end else if (!sent_known_i[read_ctx_q]) begin
+      sent_now = '0;
+    end else if (sent_fwd_q) begin
+      sent_now = sent_fwd_data_q;
+    end else begin
+      sent_now = sent_rdata;
     end
   end
 
@@ -175,6 +211,7 @@ module lfa_egrant_queue
     end else begin
       msg.cls        = voq_class(read_ctx_q);
       msg.grant_edge = edge_now;
+      msg.sent_edge  = sent_now;
     end
   end
 
@@ -271,15 +308,26 @@ module lfa_egrant_queue
 `ifndef SYNTHESIS
   // Last edge written per context, to check the RAM and the forwarding against
   chunk_no_t [NUM_CTX-1:0] shadow_edge_q;
+  seq_t [NUM_CTX-1:0] shadow_sent_q;
   logic edge_match;
+  logic sent_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_edge_q <= '0;
-    end else if (acct_we_i) begin
-      shadow_edge_q[acct_ctx_i] <= acct_edge_i;
+      shadow_sent_q <= '0;
+    end else begin
+      if (acct_we_i) begin
+        shadow_edge_q[acct_ctx_i] <= acct_edge_i;
+      end
+      if (answer_valid_i) begin
+        shadow_sent_q[answer_ctx_i] <= answer_sent_i;
+      end
     end
   end
+
+  assign sent_match = sent_now == ((answer_valid_i && answer_ctx_i == read_ctx_q) ? answer_sent_i :
+      sent_known_i[read_ctx_q] ? shadow_sent_q[read_ctx_q] : '0);
 
   assign edge_match = edge_now == ((acct_we_i && acct_ctx_i == read_ctx_q) ? acct_edge_i :
       grant_known_i[read_ctx_q] ? shadow_edge_q[read_ctx_q] : '0);
@@ -287,6 +335,7 @@ module lfa_egrant_queue
 
   // verilator lint_off SYNCASYNCNET
   `LFA_ASSERT(a_queue_edge_forward, read_valid_q |-> edge_match, clk_i, rst_ni)
+  `LFA_ASSERT(a_queue_sent_forward, read_valid_q |-> sent_match, clk_i, rst_ni)
   `LFA_ASSERT(a_queue_one_waiting, !(read_valid_q && skid_valid_q), clk_i, rst_ni)
   // verilator lint_on SYNCASYNCNET
   `LFA_ASSERT(a_pend_gate,

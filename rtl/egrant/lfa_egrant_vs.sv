@@ -27,6 +27,7 @@ module lfa_egrant_vs
     input  chunk_no_t               acct_wr_edge_i,
     // results
     output seq_t                    demand_new_o,
+    output seq_t                    sent_new_o,
     output logic                    hungry_o,
     output logic                    vs_wr_valid_o,
     output ctx_t                    vs_wr_ctx_o,
@@ -174,6 +175,7 @@ module lfa_egrant_vs
     end
   end
 
+  assign sent_new_o     = sent_new;
   assign vs1_valid_o    = vs1_valid_q;
   assign vs1_o          = vs1_q;
   assign vs1_ctx_o      = vs1_ctx;

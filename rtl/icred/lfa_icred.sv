@@ -127,6 +127,8 @@ module lfa_icred
   voq_t [1:0] word_raddr;
   pick_word_t [1:0] word_rdata;
   logic word_we;
+  logic dseq_moved;
+  logic dseq_returned;
   voq_t word_waddr;
   pick_word_t word_wdata;
   logic [NUM_VOQ-1:0] dseq_zero;
@@ -192,6 +194,8 @@ module lfa_icred
       .word_raddr_i    (word_raddr),
       .word_rdata_o    (word_rdata),
       .word_we_o       (word_we),
+      .moved_o         (dseq_moved),
+      .returned_o      (dseq_returned),
       .word_waddr_o    (word_waddr),
       .word_wdata_o    (word_wdata),
       .dseq_zero_o     (dseq_zero),
@@ -334,10 +338,13 @@ module lfa_icred
   // ---------------------------------------------------------------------------
   // Grant stage
   // ---------------------------------------------------------------------------
-  logic  g_kill;
-  logic  g_apply;
-  logic  g_adopt;
-  logic  g_last_chunk;
+  logic g_kill;
+  logic g_apply;
+  logic g_adopt;
+  logic g_last_chunk;
+  logic g_heard;
+  logic [NUM_VOQ-1:0] heard_q;
+  logic [NUM_VOQ-1:0] ret_open_q;
   node_t g_node;
 
   lfa_icred_grant u_grant (
@@ -383,6 +390,7 @@ module lfa_icred
       .cred_we_o     (g_cred_we),
       .cred_o        (g_cred),
       .last_chunk_o  (g_last_chunk),
+      .heard_o       (g_heard),
       .kill_o        (g_kill),
       .apply_o       (g_apply),
       .adopt_o       (g_adopt)
@@ -449,6 +457,8 @@ module lfa_icred
       .walk_lap_i     (sweep_lap),
       .walk_step_o    (walk_step),
       .report_ok_i    (report_ok),
+      .heard_i        (heard_q),
+      .ret_open_i     (ret_open_q),
       .peer_en_i      (peer_en_q),
       .sync_i         (sync_q),
       .epoch_i        (epoch_q),
@@ -621,6 +631,57 @@ module lfa_icred
       chk_q     <= chk_d;
     end
   end
+
+  // Sent edge confirmed by a GRANT, cleared whenever P2 moves dseq. A restart,
+  // adopt or disable leaves dseq at 0, which needs no report. ret_open marks a
+  // dseq last moved by a credit return, whose repeats carry the returned range.
+  logic [NUM_VOQ-1:0] heard_d;
+  logic [NUM_VOQ-1:0] ret_open_d;
+  logic heard_en;
+  logic heard_clk;
+
+  always_comb begin
+    heard_d = heard_q;
+    ret_open_d = ret_open_q;
+    if (g_heard) begin
+      heard_d[g_voq] = 1'b1;
+    end
+    if (dseq_moved) begin
+      heard_d[word_waddr] = 1'b0;
+      ret_open_d[word_waddr] = dseq_returned;
+    end
+    if (ap_valid) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        heard_d[voq_of(ap_node, class_t'(cls))] = 1'b1;
+        ret_open_d[voq_of(ap_node, class_t'(cls))] = 1'b0;
+      end
+    end
+  end
+
+  assign heard_en = g_heard || dseq_moved || ap_valid || !rst_ni;
+
+  lfa_clk_gate u_heard_gate (
+      .clk_i    (clk_i),
+      .en_i     (heard_en),
+      .test_en_i(1'b0),
+      .gclk_o   (heard_clk)
+  );
+
+  always_ff @(posedge heard_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      heard_q    <= '1;
+      ret_open_q <= '0;
+    end else begin
+      heard_q    <= heard_d;
+      ret_open_q <= ret_open_d;
+    end
+  end
+
+  `LFA_ASSERT(a_heard_gate, !heard_en |-> (heard_d == heard_q) && (ret_open_d == ret_open_q),
+              clk_i, rst_ni)
+  `LFA_ASSERT(a_return_moves, dseq_returned |-> dseq_moved, clk_i, rst_ni)
+  `LFA_ASSERT(a_move_unconfirms, dseq_moved && !ap_valid |=> !heard_q[$past(word_waddr)], clk_i,
+              rst_ni)
 
   // ---------------------------------------------------------------------------
   // Time and configuration

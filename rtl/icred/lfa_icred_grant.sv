@@ -61,6 +61,7 @@ module lfa_icred_grant
     output logic                       cred_we_o,
     output sat_t                       cred_o,
     output logic                       last_chunk_o,
+    output logic                       heard_o,
     output logic                       kill_o,
     output logic                       apply_o,
     output logic                       adopt_o
@@ -111,6 +112,10 @@ module lfa_icred_grant
       g_edge, grant_q.grant_edge
   );
   assign g_take = grant_valid_q && g_normal;
+
+  // The destination holds our sent edge, whether or not the grant edge is new
+  assign heard_o = grant_valid_q && g_peer_ok && !g_is_ack && !grant_q.restart &&
+      sync_i[g_node] && (grant_q.epoch == epoch_i[g_node]) && (grant_q.sent_edge == g_dseq);
 
   // The new edge makes the sent edge's chunk the last granted one while cells wait;
   // when P2 numbers a cell of the VOQ in this cycle it checks that itself

@@ -55,6 +55,8 @@ module lfa_icred_pick
     input  voq_t       [          1:0] word_raddr_i,
     output pick_word_t [          1:0] word_rdata_o,
     output logic                       word_we_o,
+    output logic                       moved_o,
+    output logic                       returned_o,
     output voq_t                       word_waddr_o,
     output pick_word_t                 word_wdata_o,
     output logic       [  NUM_VOQ-1:0] dseq_zero_o,
@@ -236,6 +238,8 @@ module lfa_icred_pick
   assign left = enq_now + total_t'(enq_same) - deq_out;
   assign word_we = p2_valid_q;
   assign word_wdata = '{dseq: dseq_out, deq: deq_out};
+  assign moved_o = word_we && (dseq_out != dseq_in);
+  assign returned_o = word_we && (p2_op_q == OP_RETURN) && ret_go;
 
   // Number for the commit
   assign num_valid_o = p2_valid_q && (p2_op_q == OP_PICK);

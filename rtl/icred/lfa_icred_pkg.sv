@@ -20,11 +20,11 @@ package lfa_icred_pkg;
     total_t deq;
   } pick_word_t;
 
-  // Report word: last demand reported, sent edge at the last resync visit, a lap
+  // Report word: last demand reported, start of the last returned range, a lap
   // repeat deferred through vs_pend, and when the queue was last seen empty
   typedef struct packed {
     seq_t   ldem;
-    seq_t   lap_sent;
+    seq_t   ret_skip;
     logic   repeat_pend;
     stamp_t stamp;
   } report_word_t;

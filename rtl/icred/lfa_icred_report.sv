@@ -37,6 +37,8 @@ module lfa_icred_report
     output logic                       walk_step_o,
     // destinations
     input  logic       [NUM_NODES-1:0] report_ok_i,
+    input  logic       [  NUM_VOQ-1:0] heard_i,
+    input  logic       [  NUM_VOQ-1:0] ret_open_i,
     input  logic       [NUM_NODES-1:0] peer_en_i,
     input  logic       [NUM_NODES-1:0] sync_i,
     input  epoch_t     [NUM_NODES-1:0] epoch_i,
@@ -189,7 +191,8 @@ module lfa_icred_report
   total_t queued;
   seq_t demand;
   seq_t reported;
-  seq_t lap_sent;
+  seq_t ret_skip;
+  logic ret_range;
   logic repeat_pend;
   stamp_t idle_limit;
   logic idle;
@@ -226,7 +229,13 @@ module lfa_icred_report
   assign queued = enq_total - pick_word.deq;
   assign demand = dseq + seq_t'(queued);
   assign reported = dem_zero_q[v] ? '0 : word_rdata.ldem;
-  assign lap_sent = dem_zero_q[v] ? '0 : word_rdata.lap_sent;
+  assign ret_skip = dem_zero_q[v] ? '0 : word_rdata.ret_skip;
+  // An empty VOQ still at the edge of its last credit return carries the returned range
+  assign ret_range = ret_open_i[v] && (queued == '0) && !in_flight && seq_lt(
+      ret_skip, sent
+  ) && (round_up(
+      ret_skip
+  ) == sent);
   assign repeat_pend = !dem_zero_q[v] && word_rdata.repeat_pend;
 
   // Idle time is checked at the walker's pace, so it may run up to three laps long
@@ -265,11 +274,11 @@ module lfa_icred_report
       v
   ) != 2'd3) && (queued == '0) && (dseq[1:0] != 2'd0) && idle && ret_room && !p_holds &&
       !in_flight && !vs_pend_i[v] && !(rd_q.valid && (rd_q.voq == v));
-  // A resync lap reports every active VOQ, and a VOQ whose sent edge moved since
-  // its last lap once more even when it is empty now. The destination then learns
-  // the final sent edge within a lap although the emptying report was lost.
+  // A resync lap reports every active VOQ, and an empty one at every lap until a
+  // GRANT confirms its sent edge. The destination then learns the final sent edge
+  // however many reports of it were lost.
   assign lap_visit = use_q.lap && (use_q.kind == SEL_WALK);
-  assign lap_due = lap_visit && ((queued != '0) || (reported != demand) || (sent != lap_sent));
+  assign lap_due = lap_visit && ((queued != '0) || (reported != demand) || !heard_i[v]);
   // Nothing was picked since the last report, so a report now leaves the idle
   // stamp alone, also when it is built later from vs_pend
   assign repeat_only = (queued == '0) && (reported == demand) && (lap_visit || repeat_pend);
@@ -294,14 +303,13 @@ module lfa_icred_report
   logic word_we;
   report_word_t word_wdata;
 
-  // A lap that finds a report due records its sent edge, also when the report is
-  // deferred through vs_pend. A credit return records its own edge, so a lap never
-  // repeats it without its returned range. A repeat keeps the idle stamp, so it
-  // does not put off the credit return.
+  // A credit return records its old edge, so a repeat carries the returned range
+  // while ret_open shows that no cell was numbered since. A repeat keeps the idle stamp, so it does not put off
+  // the credit return.
   always_comb begin
     word_wdata = '{
         ldem: reported,
-        lap_sent: lap_sent,
+        ret_skip: ret_skip,
         repeat_pend: repeat_pend,
         stamp: word_rdata.stamp
     };
@@ -312,15 +320,12 @@ module lfa_icred_report
     if (build && (queued == '0) && !repeat_only) begin
       word_wdata.stamp = now_coarse_i;
     end
-    if (due && lap_visit) begin
-      word_wdata.lap_sent = sent;
-    end
     if (due && lap_visit && !build) begin
       word_wdata.repeat_pend = repeat_only;
     end
     if (give_back) begin
       word_wdata.ldem = round_up(dseq);
-      word_wdata.lap_sent = round_up(dseq);
+      word_wdata.ret_skip = dseq;
       word_wdata.repeat_pend = 1'b0;
     end
   end
@@ -444,7 +449,7 @@ module lfa_icred_report
             epoch: epoch_i[node],
             sent: restart_build ? dseq : sent,
             demand: demand,
-            skip: restart_build ? dseq : sent,
+            skip: restart_build ? dseq : (ret_range ? ret_skip : sent),
             restart: restart_build
         };
       end else if (vs_ready_i) begin
@@ -476,10 +481,10 @@ module lfa_icred_report
   `LFA_COVER(c_report_meets_enq, build && enq_we_i && (enq_waddr_i == v), clk_i, rst_ni)
   `LFA_COVER(c_repend, repend_o, clk_i, rst_ni)
   `LFA_COVER(c_lap_repeat,
-             build && lap_visit && (queued == '0) && (reported == demand) && (sent != lap_sent),
-             clk_i, rst_ni)
-  `LFA_COVER(c_lap_repeat_meets_enq,
-             build && lap_visit && (sent != lap_sent) && enq_we_i && (enq_waddr_i == v), clk_i,
+             build && lap_visit && (queued == '0) && (reported == demand) && !heard_i[v], clk_i,
              rst_ni)
+  `LFA_COVER(c_lap_repeat_return, build && lap_visit && ret_range, clk_i, rst_ni)
+  `LFA_COVER(c_lap_repeat_meets_enq,
+             build && lap_visit && !heard_i[v] && enq_we_i && (enq_waddr_i == v), clk_i, rst_ni)
 
 endmodule

@@ -213,6 +213,7 @@ module lfa_lrx_frame
     grant_msg.cls = hdr_grant.cls;
     grant_msg.epoch = hdr_grant.epoch;
     grant_msg.grant_edge = hdr_grant.grant_edge;
+    grant_msg.sent_edge = hdr_grant.sent_edge;
     grant_msg.restart = hdr_grant.restart;
     grant_msg.restart_ack = hdr_grant.restart_ack;
 

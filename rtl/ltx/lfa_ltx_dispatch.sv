@@ -231,6 +231,7 @@ module lfa_ltx_dispatch
     grant_hdr.dst = 8'(grant_i.peer);
     grant_hdr.src = 8'(node_id_i);
     grant_hdr.grant_edge = grant_i.grant_edge;
+    grant_hdr.sent_edge = grant_i.sent_edge;
     grant_hdr.restart = grant_i.restart;
     grant_hdr.restart_ack = grant_i.restart_ack;
   end

@@ -174,7 +174,8 @@ package lfa_pkg;
 
   typedef struct packed {
     logic [7:0]  check;
-    logic [47:0] rsvd;
+    logic [31:0] rsvd;
+    logic [15:0] sent_edge;
     logic        restart_ack;
     logic        restart;
     logic [13:0] grant_edge;
@@ -309,6 +310,7 @@ package lfa_pkg;
     class_t    cls;
     epoch_t    epoch;
     chunk_no_t grant_edge;
+    seq_t      sent_edge;
     logic      restart;
     logic      restart_ack;
   } grant_msg_t;

@@ -113,6 +113,9 @@ module tb_lfa_icred;
     longint lag_empty_t[NUM_VOQ];
     bit ret_pend[NUM_VOQ];
     seq_t ret_old[NUM_VOQ];
+    seq_t last_skip[NUM_VOQ];
+    seq_t last_ret[NUM_VOQ];
+    int ret_repeats;
     seq_t hist_sent[NUM_VOQ][HIST];
     seq_t hist_numbered[NUM_VOQ][HIST];
     bit jump_pend[NUM_VOQ];
@@ -138,6 +141,7 @@ module tb_lfa_icred;
       cells_sent = 0;
       cells_dropped = 0;
       returns_seen = 0;
+      ret_repeats = 0;
       restarts_cut = 0;
       adopts = 0;
       vs_count = 0;
@@ -197,6 +201,8 @@ module tb_lfa_icred;
         lag_empty_t[v] = -1;
         ret_pend[v] = 1'b0;
         ret_old[v] = '0;
+        last_skip[v] = '0;
+        last_ret[v] = '0;
         jump_pend[v] = 1'b0;
         for (int k = 0; k < HIST; k++) begin
           hist_sent[v][k] = '0;
@@ -251,6 +257,8 @@ module tb_lfa_icred;
         last_chunk_t[v] = -1;
         reported[v] = '0;
         ret_pend[v] = 1'b0;
+        last_skip[v] = '0;
+        last_ret[v] = '0;
         jump_pend[v] = 1'b0;
         lag_chunk_t[v] = -1;
         lag_empty_t[v] = -1;
@@ -502,6 +510,14 @@ module tb_lfa_icred;
         end
         if (ret_pend[v] && (ret_old[v] == m.skip)) begin
           ret_pend[v] = 1'b0;
+        end else if ((m.skip == last_skip[v]) && (m.sent == last_ret[v]) && (seq[v] == m.sent) &&
+                     (queued(
+                v
+            ) == 0) && (flight[v].size() == 0) && !jump_pend[v]) begin
+          // an unconfirmed return repeated with its range, nothing numbered since
+          ret_repeats++;
+          reported[v] = m.demand;
+          return;
         end else if (!jump_pend[v] && (m.skip == numbered(
                 v
             )) && ((queued(
@@ -521,7 +537,9 @@ module tb_lfa_icred;
           fail($sformatf("VOQ %0d unexpected return skip %0d (seq %0d)", v, m.skip, seq[v]));
         end
         returns_seen++;
-        reported[v] = m.demand;
+        last_skip[v] = m.skip;
+        last_ret[v]  = m.sent;
+        reported[v]  = m.demand;
         return;
       end
       if (!hist_has(v, m.sent, m.demand)) begin
@@ -639,6 +657,7 @@ module tb_lfa_icred;
     chunk_no_t gedge[NUM_VOQ];
     seq_t demand[NUM_VOQ];
     seq_t expected[NUM_VOQ];
+    seq_t held[NUM_VOQ];
     int cap[NUM_NODES];
     pending_grant_t queue[$];
     int lose_ack_percent;
@@ -661,6 +680,7 @@ module tb_lfa_icred;
         gedge[v] = '0;
         demand[v] = '0;
         expected[v] = '0;
+        held[v] = '0;
       end
       acks_sent = 0;
       lose_ack_percent = 20;
@@ -685,6 +705,7 @@ module tb_lfa_icred;
       msg.cls = voq_class(voq_t'(v));
       msg.epoch = epoch[voq_node(voq_t'(v))];
       msg.grant_edge = gedge[v];
+      msg.sent_edge = held[v];
       return msg;
     endfunction
 
@@ -726,6 +747,7 @@ module tb_lfa_icred;
         gedge[v] = (c == 3) ? chunk_no_t'(cfg.standing_credit) : '0;
         demand[v] = '0;
         expected[v] = '0;
+        held[v] = '0;
       end
       msg = '0;
       msg.peer = node_t'(d);
@@ -776,6 +798,7 @@ module tb_lfa_icred;
       if (!running[d] || (m.epoch != epoch[d])) return;
       if (seq_lt(demand[v], m.demand)) demand[v] = m.demand;
       if (seq_lt(expected[v], m.sent)) expected[v] = m.sent;
+      if (seq_lt(held[v], m.sent)) held[v] = m.sent;
       update(v, t, 1'b1);
     endfunction
 
@@ -924,6 +947,7 @@ module tb_lfa_icred;
   int hz_b2b_grant;
   int hz_enq_deq_one;
   int hz_vs_numbered;
+  int hz_confirm_pick;
   int hz_grant_restart;
   int hz_ack_grant;
   int hz_return_deq;
@@ -951,6 +975,11 @@ module tb_lfa_icred;
   int after_loss;
   longint after_t;
   vs_msg_t after_vs;
+  int lose_more;
+  int lose_ret;
+  int lost_repeats;
+  vs_msg_t after_list[$];
+  longint after_times[$];
   int race_hits;
   // The lap's visit of the VOQ comes lead cycles after we aim, and an enqueue aimed
   // at offset 0 is written in the cycle that visit builds its report
@@ -1265,19 +1294,43 @@ module tb_lfa_icred;
 
   // Neither does any report of the VOQ until shortly after its last cell left,
   // which covers the report sent because the VOQ emptied and a report of the
-  // step into the last granted chunk. Later reports of the VOQ are recorded.
+  // step into the last granted chunk, nor the next lose_more reports. With
+  // lose_ret, the next lose_ret credit returns and their repeats are lost
+  // instead. Later reports of the VOQ are recorded.
   function automatic bit lost_report(vs_msg_t m);
     int v;
     v = int'(voq_of(m.peer, m.cls));
     if ((lose_voq < 0) || m.restart || (v != lose_voq)) return 1'b0;
-    if ((lose_end < 0) || (cyc <= lose_end)) begin
+    if (lose_ret > 0) begin
+      if (m.skip != m.sent) begin
+        lose_ret--;
+        lose_t = cyc;
+        lost_repeats++;
+        return 1'b1;
+      end
+    end else if ((lose_end < 0) || (cyc <= lose_end)) begin
       if (m.demand == lose_final) lose_t = cyc;
+      return 1'b1;
+    end else if (lose_more > 0) begin
+      if ((m.sent != lose_final) || (m.demand != lose_final) || (m.skip != lose_final)) begin
+        $fatal(1, "[%0d] VOQ %0d repeat sent %0d demand %0d skip %0d, final %0d", cyc, v, m.sent,
+               m.demand, m.skip, lose_final);
+      end
+      if ((lost_repeats > 0) && (cyc - lose_t > longint'(cfg.resync_period) + 4 * VOQS + 100)) begin
+        $fatal(1, "[%0d] VOQ %0d repeat %0d came %0d cycles after the one before", cyc, v,
+               lost_repeats + 1, cyc - lose_t);
+      end
+      lose_more--;
+      lose_t = cyc;
+      lost_repeats++;
       return 1'b1;
     end
     if (after_loss == 0) begin
       after_t  = cyc;
       after_vs = m;
     end
+    after_list.push_back(m);
+    after_times.push_back(cyc);
     after_loss++;
     return 1'b0;
   endfunction
@@ -1319,6 +1372,14 @@ module tb_lfa_icred;
             vs.peer, vs.cls
         )))) begin
       hz_vs_numbered++;
+    end
+
+    // a GRANT that confirms the sent edge in the cycle a pick moves it on
+    if (u_dut.u_grant.grant_valid_q && !u_dut.u_grant.grant_q.restart &&
+        !u_dut.u_grant.grant_q.restart_ack && u_dut.dseq_moved &&
+        (u_dut.word_waddr == u_dut.g_voq) &&
+        (u_dut.u_grant.grant_q.sent_edge == u_dut.word_wdata.dseq - seq_t'(1))) begin
+      hz_confirm_pick++;
     end
 
     // a GRANT and a restart, or an adopt and a GRANT, for one destination back to back
@@ -1486,10 +1547,14 @@ module tb_lfa_icred;
     lose_t = -1;
     lose_end = -1;
     after_loss = 0;
+    lose_more = 0;
+    lose_ret = 0;
+    lost_repeats = 0;
     race_hits = 0;
     hz_b2b_grant = 0;
     hz_enq_deq_one = 0;
     hz_vs_numbered = 0;
+    hz_confirm_pick = 0;
     hz_grant_restart = 0;
     hz_ack_grant = 0;
     hz_return_deq = 0;
@@ -1801,7 +1866,7 @@ module tb_lfa_icred;
   // so that its count is written in the cycle the lap builds that report, at the
   // given offset from the lap's visit. A class 0 to 2 burst ends on a chunk
   // boundary, after any credit return of the idle VOQ has gone, so no return follows.
-  task automatic lost_empty_case(int v, int cells, bit race, int offset);
+  task automatic lost_empty_case(int v, int cells, bit race, int offset, int more = 0);
     longint limit;
     drain(20000);
     run(50);
@@ -1827,6 +1892,9 @@ module tb_lfa_icred;
     lose_t = -1;
     lose_end = -1;
     after_loss = 0;
+    lose_more = race ? 0 : more;
+    lose_ret = 0;
+    lost_repeats = 0;
     lose_voq = v;
     for (int k = 0; (k < 4000) && (ref_model.queued(v) != 0); k++) @(negedge clk);
     lose_end = cyc + 100;
@@ -1850,7 +1918,7 @@ module tb_lfa_icred;
       for (int k = 0; k < lead + 20; k++) begin
         @(negedge clk);
         if (u_dut.u_report.build && u_dut.u_report.lap_visit && (int'(u_dut.u_report.v) == v) &&
-            (u_dut.u_report.sent != u_dut.u_report.lap_sent) && u_dut.u_report.enq_we_i &&
+            !u_dut.heard_q[v] && u_dut.u_report.enq_we_i &&
             (int'(u_dut.u_report.enq_waddr_i) == v)) begin
           race_hits++;
         end
@@ -1866,10 +1934,15 @@ module tb_lfa_icred;
       return;
     end
 
-    while ((cyc < limit) && (after_loss == 0)) @(negedge clk);
+    // Every lost repeat moves the limit on by one lap
+    while ((cyc < lose_t + longint'(cfg.resync_period) + 4 * VOQS + 100) && (after_loss == 0))
+      @(negedge clk);
     if (after_loss == 0) begin
-      $fatal(1, "[%0d] VOQ %0d lost emptying report not repeated within %0d cycles", cyc, v,
-             limit - lose_t);
+      $fatal(1, "[%0d] VOQ %0d report %0d after the loss not sent within %0d cycles", cyc, v,
+             lost_repeats + 1, int'(cfg.resync_period) + 4 * VOQS + 100);
+    end
+    if ((lost_repeats != more) || (lose_more != 0)) begin
+      $fatal(1, "[%0d] VOQ %0d %0d repeats lost, expected %0d", cyc, v, lost_repeats, more);
     end
     if ((after_vs.sent != lose_final) || (after_vs.demand != lose_final) ||
         (after_vs.skip != lose_final)) begin
@@ -1885,8 +1958,138 @@ module tb_lfa_icred;
       $fatal(1, "[%0d] VOQ %0d reported %0d times after the loss, expected once", cyc, v,
              after_loss);
     end
-    $display("VOQ %0d: emptying report lost at %0d, repeated after %0d cycles, sent edge %0d", v,
-             lose_t, after_t - lose_t, lose_final);
+    $display(
+        "VOQ %0d: emptying report and %0d repeats lost, last at %0d, repeated after %0d cycles, sent edge %0d",
+        v, more, lose_t, after_t - lose_t, lose_final);
+    lose_voq = -1;
+  endtask
+
+  // Two cells for VOQ v while ltx takes nothing: the first waits at the output and
+  // the second in the output queue when the VOQ empties, so the emptying report
+  // carries a sent edge one short. Nothing is lost. The next lap must report the
+  // final edge once, and then the VOQ must stay quiet.
+  task automatic short_edge_case(int v);
+    seq_t   final_edge;
+    longint first_t;
+    drain(20000);
+    run(50);
+    while (!u_dut.sweep_lap) @(negedge clk);
+    while (u_dut.sweep_lap) @(negedge clk);
+    if (chunk_lt(dest.gedge[v], chunk_no_t'((ref_model.numbered(v) >> 2) + 4))) begin
+      dest.gedge[v] = chunk_no_t'((ref_model.numbered(v) >> 2) + 4);
+    end
+    dest.post(cyc, dest.grant_of(v));
+    run(60);
+    final_edge = ref_model.numbered(v) + seq_t'(2);
+    lose_final = final_edge;
+    lose_end = 0;
+    lose_ret = 0;
+    lose_more = 0;
+    after_loss = 0;
+    lost_repeats = 0;
+    after_list.delete();
+    after_times.delete();
+    lose_voq = v;
+    ready_percent = 0;
+    burst_voq = v;
+    burst_at = cyc;
+    burst_left = 2;
+    while (burst_left > 0) @(negedge clk);
+    for (int k = 0; (k < 4000) && (ref_model.queued(v) != 0); k++) @(negedge clk);
+    run(200);
+    ready_percent = 100;
+    run(2 * int'(cfg.resync_period) + 8 * VOQS + 200);
+    // Reports with the short edge, then exactly one with the final edge
+    first_t = -1;
+    after_t = -1;
+    foreach (after_list[k]) begin
+      vs_msg_t m;
+      m = after_list[k];
+      if ((m.sent == final_edge - seq_t'(2)) && (m.demand == final_edge) && (first_t < 0)) begin
+        // a report of the demand before the second cell was numbered
+      end else if ((m.sent == final_edge - seq_t'(1)) && (m.demand == final_edge) &&
+                   (after_t < 0)) begin
+        first_t = after_times[k];
+      end else if ((first_t >= 0) && (after_t < 0) && (m.sent == final_edge) &&
+                   (m.demand == final_edge) && (m.skip == final_edge)) begin
+        after_t = after_times[k];
+        if (k != after_list.size() - 1) begin
+          $fatal(1, "[%0d] VOQ %0d reported %0d times once the edge was confirmed", cyc, v,
+                 after_list.size() - 1 - k);
+        end
+        if (after_t - first_t > longint'(cfg.resync_period) + 4 * VOQS + 100) begin
+          $fatal(1, "[%0d] VOQ %0d: final edge reported %0d cycles after the short one", cyc, v,
+                 after_t - first_t);
+        end
+      end else begin
+        $fatal(1, "[%0d] VOQ %0d: report %0d sent %0d demand %0d skip %0d, final edge %0d", cyc, v,
+               k, m.sent, m.demand, m.skip, final_edge);
+      end
+    end
+    if ((first_t < 0) || (after_list.size() < 2) ||
+        (after_list[after_list.size()-1].sent != final_edge)) begin
+      $fatal(1, "[%0d] VOQ %0d: no short emptying report followed by the final edge (%0d reports)",
+             cyc, v, after_list.size());
+    end
+    $display("VOQ %0d: short emptying edge %0d, final edge %0d reported %0d cycles later", v,
+             final_edge - seq_t'(1), final_edge, after_t - first_t);
+    lose_voq = -1;
+  endtask
+
+  // A class 0 to 2 VOQ stops inside a chunk and its credit return is lost, with
+  // more of its repeats. Each repeat must carry the returned range, and once one
+  // arrives the VOQ must stay quiet.
+  task automatic lost_return_case(int v, int more);
+    seq_t old_edge;
+    seq_t new_edge;
+    int   cells;
+    drain(20000);
+    run(int'(cfg.idle_time) + 3 * VOQS + 200);
+    while (!u_dut.sweep_lap) @(negedge clk);
+    while (u_dut.sweep_lap) @(negedge clk);
+    if (chunk_lt(dest.gedge[v], chunk_no_t'((ref_model.numbered(v) >> 2) + 4))) begin
+      dest.gedge[v] = chunk_no_t'((ref_model.numbered(v) >> 2) + 4);
+    end
+    dest.post(cyc, dest.grant_of(v));
+    run(60);
+    cells = 5 + int'(seq_t'(0) - ref_model.seq[v]) % 4 + $urandom % 3;
+    old_edge = ref_model.numbered(v) + seq_t'(cells);
+    new_edge = round_up(old_edge);
+    if (old_edge[1:0] == 2'd0) $fatal(1, "return case ends on a chunk boundary");
+    burst_voq  = v;
+    burst_at   = cyc;
+    burst_left = cells;
+    while (burst_left > 0) @(negedge clk);
+    for (int k = 0; (k < 4000) && (ref_model.queued(v) != 0); k++) @(negedge clk);
+    run(100);
+    lose_final = new_edge;
+    lose_end = 0;
+    lose_more = 0;
+    lose_ret = 1 + more;
+    lost_repeats = 0;
+    after_loss = 0;
+    lose_t = -1;
+    lose_voq = v;
+    for (int k = 0; (k < int'(cfg.idle_time) + 8 * VOQS + 1000) && (lost_repeats == 0); k++)
+      @(negedge clk);
+    if (lost_repeats == 0) $fatal(1, "[%0d] VOQ %0d: no credit return", cyc, v);
+    while ((cyc < lose_t + longint'(cfg.resync_period) + 4 * VOQS + 100) && (after_loss == 0))
+      @(negedge clk);
+    if ((after_loss == 0) || (lost_repeats != 1 + more)) begin
+      $fatal(1, "[%0d] VOQ %0d: return repeat %0d not sent within a lap", cyc, v, lost_repeats + 1);
+    end
+    if ((after_vs.skip != old_edge) || (after_vs.sent != new_edge) ||
+        (after_vs.demand != new_edge)) begin
+      $fatal(1, "[%0d] VOQ %0d: return repeat skip %0d sent %0d demand %0d, expected %0d %0d", cyc,
+             v, after_vs.skip, after_vs.sent, after_vs.demand, old_edge, new_edge);
+    end
+    run(2 * int'(cfg.resync_period) + 4 * VOQS);
+    if (after_loss != 1) begin
+      $fatal(1, "[%0d] VOQ %0d reported %0d times after the return arrived", cyc, v,
+             after_loss - 1);
+    end
+    $display("VOQ %0d: credit return %0d to %0d and %0d repeats lost, repeated with its range", v,
+             old_edge, new_edge, more);
     lose_voq = -1;
   endtask
 
@@ -1960,6 +2163,8 @@ module tb_lfa_icred;
     if (hz_max_wait > 6)
       $fatal(1, "a cell waited %0d cycles in an otherwise idle VOQ", hz_max_wait);
     if (hz_vs_numbered == 0) $fatal(1, "no report was built while its VOQ was numbered");
+    $display("confirming GRANT meeting a pick: %0d", hz_confirm_pick);
+    if (hz_confirm_pick == 0) $fatal(1, "no confirming GRANT met a pick of its VOQ");
 
     // A GRANT and then a restart of one destination in consecutive cycles, then the
     // adopt and a GRANT in consecutive cycles
@@ -2018,9 +2223,15 @@ module tb_lfa_icred;
       node = traffic_nodes[0];
       foreach (traffic_nodes[k]) if (traffic_nodes[k] > node) node = traffic_nodes[k];
       v = int'(voq_of(node_t'(node), 2'd0));
-      lost_empty_case(v, 0, 1'b0, 0);
+      for (int more = 0; more < 3; more++) lost_empty_case(v, 0, 1'b0, 0, more);
       v = int'(voq_of(node_t'(node), 2'd3));
-      lost_empty_case(v, 1 + $urandom % 3, 1'b0, 0);
+      for (int more = 0; more < 3; more++) lost_empty_case(v, 1 + $urandom % 3, 1'b0, 0, more);
+      short_edge_case(v);
+      v = int'(voq_of(node_t'(node), 2'd1));
+      for (int more = 0; more < 2; more++) lost_return_case(v, more);
+      $display("credit returns repeated with their range: %0d", ref_model.ret_repeats);
+      if (ref_model.ret_repeats == 0) $fatal(1, "no credit return was repeated");
+      v = int'(voq_of(node_t'(node), 2'd3));
       foreach (race_offsets[k]) begin
         if (race_hits < 2) lost_empty_case(v, 1 + $urandom % 3, 1'b1, race_offsets[k]);
       end
