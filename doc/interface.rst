@@ -640,9 +640,9 @@ register shows which links are ``UP``.
 Link parking
 ~~~~~~~~~~~~
 
-The adapter parks links it does not need, to save power. Parking is off
-after reset, so every link is used until software sets ``PARK_CTRL.auto``.
-The park controller then aims at a target number of active links ``T`` from
+The adapter parks links it does not need, to save power. Parking is on
+after reset, and software that wants every link in use clears
+``PARK_CTRL.auto``. The park controller aims at a target number of active links ``T`` from
 a long running average of link words, with separate park and unpark
 thresholds, and never below ``MIN_LINKS`` (at least two). All surplus links
 are asked to park in the same cycle, so their drains run in parallel. Every
@@ -651,19 +651,29 @@ a backlog score measures without waiting for the average to rise.
 
 The load sample of a cycle is the larger of the number of links that moved a
 word out (``link_tx_valid_o`` and ``link_tx_ready_i``) and the number that
-moved a word in (``link_rx_valid_i`` and ``link_rx_ready_o``). With
-``k = LOAD_SHIFT``, a 32-bit accumulator ``acc`` (reset 0) and the average
-``A`` (``LOAD_AVG``, 12 bits, reset 0), every clock edge does::
+moved a word in (``link_rx_valid_i`` and ``link_rx_ready_o``). Two averages
+follow it. With ``k = LOAD_SHIFT``, ``j = max(k - 6, 0)``, ``f = max(k - 5,
+0)``, 32-bit accumulators ``short`` and ``acc`` (reset 0), the short load
+``S`` and the average ``A`` (``LOAD_AVG``, 12 bits, reset 0), every clock
+edge does, with the values before the edge on the right::
 
-    acc = acc + (sample << 8) - (acc >> k)
-    A   = min(acc >> k, 4095)
+    S     = short >> j
+    short = short + (sample << 8) - (short >> j)
+    acc   = acc + S - (acc >> k)                  when S >= A
+    acc   = acc + (S << (k - f)) - (acc >> f)      when S < A
+    A     = min(acc >> k, 4095)
 
-so ``A`` counts in 1/256 of one link's words per cycle and settles on
-``256 x sample`` with a time constant of about ``2^k`` cycles. For example,
-a large-build adapter at 10% of host line rate moves about 0.43 link words
-per cycle in each direction, so ``A`` settles near 110. The sample of a
-cycle enters ``acc`` at the second clock edge after it, and ``A`` at the
-third.
+``S`` and ``A`` count in 1/256 of one link's words per cycle. ``S`` settles
+on ``256 x sample`` within about ``2^j`` cycles, which takes out the
+cell-by-cell noise of the sample. ``A`` follows ``S`` with a time constant of
+about ``2^k`` cycles while ``S`` is at or above it, and of about ``2^f``
+cycles while ``S`` is below it, so ``A`` rises slowly with a burst and falls
+32 times as fast when the load falls. The hysteresis comes from the two
+thresholds below, as before. For example, a large-build adapter
+at a steady 10% of host line rate moves about 0.43 link words per cycle in
+each direction, so ``S`` and ``A`` settle near 110. The sample of a cycle
+enters ``short`` at the second clock edge after it, ``acc`` at the third and
+``A`` at the fourth.
 
 From ``A`` two link counts follow, with ``P = PARK_LOAD``,
 ``U = UNPARK_LOAD`` and ``M = MIN_LINKS``. ``n_up`` is the smallest ``n``
@@ -713,8 +723,8 @@ becomes ``link_up_i[l]`` and not kept, from ``T`` and the inputs before the
 edge. ``PARK_MASK`` parks a link whatever the load and whatever
 ``PARK_CTRL.auto``, and it may take the number of active links below
 ``MIN_LINKS``. For example, with eight links up, no traffic and reset
-values, setting ``PARK_CTRL.auto`` requests links 2 to 7 in one cycle,
-``UNPARK_WAIT`` cycles after ``cell_wait`` last fell.
+values, links 2 to 7 are requested in one cycle, ``UNPARK_WAIT`` (2,048)
+cycles after reset or after ``cell_wait`` last fell.
 
 To park a link, the adapter stops choosing it for new cells, waits until the
 far end has returned the credit of every class (``limit[c] - sent[c]`` is
@@ -775,58 +785,57 @@ arrives next and is ignored, and the link is usable again when
 Settings for low load
 ~~~~~~~~~~~~~~~~~~~~~
 
-The reset values do not meet the power target, which asks for at most two
-active links 20 us (6,667 cycles) after a load of 10% of line rate starts,
-in packets of 64 B to 64 KB. ``T`` falls only after ``cell_wait`` has been
-low for ``UNPARK_WAIT`` cycles, and the reset value of 8,192 cycles is
-longer than the whole 20 us. Every cell that waits during the first packet
-also starts that count again. Software that wants the target programs
-these values before it sets ``PARK_CTRL.auto``:
+The reset values meet the power target, which asks for at most two active
+links 20 us (6,667 cycles) after a load of 10% of line rate starts, in
+packets of 64 B to 64 KB, without any write by software. ``T`` falls only
+after ``cell_wait`` has been low for ``UNPARK_WAIT`` cycles, and every cell
+that waits during the first packet starts that count again. The values and
+their reasons:
 
 .. list-table::
    :header-rows: 1
 
    * - register
-     - value
+     - reset value
      - reason
+   * - ``PARK_CTRL``
+     - 1
+     - parking works from reset on
    * - ``MIN_LINKS``
      - 2
      - the target allows two active links
    * - ``PARK_LOAD``
      - 128
-     - ``n_down`` is 2 while ``A`` stays at or below 256. At 10% load ``A``
-       stays between 4 and 225, the peaks coming from 64 KB packets
-       (``park_low_load``, ``make test-long``).
+     - ``n_down`` is 2 while ``A`` stays at or below 256
    * - ``UNPARK_LOAD``
      - 192
      - a third link comes back when ``A`` passes 384, that is when two links
        have been 75% busy over the average, well above any burst at 10% load
    * - ``LOAD_SHIFT``
      - 15
-     - the average runs over 32,768 cycles, about three packet times at 10%
-       load, so a 64 KB packet moves it by about 64. It starts from below when
-       the load starts, so it need not settle within the 20 us. After 4,000
-       cycles of full load it has only reached about 250, and the links still
-       park within 3,500 cycles of the drop (``park_after_full_load``,
-       ``make test-long``).
+     - ``A`` rises over about 32,768 cycles, about three packet times at 10%
+       load, so a 64 KB packet moves it by about 64, and falls over about
+       1,024 cycles, with ``S`` over 512. It starts from below when the load
+       starts, so it need not settle within the 20 us.
    * - ``UNPARK_WAIT``
      - 2,048
      - a 64 KB packet takes 2,048 cycles at line rate, so the surplus links
        park within about 4,300 cycles even when the load starts with the
        largest packet. The backlog limit ``L`` is then 8,192.
-   * - ``PARK_CTRL``
-     - 1
-     - parking is off after reset
 
-The long average has its price after a long period of full load. At full
-line rate each direction moves about 4.25 link words per cycle, so ``A``
-settles near 1,090, and from there it takes about 60,000 cycles to come down
-to 256. The 20 us are therefore met only when the load before was light or
-short. Note also that ``A`` counts link words, and two links move at most
-two words per cycle, so ``A`` cannot pass 512 while only two links are
-active. With the values above the average alone would bring back a third
-link only after about 37,000 cycles of saturation, and it is the backlog
-score that brings every link back after about 8,700.
+After a phase of full load ``A`` has to fall below 256 before the surplus
+links can park. At full line rate each direction moves about 4.25 link words
+per cycle, so after a long phase ``S`` and ``A`` settle near 1,090. When the
+load then falls to 10%, ``S`` falls below ``A`` within a few hundred cycles
+and ``A`` follows it with the short time constant, so it passes 256 about
+2,600 cycles after the load fell (worked out from the formulas with a steady
+``S`` target of 110, not run), and the surplus links park inside the 20 us.
+Note
+also that ``A`` counts link words, and two links move at most two words per
+cycle, so ``A`` cannot pass 512 while only two links are active. With the
+values above the average alone would bring back a third link only after a
+long saturation, and it is the backlog score that brings every link back
+after about 8,700 cycles.
 
 End-to-end credit
 -----------------
@@ -1398,7 +1407,7 @@ advertises the new limit in its next ``LINK_CREDIT``.
      - ``PARK_CTRL``
      - RW
      - 0 ``auto``, automatic parking from the load average
-     - 0
+     - 1
    * - 0x0B4
      - ``MIN_LINKS``
      - RW
@@ -1425,7 +1434,7 @@ advertises the new limit in its next ``LINK_CREDIT``.
      - ``UNPARK_WAIT``
      - RW
      - 19:0 cycles
-     - 8192
+     - 2048
    * - 0x0C8
      - ``PARK_MASK``
      - RW

@@ -80,9 +80,10 @@ opens only when it can change.
    * - each counter
      - 32
      - it counts an event or is cleared
-   * - load accumulator
-     - 32
-     - a word moves or the average is not yet zero
+   * - load accumulators (short and long)
+     - 32 each
+     - the accumulator would change, that is a word moves or the average is
+       not yet zero
    * - load average
      - 12
      - the average changes
@@ -480,7 +481,7 @@ because they time the periodic work of the block:
 The remaining idle activity comes from gates that open for the periodic
 control cells. The quiet state of each link (queue pointers and frame output
 count of ``lfa_ltx``, 15 bits per link) runs while the link is unparked, the
-load accumulator of ``lfa_pwr_csr`` (32 bits) runs while words move, and the
+load accumulators of ``lfa_pwr_csr`` (two of 32 bits) run while words move, and the
 frame, credit and granule gates of both link units open for the few cycles of
 each LINK_SYNC and LINK_CREDIT. Together these add about 400 bits per cycle.
 

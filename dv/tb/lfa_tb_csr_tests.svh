@@ -75,12 +75,12 @@ function void build_csr_map();
   add_csr('h098, ACC_RW, 'hF_FFFF, 1024);
   add_csr('h0A0, ACC_W1C, 'h1F, 0);
   add_csr('h0A4, ACC_RW, 'h1F, 0);
-  add_csr('h0B0, ACC_RW, 'h1, 0);
+  add_csr('h0B0, ACC_RW, 'h1, 1);
   add_csr('h0B4, ACC_RW, 'hF, 2);
   add_csr('h0B8, ACC_RW, 'hFF, 128);
   add_csr('h0BC, ACC_RW, 'hFF, 192);
   add_csr('h0C0, ACC_RW, 'h1F, 15);
-  add_csr('h0C4, ACC_RW, 'hF_FFFF, 8192);
+  add_csr('h0C4, ACC_RW, 'hF_FFFF, 2048);
   add_csr('h0C8, ACC_RW, links_mask, 0);
   add_csr('h0CC, ACC_RO, 'h0FFF_FFFF, NUM_LINKS << 24, 1'b1);
   add_csr('h0D0, ACC_RO, 'hFFF, 0, 1'b1);
@@ -360,7 +360,7 @@ task automatic check_access_types(int port);
   env.apb[port].write(REG_UNPARK_WAIT, 'hFFFF_FFFF, 1'b0, 1'b1, 4'b0100);
   env.apb[port].expect_read(REG_UNPARK_WAIT, 'h000F_1234, -1, 1'b0, 1'b1);
   env.apb[port].write(REG_EGRESS_WEIGHT, 'h0001_0101, 1'b0, 1'b1);
-  env.apb[port].write(REG_UNPARK_WAIT, 8192, 1'b0, 1'b1);
+  env.apb[port].write(REG_UNPARK_WAIT, 2048, 1'b0, 1'b1);
 
   // Snapshot of the whole map, then read-only, W1C and counter writes
   foreach (csr_map[index]) begin
@@ -624,9 +624,11 @@ task automatic run_csr();
       check_reset_values(0);
       check_access_types(0);
 
-      // Links back, a fresh reset, and LINK in INT_STATUS once every link is UP
+      // Links back, a fresh reset, and LINK in INT_STATUS once every link is UP. Parking is on
+      // after reset and would take links down while we wait, so it is switched off at once.
       all_links();
       env.reset_adapter(0);
+      env.apb[0].write(REG_PARK_CTRL, 0);
       begin
         int status;
         longint start = env.cycle;

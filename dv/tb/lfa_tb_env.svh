@@ -45,6 +45,9 @@ class lfa_env;
   bit settle_check;
   int extra_addr[$];
   int extra_data[$];
+  // PARK_CTRL written at configuration, or -1 to keep the reset value. Parking is
+  // on after reset, and tests that do not measure it run with every link.
+  int park_ctrl = 0;
   longint unsigned extra_peers[PORTS];
   int ghost_node = -1;
 
@@ -251,6 +254,7 @@ class lfa_env;
     apb[port].write(REG_DRAIN_TIME, drain_time);
     apb[port].write(REG_LINK_SYNC_PERIOD, link_sync_period);
     apb[port].write(REG_LINK_ALLOC, {4{8'(link_alloc)}});
+    if (park_ctrl >= 0) apb[port].write(REG_PARK_CTRL, park_ctrl);
     foreach (extra_addr[index]) apb[port].write(extra_addr[index], extra_data[index]);
     for (int cls = 0; cls < NUM_CLASSES; cls++) m_set_alloc(port, cls, link_alloc);
     fabric.adapter_alloc = link_alloc;

@@ -1370,15 +1370,23 @@ class lfa_test;
         longint worst = 0;
         bit watching = 1'b1;
 
-        // The settings that the interface specification gives for this load
-        env.extra_addr = '{
-            REG_MIN_LINKS,
-            REG_PARK_LOAD,
-            REG_UNPARK_LOAD,
-            REG_LOAD_SHIFT,
-            REG_UNPARK_WAIT
-        };
-        env.extra_data = '{2, 128, 192, 15, 2048};
+        // Parking runs at its reset values from reset on. With +park_settings the settings of
+        // the interface specification are written instead and parking starts with the load.
+        bit written = $test$plusargs("park_settings");
+        if (written) begin
+          env.extra_addr = '{
+              REG_MIN_LINKS,
+              REG_PARK_LOAD,
+              REG_UNPARK_LOAD,
+              REG_LOAD_SHIFT,
+              REG_UNPARK_WAIT
+          };
+          env.extra_data = '{2, 128, 192, 15, 2048};
+        end else begin
+          env.park_ctrl = -1;
+        end
+        $display("%s: park settings %s", name,
+                 written ? "written at the load start" : "at reset values");
         all_links();
         env.start();
 
@@ -1392,7 +1400,7 @@ class lfa_test;
           end
         end
         while (!env.hosts_idle()) @(negedge env.apb_vif[0].clk);
-        for (int port = 0; port < PORTS; port++) env.apb[port].write(REG_PARK_CTRL, 1);
+        if (written) for (int port = 0; port < PORTS; port++) env.apb[port].write(REG_PARK_CTRL, 1);
         load_start = env.cycle;
 
         // Active links as the switch sees them, every cycle

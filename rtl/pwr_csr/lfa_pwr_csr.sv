@@ -100,12 +100,12 @@ module lfa_pwr_csr
   };
 
   localparam park_cfg_t PARK_CFG_RESET = '{
-      auto_park: 1'b0,
+      auto_park: 1'b1,
       min_links: link_cnt_t'(MIN_LINKS_FLOOR),
       park_load: 8'd128,
       unpark_load: 8'd192,
       load_shift: LOAD_SHIFT_W'(15),
-      unpark_wait: timer_t'(8192),
+      unpark_wait: timer_t'(2048),
       park_mask: '0
   };
 

@@ -1,9 +1,11 @@
 // Link load monitor. Every cycle we take the larger of the words sent and the
-// words received over all links, and fold it into an exponential average over
-// about 2^k cycles (acc += sample - acc >> k), so no divide is needed. The
-// average is then compared with n times the park and unpark thresholds for
-// every link count n at once, which gives the smallest link count that keeps
-// the load under each threshold.
+// words received over all links, smooth it over about 2^(k-6) cycles, and fold
+// that into an exponential average over about 2^k cycles (acc += x - acc >> k),
+// so no divide is needed. While the smoothed load is below the average, the
+// average falls 32 times as fast, so a phase of full load is forgotten within
+// the park time. The average is then compared with n times the park and unpark
+// thresholds for every link count n at once, which gives the smallest link count
+// that keeps the load under each threshold.
 
 `include "lfa_assert.svh"
 
@@ -24,28 +26,40 @@ module lfa_pwr_load
 );
 
   localparam int unsigned SAMPLE_FRAC = 8;
+  localparam int unsigned FALL_STEP = 5;
+  localparam int unsigned SHORT_STEP = 6;
   localparam logic [LINK_LOAD_W-1:0] LOAD_MAX = '1;
 
   typedef logic [LOAD_ACC_W-1:0] acc_t;
 
-  link_cnt_t                   sample_d;
-  link_cnt_t                   sample_q;
-  acc_t                        acc_d;
-  acc_t                        acc_q;
-  acc_t                        acc_shifted;
-  logic      [LINK_LOAD_W-1:0] load_d;
-  logic      [LINK_LOAD_W-1:0] load_q;
-  logic                        acc_en;
-  logic                        load_en;
-  logic                        acc_clk;
-  logic                        load_clk;
-  logic      [    NUM_LINKS:1] above_up;
-  logic      [    NUM_LINKS:1] above_down;
-  link_cnt_t                   links_up_d;
-  link_cnt_t                   links_down_d;
-  link_cnt_t                   links_up_q;
-  link_cnt_t                   links_down_q;
-  link_cnt_t                   floor_links;
+  link_cnt_t                    sample_d;
+  link_cnt_t                    sample_q;
+  acc_t                         acc_d;
+  acc_t                         acc_q;
+  acc_t                         acc_shifted;
+  acc_t                         acc_decay;
+  logic      [LOAD_SHIFT_W-1:0] fall_shift;
+  logic      [LOAD_SHIFT_W-1:0] gain_shift;
+  logic      [LOAD_SHIFT_W-1:0] short_shift;
+  acc_t                         short_d;
+  acc_t                         short_q;
+  acc_t                         short_load;
+  logic                         short_en;
+  logic                         short_clk;
+  logic                         falling;
+  logic      [ LINK_LOAD_W-1:0] load_d;
+  logic      [ LINK_LOAD_W-1:0] load_q;
+  logic                         acc_en;
+  logic                         load_en;
+  logic                         acc_clk;
+  logic                         load_clk;
+  logic      [     NUM_LINKS:1] above_up;
+  logic      [     NUM_LINKS:1] above_down;
+  link_cnt_t                    links_up_d;
+  link_cnt_t                    links_down_d;
+  link_cnt_t                    links_up_q;
+  link_cnt_t                    links_down_q;
+  link_cnt_t                    floor_links;
 
   // Words this cycle
   always_comb begin
@@ -64,15 +78,44 @@ module lfa_pwr_load
     end
   end
 
-  // Running average
+  // Short average of the sample, which takes out the cell-by-cell noise
+  assign short_shift = (load_shift_i > LOAD_SHIFT_W'(SHORT_STEP)) ?
+      load_shift_i - LOAD_SHIFT_W'(SHORT_STEP) : '0;
+  assign short_d = short_q + (acc_t'(sample_q) << SAMPLE_FRAC) - (short_q >> short_shift);
+  assign short_load = short_q >> short_shift;
+
+  // Long average, with the time constant 2^(k-5) while the short average is
+  // below it. Its input is scaled up by the same factor, so both settle on the
+  // same value.
   assign acc_shifted = acc_q >> load_shift_i;
-  assign acc_d = acc_q + (acc_t'(sample_q) << SAMPLE_FRAC) - acc_shifted;
+  assign fall_shift = (load_shift_i > LOAD_SHIFT_W'(FALL_STEP)) ?
+      load_shift_i - LOAD_SHIFT_W'(FALL_STEP) : '0;
+  assign falling = short_load < acc_t'(load_q);
+  assign acc_decay = falling ? (acc_q >> fall_shift) : acc_shifted;
+  assign gain_shift = falling ? (load_shift_i - fall_shift) : '0;
+  assign acc_d = acc_q + (short_load << gain_shift) - acc_decay;
 
   // Gates stay open in reset so that flops behind them reset even when rst_ni
   // never falls, as at the start of a simulation
 
-  // The accumulator stops moving once the sample and the decay are both zero
-  assign acc_en = (sample_q != '0) || (acc_shifted != '0) || !rst_ni;
+  // The accumulators stop moving once their input and decay cancel
+  assign short_en = (short_d != short_q) || !rst_ni;
+  assign acc_en = (acc_d != acc_q) || !rst_ni;
+
+  lfa_clk_gate u_short_gate (
+      .clk_i    (clk_i),
+      .en_i     (short_en),
+      .test_en_i(1'b0),
+      .gclk_o   (short_clk)
+  );
+
+  always_ff @(posedge short_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      short_q <= '0;
+    end else begin
+      short_q <= short_d;
+    end
+  end
 
   lfa_clk_gate u_acc_gate (
       .clk_i    (clk_i),
@@ -143,6 +186,8 @@ module lfa_pwr_load
 
   `LFA_ASSERT(sample_in_range, sample_q <= link_cnt_t'(NUM_LINKS), clk_i, rst_ni)
   `LFA_ASSERT(shift_in_range, load_shift_i <= LOAD_SHIFT_W'(LOAD_SHIFT_MAX), clk_i, rst_ni)
+  `LFA_ASSERT(short_no_wrap, short_q <= (acc_t'(NUM_LINKS) << (SAMPLE_FRAC + LOAD_SHIFT_MAX)),
+              clk_i, rst_ni)
   `LFA_ASSERT(acc_no_wrap, acc_q <= (acc_t'(NUM_LINKS) << (SAMPLE_FRAC + LOAD_SHIFT_MAX)), clk_i,
               rst_ni)
   `LFA_ASSERT(

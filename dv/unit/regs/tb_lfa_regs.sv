@@ -158,12 +158,19 @@ module tb_lfa_regs;
       fail($sformatf("read %03x: pslverr %b, expected %b", addr, err, expect_err));
   endtask
 
-  task automatic expect_rd(input int addr, input logic [31:0] value, input string what);
+  task automatic expect_rd(input int addr, input logic [31:0] value, input string what,
+                           input logic [31:0] mask = '1);
     logic [31:0] rdata;
     rd(addr, rdata);
-    if (rdata !== value)
+    if ((rdata & mask) !== (value & mask))
       fail($sformatf("%s: %03x read %08x, expected %08x", what, addr, rdata, value));
   endtask
+
+  // Automatic parking is on after reset, so T and the park requests of PARK_STATUS
+  // move on their own UNPARK_WAIT cycles after reset; the map checks leave them out
+  function automatic logic [31:0] map_mask(int addr);
+    return (APB_ADDR_W'(addr) == REG_PARK_STATUS) ? 32'hF000_FFFF : 32'hFFFF_FFFF;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Park controller model, from the register specification
@@ -179,12 +186,12 @@ module tb_lfa_regs;
   int s_mask;
 
   function automatic void shadow_reset();
-    s_auto = 0;
+    s_auto = 1;
     s_min = 2;
     s_park_load = 128;
     s_unpark_load = 192;
     s_shift = 15;
-    s_wait = 8192;
+    s_wait = 2048;
     s_mask = 0;
   endfunction
 
@@ -204,6 +211,7 @@ module tb_lfa_regs;
 
   // Model state, one register per pipeline step of the specification
   longint unsigned m_acc;
+  longint unsigned m_short;
   int m_sample;
   int m_load;
   int m_up;
@@ -226,6 +234,7 @@ module tb_lfa_regs;
 
   function automatic void model_reset();
     m_acc = 0;
+    m_short = 0;
     m_sample = 0;
     m_load = 0;
     m_up = NL;
@@ -240,6 +249,9 @@ module tb_lfa_regs;
   // One clock edge of the model, from the inputs driven in the cycle before
   function automatic void model_step();
     longint unsigned shifted;
+    longint unsigned short_load;
+    int short_shift;
+    int fall_shift;
     int sample_d;
     int load_d;
     int up_d;
@@ -283,7 +295,14 @@ module tb_lfa_regs;
       rank += available[link];
     end
 
-    m_acc = m_acc + (longint'(m_sample) << 8) - shifted;
+    // Short average over 2^(k-6), long one falling over 2^(k-5) while the short one is below it
+    short_shift = (s_shift > 6) ? s_shift - 6 : 0;
+    fall_shift  = (s_shift > 5) ? s_shift - 5 : 0;
+    short_load  = m_short >> short_shift;
+    if (short_load < longint'(m_load))
+      m_acc = m_acc + (short_load << (s_shift - fall_shift)) - (m_acc >> fall_shift);
+    else m_acc = m_acc + short_load - shifted;
+    m_short = m_short + (longint'(m_sample) << 8) - (m_short >> short_shift);
     m_sample = sample_d;
     m_load = load_d;
     m_up = up_d;
@@ -563,11 +582,11 @@ module tb_lfa_regs;
     for (int idx = 0; idx < count; idx++) begin
       lfa_reg_entry(idx, addr, access, reset_value, after_ones, after_zeros);
       mapped[addr] = 1'b1;
-      expect_rd(addr, reset_value, "reset value");
+      expect_rd(addr, reset_value, "reset value", map_mask(addr));
       case (access)
         ACC_RO: begin
           wr(addr, 32'hFFFF_FFFF, 1'b1);
-          expect_rd(addr, reset_value, "read-only after write");
+          expect_rd(addr, reset_value, "read-only after write", map_mask(addr));
         end
         ACC_RW: begin
           wr(addr, 32'hFFFF_FFFF);
@@ -604,7 +623,7 @@ module tb_lfa_regs;
     // Nothing written above changed a register
     for (int idx = 0; idx < count; idx++) begin
       lfa_reg_entry(idx, addr, access, reset_value, after_ones, after_zeros);
-      expect_rd(addr, reset_value, "after unmapped writes");
+      expect_rd(addr, reset_value, "after unmapped writes", map_mask(addr));
     end
 
     // Byte lanes
@@ -761,6 +780,7 @@ module tb_lfa_regs;
   // Status registers follow their inputs
   task automatic test_status();
     logic [31:0] rdata;
+    wr(REG_PARK_CTRL, 0);
     @(negedge clk);
     link_parked = NL'(5);
     link_usable = NL'(2);
@@ -776,6 +796,7 @@ module tb_lfa_regs;
     expect_rd(REG_TX_SYNC_LO, 9, "tx sync");
     expect_rd(REG_RX_SYNC_LO, 6, "rx sync");
     wr(REG_PARK_MASK, 0);
+    wr(REG_PARK_CTRL, 1);
     quiet_inputs();
     wr(REG_INT_STATUS, 32'hFFFF_FFFF);
     rd(REG_INT_STATUS, rdata);
