@@ -546,6 +546,13 @@ cell that arrives with no room left in its class is discarded and counted in
 The receiver compares ``dst`` with ``NODE_ID`` when it takes the header. A
 cell whose header arrives before ``NODE_ID`` is written is therefore
 misrouted (``HDR_FAIL``), even when its last word arrives after the write.
+This holds for ``DATA``, ``VOQ_STATE`` and ``GRANT`` alike, so after a reset
+a peer's control cells that name this node count in ``HDR_FAIL`` until
+software has written ``NODE_ID`` (link-local cells carry no destination and
+never count as misrouted). A misrouted cell counts once, in the cycle after
+its last word, when its CRC-32 passes and its link is initialised and not
+being cleared, and its link credit is returned like that of any cell that
+passes. A misrouted cell whose CRC fails counts in ``CRC_FAIL`` only.
 
 While ``CTRL.enable`` is 0, data cells that name this node are buffered and
 passed on as usual. No peer is synchronised while the block is disabled, so

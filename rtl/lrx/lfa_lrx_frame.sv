@@ -84,6 +84,7 @@ module lfa_lrx_frame
   logic end_q;
 
   logic hdr_fail_q;
+  logic misroute_q;
   logic hunt_word_q;
   logic overrun_q;
 
@@ -270,6 +271,7 @@ module lfa_lrx_frame
       hdr_fail_q <= 1'b0;
       hunt_word_q <= 1'b0;
       overrun_q <= 1'b0;
+      misroute_q <= 1'b0;
     end else begin
       end_q <= 1'b0;
       hdr_fail_q <= 1'b0;
@@ -292,6 +294,7 @@ module lfa_lrx_frame
               hunting_q <= 1'b0;
               disp_q <= hdr_disp;
               overrun_q <= hdr_disp == DISP_OVERRUN;
+              misroute_q <= (is_data || is_e2e) && ready_now && !dest_ok;
               // Restarting at the committed row also drops the rows of a failed cell
               wptr_q <= commit_ptr_q;
               slot_q <= '0;
@@ -420,7 +423,8 @@ module lfa_lrx_frame
   assign sync_o = commit_ok && (disp_q == DISP_LOCAL) && (ctype_q == CT_LINK_SYNC);
   assign sync_count_o = count_q;
 
-  assign hdr_fail_o = hdr_fail_q;
+  // A cell for another node counts once its CRC has passed
+  assign hdr_fail_o = hdr_fail_q || (commit_ok && misroute_q);
   assign hunt_word_o = hunt_word_q;
   assign overrun_o = overrun_q;
   assign crc_fail_o = end_q && !crc_pass;
@@ -462,5 +466,9 @@ module lfa_lrx_frame
   `LFA_COVER(c_hunt_lock, hunting_q && word_valid_q && state_q == FR_HDR1 && hdr_good, clk_i,
              rst_ni)
   `LFA_COVER(c_overrun, overrun_q, clk_i, rst_ni)
+  `LFA_COVER(c_misroute, commit_ok && misroute_q, clk_i, rst_ni)
+  `LFA_ASSERT(a_one_hdr_fail, !(hdr_fail_q && commit_ok && misroute_q), clk_i, rst_ni)
+  `LFA_ASSERT(a_misroute_returns, (commit_ok && misroute_q) |-> (disp_q == DISP_RETURN), clk_i,
+              rst_ni)
 
 endmodule
