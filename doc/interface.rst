@@ -941,7 +941,8 @@ Credit return: when a VOQ of class 0 to 2 has been empty for ``IDLE_TIME``
 cycles and ``N`` lies inside a granted chunk (``N & 3`` not 0 and
 ``chunk_lt(N >> 2, G)``), the source moves ``N`` up to the next multiple of
 4 and sends VOQ_STATE with ``skip`` = old ``N`` and ``sent`` = new ``N``.
-``CREDIT_RETURN`` counts it. The destination marks the numbers in
+``CREDIT_RETURN`` counts it, and each repeat of it (below) as well. The
+destination marks the numbers in
 ``[skip, sent)`` as returned, and the egress steps over them silently, inside
 a packet or between packets, because no cell ever carried them. For example,
 a class 0 flow at ``N`` = 0x0106 that goes idle sends ``skip`` 0x0106 and
@@ -1516,7 +1517,8 @@ two links failing a CRC in one cycle add 2.
      - ``DROP``
    * - 8
      - ``CREDIT_RETURN``
-     - credit returns sent
+     - VOQ_STATEs sent with a returned range (``skip`` below ``sent``): each
+       credit return and each of its repeats
      - none
    * - 9
      - ``RESTART_SENT``

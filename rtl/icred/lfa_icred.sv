@@ -343,6 +343,7 @@ module lfa_icred
   logic g_adopt;
   logic g_last_chunk;
   logic g_heard;
+  logic ret_repeat;
   logic [NUM_VOQ-1:0] heard_q;
   logic [NUM_VOQ-1:0] ret_open_q;
   node_t g_node;
@@ -498,7 +499,8 @@ module lfa_icred
       .ret_msg_i      (ret_msg),
       .vs_valid_o     (vs_valid_o),
       .vs_ready_i     (vs_ready_i),
-      .vs_o           (vs_o)
+      .vs_o           (vs_o),
+      .ret_repeat_o   (ret_repeat)
   );
 
   // ---------------------------------------------------------------------------
@@ -680,6 +682,7 @@ module lfa_icred
   `LFA_ASSERT(a_heard_gate, !heard_en |-> (heard_d == heard_q) && (ret_open_d == ret_open_q),
               clk_i, rst_ni)
   `LFA_ASSERT(a_return_moves, dseq_returned |-> dseq_moved, clk_i, rst_ni)
+  `LFA_ASSERT(a_one_return_event, !(ret_push && ret_repeat), clk_i, rst_ni)
   `LFA_ASSERT(a_move_unconfirms, dseq_moved && !ap_valid |=> !heard_q[$past(word_waddr)], clk_i,
               rst_ni)
 
@@ -722,7 +725,7 @@ module lfa_icred
             cell_o.last;
       end
       evt_o.restart_drop  <= cm_drop;
-      evt_o.credit_return <= ret_push;
+      evt_o.credit_return <= ret_push || ret_repeat;
       evt_o.restart_sent  <= restart_sent;
     end
   end

@@ -82,7 +82,8 @@ module lfa_icred_report
     // ltx
     output logic                       vs_valid_o,
     input  logic                       vs_ready_i,
-    output vs_msg_t                    vs_o
+    output vs_msg_t                    vs_o,
+    output logic                       ret_repeat_o
 );
 
   localparam int unsigned RET_DEPTH = 2;
@@ -460,6 +461,7 @@ module lfa_icred_report
 
   assign vs_valid_o = vs_valid_q;
   assign vs_o = vs_q;
+  assign ret_repeat_o = build && ret_range;
 
   `LFA_ASSERT(a_zero_gate, !zero_en |-> dem_zero_d == dem_zero_q, clk_i, rst_ni)
   `LFA_ASSERT_HANDSHAKE(a_vs_hs, vs_valid_o, vs_ready_i, vs_o, clk_i, rst_ni)

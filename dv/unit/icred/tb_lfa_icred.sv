@@ -1849,8 +1849,11 @@ module tb_lfa_icred;
       $fatal(1, "no answer in the own epoch seen while restarting");
     if (ref_model.cells_dropped == 0) $fatal(1, "no cell dropped by a restart");
     // a reset may discard returns not yet sent
-    if ((evt_returns < ref_model.returns_seen) || (evt_returns > ref_model.returns_seen + 2)) begin
-      $fatal(1, "credit_return events %0d, returns seen %0d", evt_returns, ref_model.returns_seen);
+    // every VOQ_STATE with a returned range counts, repeats included
+    if ((evt_returns < ref_model.returns_seen + ref_model.ret_repeats) ||
+        (evt_returns > ref_model.returns_seen + ref_model.ret_repeats + 2)) begin
+      $fatal(1, "credit_return events %0d, returns seen %0d and repeated %0d", evt_returns,
+             ref_model.returns_seen, ref_model.ret_repeats);
     end
     if ((evt_restarts < ref_model.restart_vs_count) || (evt_restarts > ref_model.restart_vs_count + 1)) begin
       $fatal(1, "restart_sent events %0d, RESTART seen %0d", evt_restarts,
