@@ -41,8 +41,9 @@ AXIS out <--| lfa_rob |<-----------------| lfa_lrx   |<--| links in   |
   per cycle in both builds.
 - End-to-end credit in 1 KB chunks: sequence numbers at dequeue, class-3
   standing credit and demand grants, DWRR for classes 0 to 2, VOQ_STATE on
-  threshold crossings and resync, credit return, restart with epochs, guard
-  time and hold-off.
+  threshold crossings and resync, repeated at every resync lap until a GRANT
+  echoes the sent edge, credit return, restart with epochs, guard time and
+  hold-off.
 - Spraying over every usable link by least backlog, per-link, per-class link
   credit with LINK_SYNC settlement, and link initialisation with an echoed
   number.
@@ -53,9 +54,10 @@ AXIS out <--| lfa_rob |<-----------------| lfa_lrx   |<--| links in   |
   reserve.
 - Every per-VOQ, per-context and per-slot table in register-file macros, each
   with one owning pipeline stage (`doc/units.rst`).
-- Link parking from a long load average, with the park handshake, repeats and
-  a software park mask, and clock gates on the register groups of every unit,
-  whose enables come from the groups' own write enables (`doc/power.rst`).
+- Link parking, on from reset, from a load average that rises slowly and
+  falls fast, with the park handshake, repeats and a software park mask, and
+  clock gates on the register groups of every unit, whose enables come from
+  the groups' own write enables (`doc/power.rst`).
 - APB4 register block with 32-bit event counters and one interrupt.
 
 The interface specification is `doc/interface.rst`, the unit connections and
@@ -113,9 +115,9 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB | at least 97% at ingress and egress | missed, 71.5% at ingress (node 3) and 72.3% at egress (node 9) at the weakest adapters | `make perf` (`throughput4_long`) |
 | loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 123 cycles after the request | `make test-top` (`park_class3`) |
-| links active 20 us after a 10% load starts, packets of 64 B to 64 KB, with the park settings of the interface specification | at most 2 | met, 2 on both adapters from 8 cycles after the load started, no unpark | `make test-long` (`park_low_load`) |
-| the same after 4,000 cycles of full load on every link | at most 2 | met at seed 114, 2 from 3,502 cycles after the load fell; missed at seed 118, where the longer full-load phase keeps three links for about 9,200 cycles | `make test-long` (`park_after_full_load`) |
-| class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | alone 88 cycles (met), p99 179 cycles at seed 114 (met), 195 to 221 cycles at seeds 116, 117 and 119 (missed) | `make test-long` (`park_low_load`) |
+| links active 20 us after a 10% load starts, packets of 64 B to 64 KB, at reset values | at most 2 | met at seeds 114 and 119, 2 on both adapters from the load start (parked before it), no unpark | `make test-long` (`park_low_load`) |
+| the same after 4,000 cycles of full load on every link | at most 2 | at reset values missed at seeds 114, 117 and 118: the full-load phase runs on two parked-down links, and its backlog brings all eight back until about 13,300 to 14,300 cycles after the load fell; with the park settings written when the load falls (`+park_settings`) met at seeds 114 and 118, two links from 2,287 to 5,509 cycles after the fall | `make test-long` (`park_after_full_load`) |
+| class-3 latency at 10% load with two links active (200-byte commands), at reset values | 90 cycles plus the switch latency alone, p99 at most 80 above that | alone 88 and 91 cycles at seeds 114 and 119 (met), p99 148 and 140 cycles at seed 114 (met), 194 cycles at node 12 at seed 119 (missed) | `make test-long` (`park_low_load`) |
 | a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,675 cycles | `make test-top` (`park_backlog_unpark`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.92% | `make power-idle` |
 | flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,557, of which 46,099 behind 238 clock gates | `make power-idle` |
@@ -150,33 +152,36 @@ Each line names the issue and its reason.
 - The idle enable figure (3.92%, `make power-idle`) is measured with every
   link unparked and without the switch-element model, so the gating of parked
   links is not part of it.
-- Parking meets the link count only with the settings that the interface
-  specification gives (`UNPARK_WAIT` 2,048). At reset values no link can park
-  within 20 us, because `UNPARK_WAIT` (8,192 cycles) is longer. After a long
-  period of full load the average needs about 60,000 cycles to allow two
-  links, a figure worked out in the interface specification and not run.
+- Parking is on after reset, and the reset values meet the link count at
+  10% load (`park_low_load`). A phase of full load that starts from idle
+  runs on the two links left up, because the load average rises over about
+  32,768 cycles, until the backlog score brings every link back after about
+  8,700 cycles. After 4,000 such cycles the backlog keeps all eight links up
+  past the 20 us (`park_after_full_load` at reset values, a known issue).
+  With parking switched on when the load falls, the faster fall of the
+  average lets the surplus links park within the 20 us (seeds 114 and 118). The
+  testbench writes `PARK_CTRL` 0 in every test that does not measure
+  parking.
 - With two links active at 10% load, the class-3 p99 latency misses its
-  target on some seeds: 221 cycles against 186 at seed 119, while seed 114
-  gives 179 (`park_low_load`, `make test-long`). A class-3 cell waits in
-  icred behind a class 0 to 2 cell that icred has already presented to ltx
-  and that waits up to one cell time for one of the two links. A command
-  alone meets the target (88 cycles).
+  target on some seeds: 194 cycles against 186 at seed 119, while seed 114
+  gives 148 (`park_low_load` at reset values, `make test-long`). A class-3
+  cell waits in icred behind a class 0 to 2 cell that icred has already
+  presented to ltx and that waits up to one cell time for one of the two
+  links. A command alone meets the target (88 and 91 cycles).
 - A backlog unpark brings every link back, not one more, and the links stay
   up until the backlog score has run down to 0.
-- lrx discards a cell that names another node without counting it, where
-  the interface specification counts it in `HDR_FAIL`. Counting it made
-  `reset_ports` fail, because the reference model does not yet allow for the
-  control cells that name a node before its `NODE_ID` is written after a
-  reset, so the count waits for the model.
-- A lost last data cell of a flow is found through the resync repeat: a
-  resync lap reports a VOQ once more after its sent edge moved, also when the
-  queue is empty (`lost_last_cell_alone`). When the lost report was itself
-  built at a lap visit, or the repeat is lost as well, no further report
-  follows, so the destination has no evidence of the missing cell until the
-  flow sends again. The packet is then not counted and its chunk stays held
-  (`lost_last_cell`, a known issue). The emptying report can also carry a
-  sent edge one cell short, when it is built while the last cell still waits
-  in the icred output stage; the lap repeat corrects it up to one lap later.
+- lrx counts a cell that names another node in `HDR_FAIL`, in the cycle
+  after its last word when its CRC passes. After a reset, a peer's
+  `VOQ_STATE` and `GRANT` that arrive before `NODE_ID` is written count
+  too, which the reference model allows only for data cells.
+- A VOQ whose sent edge the destination has not confirmed in a GRANT is
+  reported again at every resync lap, however many of its reports are lost.
+  A credit return that is lost and followed by a new cell of its VOQ before
+  the next lap is not repeated, because the repeat carries the returned
+  range only while no cell has been numbered since. The destination then
+  marks the returned numbers lost one loss timeout after the next cell
+  arrives and counts them in `LOST_CELL`, and when the return fell inside a
+  packet that packet ends cut short.
 - The end-of-run cell accounting of the reference model is off in
   `case_reset_first_cycle` and `case_link_reset_alone`. The model decides
   whether a received cell names the node at its last word, and the receiver
@@ -184,8 +189,13 @@ Each line names the issue and its reason.
   `NODE_ID` is written is counted by the model and not by the design.
 - The synthesis, timing and power figures (`make synth`) come from the RTL
   before the last changes to lfa_icred (the resync repeat fields of the
-  report register file), lfa_pwr_csr (the backlog score and the flush count
-  of `TX_RESTART_DROP`) and lfa_lrx (the allocation check). A flat run takes
+  report register file, and the confirmed and returned bitmaps of 256 bits
+  each in the large build), lfa_egrant (the GRANT queue's copy of the sent
+  edges, two more register-file macros in the large build), lfa_pwr_csr
+  (the backlog score, the flush count of `TX_RESTART_DROP` and the short
+  load average) and lfa_lrx (the allocation check and the misroute count).
+  The flop and idle-enable figures (`make power-idle`) were not measured
+  again after these changes either. A flat run takes
   about 40 minutes of synthesis and 30 minutes of simulation and OpenSTA, and
   it was not repeated on the present RTL.
 - Hold before placement: 11,798 endpoints at the fast corner (worst
