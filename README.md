@@ -173,7 +173,9 @@ Each line names the issue and its reason.
 - lrx counts a cell that names another node in `HDR_FAIL`, in the cycle
   after its last word when its CRC passes. After a reset, a peer's
   `VOQ_STATE` and `GRANT` that arrive before `NODE_ID` is written count
-  too, which the reference model allows only for data cells.
+  too, which the reference model allows only for data cells, so
+  `reset_ports` fails on both builds and is listed as a known issue until
+  the model allows them.
 - A VOQ whose sent edge the destination has not confirmed in a GRANT is
   reported again at every resync lap, however many of its reports are lost.
   A credit return that is lost and followed by a new cell of its VOQ before
