@@ -450,8 +450,11 @@ A packet of one cell has ``first`` and ``last`` both set.
    * - 39
      - 4
      - ``restart_ack``
-   * - 87:40
-     - 5 to 10
+   * - 55:40
+     - 5, 6
+     - ``sent_edge``: the sent edge the destination holds for the flow
+   * - 87:56
+     - 7 to 10
      - reserved
    * - 95:88
      - 11
@@ -543,6 +546,13 @@ cell that arrives with no room left in its class is discarded and counted in
 The receiver compares ``dst`` with ``NODE_ID`` when it takes the header. A
 cell whose header arrives before ``NODE_ID`` is written is therefore
 misrouted (``HDR_FAIL``), even when its last word arrives after the write.
+This holds for ``DATA``, ``VOQ_STATE`` and ``GRANT`` alike, so after a reset
+a peer's control cells that name this node count in ``HDR_FAIL`` until
+software has written ``NODE_ID`` (link-local cells carry no destination and
+never count as misrouted). A misrouted cell counts once, in the cycle after
+its last word, when its CRC-32 passes and its link is initialised and not
+being cleared, and its link credit is returned like that of any cell that
+passes. A misrouted cell whose CRC fails counts in ``CRC_FAIL`` only.
 
 While ``CTRL.enable`` is 0, data cells that name this node are buffered and
 passed on as usual. No peer is synchronised while the block is disabled, so
@@ -637,9 +647,9 @@ register shows which links are ``UP``.
 Link parking
 ~~~~~~~~~~~~
 
-The adapter parks links it does not need, to save power. Parking is off
-after reset, so every link is used until software sets ``PARK_CTRL.auto``.
-The park controller then aims at a target number of active links ``T`` from
+The adapter parks links it does not need, to save power. Parking is on
+after reset, and software that wants every link in use clears
+``PARK_CTRL.auto``. The park controller aims at a target number of active links ``T`` from
 a long running average of link words, with separate park and unpark
 thresholds, and never below ``MIN_LINKS`` (at least two). All surplus links
 are asked to park in the same cycle, so their drains run in parallel. Every
@@ -648,19 +658,29 @@ a backlog score measures without waiting for the average to rise.
 
 The load sample of a cycle is the larger of the number of links that moved a
 word out (``link_tx_valid_o`` and ``link_tx_ready_i``) and the number that
-moved a word in (``link_rx_valid_i`` and ``link_rx_ready_o``). With
-``k = LOAD_SHIFT``, a 32-bit accumulator ``acc`` (reset 0) and the average
-``A`` (``LOAD_AVG``, 12 bits, reset 0), every clock edge does::
+moved a word in (``link_rx_valid_i`` and ``link_rx_ready_o``). Two averages
+follow it. With ``k = LOAD_SHIFT``, ``j = max(k - 6, 0)``, ``f = max(k - 5,
+0)``, 32-bit accumulators ``short`` and ``acc`` (reset 0), the short load
+``S`` and the average ``A`` (``LOAD_AVG``, 12 bits, reset 0), every clock
+edge does, with the values before the edge on the right::
 
-    acc = acc + (sample << 8) - (acc >> k)
-    A   = min(acc >> k, 4095)
+    S     = short >> j
+    short = short + (sample << 8) - (short >> j)
+    acc   = acc + S - (acc >> k)                  when S >= A
+    acc   = acc + (S << (k - f)) - (acc >> f)      when S < A
+    A     = min(acc >> k, 4095)
 
-so ``A`` counts in 1/256 of one link's words per cycle and settles on
-``256 x sample`` with a time constant of about ``2^k`` cycles. For example,
-a large-build adapter at 10% of host line rate moves about 0.43 link words
-per cycle in each direction, so ``A`` settles near 110. The sample of a
-cycle enters ``acc`` at the second clock edge after it, and ``A`` at the
-third.
+``S`` and ``A`` count in 1/256 of one link's words per cycle. ``S`` settles
+on ``256 x sample`` within about ``2^j`` cycles, which takes out the
+cell-by-cell noise of the sample. ``A`` follows ``S`` with a time constant of
+about ``2^k`` cycles while ``S`` is at or above it, and of about ``2^f``
+cycles while ``S`` is below it, so ``A`` rises slowly with a burst and falls
+32 times as fast when the load falls. The hysteresis comes from the two
+thresholds below, as before. For example, a large-build adapter
+at a steady 10% of host line rate moves about 0.43 link words per cycle in
+each direction, so ``S`` and ``A`` settle near 110. The sample of a cycle
+enters ``short`` at the second clock edge after it, ``acc`` at the third and
+``A`` at the fourth.
 
 From ``A`` two link counts follow, with ``P = PARK_LOAD``,
 ``U = UNPARK_LOAD`` and ``M = MIN_LINKS``. ``n_up`` is the smallest ``n``
@@ -710,8 +730,8 @@ becomes ``link_up_i[l]`` and not kept, from ``T`` and the inputs before the
 edge. ``PARK_MASK`` parks a link whatever the load and whatever
 ``PARK_CTRL.auto``, and it may take the number of active links below
 ``MIN_LINKS``. For example, with eight links up, no traffic and reset
-values, setting ``PARK_CTRL.auto`` requests links 2 to 7 in one cycle,
-``UNPARK_WAIT`` cycles after ``cell_wait`` last fell.
+values, links 2 to 7 are requested in one cycle, ``UNPARK_WAIT`` (2,048)
+cycles after reset or after ``cell_wait`` last fell.
 
 To park a link, the adapter stops choosing it for new cells, waits until the
 far end has returned the credit of every class (``limit[c] - sent[c]`` is
@@ -772,58 +792,57 @@ arrives next and is ignored, and the link is usable again when
 Settings for low load
 ~~~~~~~~~~~~~~~~~~~~~
 
-The reset values do not meet the power target, which asks for at most two
-active links 20 us (6,667 cycles) after a load of 10% of line rate starts,
-in packets of 64 B to 64 KB. ``T`` falls only after ``cell_wait`` has been
-low for ``UNPARK_WAIT`` cycles, and the reset value of 8,192 cycles is
-longer than the whole 20 us. Every cell that waits during the first packet
-also starts that count again. Software that wants the target programs
-these values before it sets ``PARK_CTRL.auto``:
+The reset values meet the power target, which asks for at most two active
+links 20 us (6,667 cycles) after a load of 10% of line rate starts, in
+packets of 64 B to 64 KB, without any write by software. ``T`` falls only
+after ``cell_wait`` has been low for ``UNPARK_WAIT`` cycles, and every cell
+that waits during the first packet starts that count again. The values and
+their reasons:
 
 .. list-table::
    :header-rows: 1
 
    * - register
-     - value
+     - reset value
      - reason
+   * - ``PARK_CTRL``
+     - 1
+     - parking works from reset on
    * - ``MIN_LINKS``
      - 2
      - the target allows two active links
    * - ``PARK_LOAD``
      - 128
-     - ``n_down`` is 2 while ``A`` stays at or below 256. At 10% load ``A``
-       stays between 4 and 225, the peaks coming from 64 KB packets
-       (``park_low_load``, ``make test-long``).
+     - ``n_down`` is 2 while ``A`` stays at or below 256
    * - ``UNPARK_LOAD``
      - 192
      - a third link comes back when ``A`` passes 384, that is when two links
        have been 75% busy over the average, well above any burst at 10% load
    * - ``LOAD_SHIFT``
      - 15
-     - the average runs over 32,768 cycles, about three packet times at 10%
-       load, so a 64 KB packet moves it by about 64. It starts from below when
-       the load starts, so it need not settle within the 20 us. After 4,000
-       cycles of full load it has only reached about 250, and the links still
-       park within 3,500 cycles of the drop (``park_after_full_load``,
-       ``make test-long``).
+     - ``A`` rises over about 32,768 cycles, about three packet times at 10%
+       load, so a 64 KB packet moves it by about 64, and falls over about
+       1,024 cycles, with ``S`` over 512. It starts from below when the load
+       starts, so it need not settle within the 20 us.
    * - ``UNPARK_WAIT``
      - 2,048
      - a 64 KB packet takes 2,048 cycles at line rate, so the surplus links
        park within about 4,300 cycles even when the load starts with the
        largest packet. The backlog limit ``L`` is then 8,192.
-   * - ``PARK_CTRL``
-     - 1
-     - parking is off after reset
 
-The long average has its price after a long period of full load. At full
-line rate each direction moves about 4.25 link words per cycle, so ``A``
-settles near 1,090, and from there it takes about 60,000 cycles to come down
-to 256. The 20 us are therefore met only when the load before was light or
-short. Note also that ``A`` counts link words, and two links move at most
-two words per cycle, so ``A`` cannot pass 512 while only two links are
-active. With the values above the average alone would bring back a third
-link only after about 37,000 cycles of saturation, and it is the backlog
-score that brings every link back after about 8,700.
+After a phase of full load ``A`` has to fall below 256 before the surplus
+links can park. At full line rate each direction moves about 4.25 link words
+per cycle, so after a long phase ``S`` and ``A`` settle near 1,090. When the
+load then falls to 10%, ``S`` falls below ``A`` within a few hundred cycles
+and ``A`` follows it with the short time constant, so it passes 256 about
+2,600 cycles after the load fell (worked out from the formulas with a steady
+``S`` target of 110, not run), and the surplus links park inside the 20 us.
+Note
+also that ``A`` counts link words, and two links move at most two words per
+cycle, so ``A`` cannot pass 512 while only two links are active. With the
+values above the average alone would bring back a third link only after a
+long saturation, and it is the backlog score that brings every link back
+after about 8,700 cycles.
 
 End-to-end credit
 -----------------
@@ -862,27 +881,57 @@ c. when the queue becomes empty,
 d. on a credit return (below),
 e. from a background sweep, once every ``RESYNC_PERIOD`` cycles for every
    active VOQ. A VOQ is active when it holds cells, when its last reported
-   demand is above ``N``, when its sent edge has moved since the sweep's last
-   resync visit, or when a restart is pending.
+   demand differs from its demand, when its sent edge is unconfirmed (below),
+   or when a restart is pending.
 
 Only the first of (a) and (b) in a chunk sends a message, so a steady flow
 costs at most one VOQ_STATE per chunk plus the sweep. The sweep starts a lap
 over all VOQs at most once every ``RESYNC_PERIOD`` cycles and sends at most
-one VOQ_STATE per VOQ in each lap.
+one VOQ_STATE per VOQ in each lap, so one VOQ's visits are at most
+``RESYNC_PERIOD + 4 x NUM_VOQ`` cycles apart.
 
-The sweep reports a VOQ once more after its sent edge has moved, even when the
-queue is empty by then. This repeats a lost report (c). Without the repeat, a
-flow whose last data cell and emptying VOQ_STATE are both lost would leave its
-destination with no evidence of the missing cell until the source sends again
-in that flow. Class 3, and classes 0 to 2 that stop on a chunk boundary, have
-no credit return to carry the edge instead. The repeat is built within
-``RESYNC_PERIOD + 4 x NUM_VOQ`` cycles after the sent edge last moved, and
-then waits only for the VOQ_STATE output. For example, a class 3 flow that
-stops at ``N`` = 0x0043 sends its emptying VOQ_STATE with ``sent`` 0x0043,
-sends exactly one more with ``sent``, ``demand`` and ``skip`` all 0x0043 at
-the next resync visit, and then nothing until ``N`` moves again.
-When a new cell is enqueued at the time of that visit, the repeat carries the
-new demand. A credit return (d) is not repeated.
+Confirmation. Every GRANT carries in ``sent_edge`` the sent edge that the
+destination holds for the flow. The source marks a VOQ's sent edge confirmed
+when it takes a GRANT of the current epoch of a synchronised flow, without
+``restart`` or ``restart_ack``, whose ``sent_edge`` equals the VOQ's ``N``.
+This holds whether or not the GRANT's edge is newer. The mark is cleared
+whenever ``N`` moves (a cell is numbered, or a credit return moves it), and
+set by a restart, an adopt or a disable of the destination, which leave
+``N`` at 0. A GRANT and a cell numbered in the same cycle leave the VOQ
+unconfirmed. Because the destination's sent edge never falls within an
+epoch, a confirmed VOQ needs no more reports for its sent edge.
+
+So the sweep reports an empty VOQ at every resync visit until a GRANT
+confirms its sent edge, however many of these reports are lost. Without the
+repeat, a flow whose last data cell and emptying VOQ_STATE are both lost
+would leave its destination with no evidence of the missing cell until the
+source sends again in that flow. For example, a class 3 flow stops at ``N`` =
+0x0043, and its last cell 0x0042 and the emptying VOQ_STATE are lost. The
+next resync visit reports ``sent``, ``demand`` and ``skip`` all 0x0043. If
+that report is lost as well, the visit after it sends the same report again,
+and so on. The first report that arrives is answered with ``sent_edge``
+0x0043, and from then on the VOQ is not reported until ``N`` moves or a cell
+is queued. Without loss the emptying report's answer normally confirms the
+VOQ before the next visit, and at most one repeat is sent when the visit
+comes before the answer.
+
+The sent edge of a report counts only cells handed to the link transmitter,
+so an emptying report built while the last cell still waits in the
+transmitter's input stage carries an edge one cell short. Its answer then
+does not confirm ``N``, and the next resync visit reports the final edge.
+
+When a new cell is enqueued at the time of a resync visit, the report carries
+the demand with or without it, and the VOQ is reported again because it
+holds cells. A credit return (d) that is not confirmed is repeated with its
+returned range: while ``N`` is still the edge the return moved it to and the
+queue is empty, the repeat carries ``skip`` at the old ``N``. For example, a
+class 0 flow at ``N`` = 0x0106 returns ``skip`` 0x0106 and ``sent`` 0x0108.
+If that VOQ_STATE is lost, every resync visit sends the same ``skip`` and
+``sent`` until a GRANT with ``sent_edge`` 0x0108 arrives. Once a cell is
+numbered from 0x0108, reports carry ``skip`` equal to ``sent``. A
+disabled destination is sent no reports, and its flow starts again through a
+restart when it is enabled (see `Restart`_), so a report lost before or
+during the flush of a disabled destination's VOQs is not repeated.
 
 A GRANT is taken only if its edge is newer, ``chunk_lt(G, grant_edge)``,
 and only if it carries the current epoch of a synchronised flow. An older or
@@ -892,7 +941,8 @@ Credit return: when a VOQ of class 0 to 2 has been empty for ``IDLE_TIME``
 cycles and ``N`` lies inside a granted chunk (``N & 3`` not 0 and
 ``chunk_lt(N >> 2, G)``), the source moves ``N`` up to the next multiple of
 4 and sends VOQ_STATE with ``skip`` = old ``N`` and ``sent`` = new ``N``.
-``CREDIT_RETURN`` counts it. The destination marks the numbers in
+``CREDIT_RETURN`` counts it, and each repeat of it (below) as well. The
+destination marks the numbers in
 ``[skip, sent)`` as returned, and the egress steps over them silently, inside
 a packet or between packets, because no cell ever carried them. For example,
 a class 0 flow at ``N`` = 0x0106 that goes idle sends ``skip`` 0x0106 and
@@ -915,11 +965,15 @@ Per context the destination keeps ``G``, the demand edge ``D`` and the sent
 edge. A received VOQ_STATE of the current epoch raises ``D`` and the sent
 edge to the received values when those are newer in serial arithmetic, so a
 late VOQ_STATE never lowers them. Every VOQ_STATE is answered with a GRANT
-carrying the current ``G`` of its class. A VOQ_STATE of another epoch from a
-synchronised source is dropped and counted in ``STALE_VS``. A repeated
-VOQ_STATE of the current epoch whose edges the destination already holds is
-not stale. It changes neither edge, returns no numbers and is granted nothing
-more, and only its GRANT answer is sent.
+carrying the current ``G`` of its class. Every GRANT of a flow, answer or
+not, carries in ``sent_edge`` the sent edge held for the flow when the GRANT
+is built (0 before the first VOQ_STATE of the epoch). A VOQ_STATE of another
+epoch from a synchronised source is dropped and counted in ``STALE_VS``. A
+repeated VOQ_STATE of the current epoch whose edges the destination already
+holds is not stale. It changes neither edge and is granted nothing more, and
+only its GRANT answer is sent. Its returned range, if any, marks only slots
+that are still empty and whose chunk is still held, so a repeated credit
+return changes nothing once the first has arrived.
 
 The destination grants one chunk at a time per cycle, raising ``G`` by one
 and reserving one free chunk of its reorder buffer. A GRANT message carries
@@ -1011,10 +1065,11 @@ source's resync repeat (see `Source side`_) brings it. For example, a class 0
 flow stops at ``N`` = 0x0208, and both its last cell 0x0207 and the emptying
 VOQ_STATE are lost. The repeat reports ``sent`` 0x0208, cell 0x0207 is marked
 lost one loss timeout later, its packet ends as below, ``E`` moves to 0x0208
-and chunk 0x081 is freed. The chunk is therefore freed no later than
-``RESYNC_PERIOD + 4 x NUM_VOQ + LOSS_TIMEOUT + 2 x NUM_NODES x 4`` cycles plus
-the fabric delay after the loss, which is less than two resync periods at the
-reset values.
+and chunk 0x081 is freed. When the emptying report and the next ``k``
+repeats are all lost, the chunk is freed no later than
+``(k + 1) x (RESYNC_PERIOD + 4 x NUM_VOQ) + LOSS_TIMEOUT + 2 x NUM_NODES x 4``
+cycles plus the fabric delay after the emptying report. For ``k`` = 0 that is
+less than two resync periods at the reset values.
 
 After a lost cell, the context drops its cells up to the next cell with
 ``first`` set, and counts them in ``ORPHAN_DROP``. If the context's packet
@@ -1360,7 +1415,7 @@ advertises the new limit in its next ``LINK_CREDIT``.
      - ``PARK_CTRL``
      - RW
      - 0 ``auto``, automatic parking from the load average
-     - 0
+     - 1
    * - 0x0B4
      - ``MIN_LINKS``
      - RW
@@ -1387,7 +1442,7 @@ advertises the new limit in its next ``LINK_CREDIT``.
      - ``UNPARK_WAIT``
      - RW
      - 19:0 cycles
-     - 8192
+     - 2048
    * - 0x0C8
      - ``PARK_MASK``
      - RW
@@ -1462,7 +1517,8 @@ two links failing a CRC in one cycle add 2.
      - ``DROP``
    * - 8
      - ``CREDIT_RETURN``
-     - credit returns sent
+     - VOQ_STATEs sent with a returned range (``skip`` below ``sent``): each
+       credit return and each of its repeats
      - none
    * - 9
      - ``RESTART_SENT``
@@ -1617,6 +1673,9 @@ both.
    * - the resync repeat of an empty VOQ, and an enqueue to that VOQ
      - either: the repeat carries the demand with or without the new cell, and
        a later VOQ_STATE carries the new demand
+   * - a GRANT whose ``sent_edge`` equals ``N``, and a cell of that VOQ
+       numbered in the same cycle
+     - the VOQ stays unconfirmed, and the next resync visit reports it
    * - ``link_up_i`` falling during a cell on that link
      - the cell is abandoned in both directions
    * - ``CTRL.enable`` cleared while a packet is open at ingress
