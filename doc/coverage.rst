@@ -103,7 +103,7 @@ should reach are these:
   queue never holds more than its two buffered entries, so the register file
   is never written or read. It needs ``SOURCE_CAP`` above 2 with three or
   more sources granted within one cap interval.
-* A ``LINK_CREDIT`` whose limit is below the one held (``lfa_ltx_link``), so
+* A ``LINK_CREDIT`` whose limit is below the one held (``lfa_ltx_link_state``), so
   a stale credit limit is never dropped.
 * A restart flush of a source that owns an egress class while the cut-short
   push towards egress is held off (``lfa_rob_flush``, state ``FL_OWN``).

@@ -28,6 +28,9 @@ ${LFA_ROOT}/rtl/ltx/lfa_ltx.sv
 ${LFA_ROOT}/rtl/ltx/lfa_ltx_dispatch.sv
 ${LFA_ROOT}/rtl/ltx/lfa_ltx_frame.sv
 ${LFA_ROOT}/rtl/ltx/lfa_ltx_link.sv
+${LFA_ROOT}/rtl/ltx/lfa_ltx_link_state.sv
+${LFA_ROOT}/rtl/ltx/lfa_ltx_park.sv
+${LFA_ROOT}/rtl/ltx/lfa_ltx_queue.sv
 ${LFA_ROOT}/rtl/ltx/lfa_ltx_stream.sv
 ${LFA_ROOT}/rtl/lrx/lfa_lrx.sv
 ${LFA_ROOT}/rtl/lrx/lfa_lrx_arb.sv
