@@ -588,9 +588,26 @@ finds ``rcvd`` at 0, credits 17, and its next ``LINK_CREDIT`` carries 49.
 
 An adapter chooses a link for every data and end-to-end control cell. It
 uses only usable links (up, initialised, not parked and not draining for a
-park) with credit for the class, prefers the one with the least backlog, and
-lets a class 3 cell overtake lower classes at the next cell boundary.
+park) with credit for the class and prefers the one with the least backlog.
 Link-local cells go on their own link, ahead of data at a cell boundary.
+
+A class 3 cell (data, GRANT or VOQ_STATE) never waits behind a cell of class
+0 to 2 that has not started on a link. At every cell boundary of a link the
+adapter starts, in this order, a link-local cell, a class 3 cell and a cell
+of class 0 to 2, so class 3 overtakes lower classes at the next cell
+boundary. A class 3 cell thus waits on its link at most for the rest of the
+cell in transmission (up to 33 words), for link-local cells and for class 3
+cells that were ready before it. For example, with two links each sending a
+full class 0 cell, 10 and 20 words from their end, and a second class 0
+cell ready for each, a class 3 command starts on the first link within about
+10 words plus the adapter's own pipeline, ahead of both waiting class 0
+cells. Cells of one class and destination leave on one link in the order of
+their sequence numbers, but cells sprayed over several links may arrive in
+any order.
+
+When a link starts to drain for a park, the cells already committed to it
+are sent, class 3 first, before ``PARK``. When it goes down or is cleared,
+they are discarded (see `Link initialisation`_).
 
 Link initialisation
 ~~~~~~~~~~~~~~~~~~~
@@ -1625,6 +1642,12 @@ both.
      - the cells are discarded and counted in ``TX_RESTART_DROP``
    * - cells of two classes ready at an egress cell boundary
      - class 3 first, then weighted round robin among classes 0 to 2
+   * - a class 3 cell and a class 0 to 2 cell ready for the next cell
+       boundary of one link
+     - the class 3 cell starts first, also when the lower cell was ready
+       earlier
+   * - a GRANT or VOQ_STATE and a class 3 data cell ready for the links
+     - either goes first. Neither waits for more than one cell of the other.
 
 Software rules
 --------------

@@ -96,14 +96,24 @@ Credit and link transmit
      - meaning
    * - ``class_ok[c]``
      - some usable link can take a class ``c`` cell now. It is a hint for the
-       scheduler; ltx still applies ``cell_ready``.
+       scheduler; ltx still applies ``cell_ready`` and ``c3_ready``.
    * - ``cell_valid``, ``cell_ready``, ``cell`` (``tx_cell_t``)
-     - one data cell to send, with its destination, class, epoch and sequence
-       number already assigned. ltx owns the slot from the transfer on.
+     - one data cell of class 0 to 2 to send, with its destination, class,
+       epoch and sequence number already assigned. ltx owns the slot from the
+       transfer on.
+   * - ``c3_valid``, ``c3_ready``, ``c3`` (``tx_cell_t``)
+     - the same for one class 3 data cell. ``c3.cls`` is always 3, and
+       ``cell.cls`` never is.
    * - ``vs_valid``, ``vs_ready``, ``vs`` (``vs_msg_t``)
      - one VOQ_STATE to send to ``vs.peer``.
    * - ``grant_valid``, ``grant_ready``, ``grant`` (egrant to ltx)
      - one GRANT to send to ``grant.peer``.
+
+The two data paths follow the valid/ready rule each on its own, so a cell
+that icred has presented is never withdrawn, and a class 3 cell never waits
+for a lower-class cell that ltx has not taken. ltx takes at most one cell of
+the four inputs in a cycle. Cells of one path are taken in the order icred
+presents them.
 
 Link transmit and link receive
 ------------------------------
@@ -206,11 +216,12 @@ Power control and links
      - a word crossed the fabric port of link ``l`` this cycle, taken from the
        port handshakes in ``lfa_top``. They feed the load average.
    * - ``cell_wait``
-     - a data cell in credit waits for link capacity (icred offers a cell
-       and ltx does not take it).
+     - a data cell in credit waits for link capacity (icred offers a cell on
+       either data path and ltx does not take it).
    * - ``cell_offer``
-     - icred offers a data cell in credit to ltx, taken or not. With
-       ``cell_wait`` it drives the backlog score of the park controller.
+     - icred offers a data cell in credit to ltx on either path, taken or
+       not. With ``cell_wait`` it drives the backlog score of the park
+       controller.
    * - ``evt`` (``ltx_evt_t``)
      - per-link pulses: park finished, unpark finished, park cell sent again.
 
@@ -329,16 +340,6 @@ formal build (8 contexts, 4 chunks) keeps them in flops behind the wrapper.
 puts each 256-entry copy on two ``fakeregfile_128x64`` macros and each
 64-entry copy on one ``fakeregfile_64x64``. The eight-entry tables of the
 formal build stay in flops.
-Link transmit buffers, parking and clock gates
-----------------------------------------------
-
-Each ltx link builds its cells from a transmit buffer of host-beat rows that
-the two ibuf read streams fill, one beat per cycle. A data cell holds its rows
-from its commit until its last word has left, and the next cell is committed
-once fewer than 8 words wait ahead of it. The next cell's beats therefore
-land while the current cell still holds its own rows, so a busy link needs
-two cells of rows.
-
 .. list-table::
    :header-rows: 1
 
@@ -639,46 +640,6 @@ initialisation sweep, and the flush needs no write port. Bytes used are
 handled the same way by a fresh flag per chunk that the grant sets.
 
 Flops that stay:
-   * - build
-     - rows used per link
-     - table depth
-     - macros per link
-     - bits per link
-   * - large (8 links)
-     - 2 cells x 8 beats of 256 bits
-     - 32
-     - 4 x ``fakeregfile_64x64``
-     - 4,096
-   * - small (4 links)
-     - 2 cells x 16 beats of 128 bits
-     - 32
-     - 2 x ``fakeregfile_64x64``
-     - 4,096
-
-The buffer sits in ``lfa_ram_1r1w`` with at least 32 rows, the smallest depth
-that the wrapper maps onto register-file macros, so it holds no flops. The
-large build addresses rows 0 to 15 only. Before this, the large build held
-the 32,768 bits of its eight buffers in flops. The wrapper reads in the cycle
-after the read enable and returns the old contents for a row written in the
-same cycle, as the flop array did, and the sequencer reads row ``r`` of a
-cell only once the filled count (which counts a write from the next cycle)
-has passed ``r``. The word timing is thus unchanged, including the zero-load
-class-3 path.
-
-We did not pace the ibuf reads per link instead. A link needs one beat every
-4 cycles, so paced reads would need only 3 or 4 rows per link, but those
-would still be flops (under 32 entries), the two streams would have to
-interleave beats of four links each, and a read that waits behind the seg
-write would leave an idle word inside a cell. Two streams carry 2 beats per
-cycle, exactly the rate of 8 busy links, so there is no slack to catch up.
-
-Park handshake
-~~~~~~~~~~~~~~
-
-Each ltx link keeps a park state next to its link state. It follows
-``park_req[l]`` and the rules of the link parking section of the interface
-specification.
-
 .. list-table::
    :header-rows: 1
 
@@ -1409,8 +1370,8 @@ the flush, ``lfa_icred_commit`` the output queues, and ``lfa_icred_sched``,
        ``LINK_INIT_ACK``, ``LINK_CREDIT`` and ``LINK_SYNC`` requests, clear
        hold-off, park state, owed park cell, retry timer
      - credit counts and limits, the allocation seen, advertised limit,
-       commit queue, backlog and row counts, word sequencer, transmit
-       buffer, CRC, output queue
+       class 3 and lower queues, queued words and row counts, word
+       sequencer, transmit buffer, CRC, output queue
    * - lrx link
      - wake counter
      - framing, hunt and CRC check, receive buffer, descriptor queue, credit
@@ -1440,3 +1401,199 @@ park request that returns while ``UNPARK`` waits for its answer, an
 unpark that must reach the far end within 40 cycles, a ``LINK_INIT`` from
 the far end on a parked link (its first ``LINK_CREDIT`` must carry exactly
 the allocation), and link-up loss while draining, waiting and parked.
+
+Link transmit
+-------------
+
+ltx takes data cells from icred on two paths, class 3 and classes 0 to 2,
+GRANT from egrant and VOQ_STATE from icred. The dispatcher commits each of
+them to one link, and each link sends its own link-local cells, then its
+class 3 cells, then its lower-class cells, one cell after another. The rule
+that shapes the path is that a class 3 cell never waits behind a cell of
+class 0 to 2 that has not started. At a link it waits at most for the rest
+of the cell in transmission, for link-local cells and for class 3 cells
+committed before it. End-to-end control cells travel in class 3 and take the
+class 3 path from the dispatcher on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - class 3 data, GRANT, VOQ_STATE
+     - class 0 to 2 data
+   * - icred output
+     - class 3 output queue, ``c3`` register and port
+     - lower output queue, ``cell`` register and port
+   * - dispatcher
+     - taken first, on the class 3 backlog of each link
+     - taken when no class 3 cell is taken, on the total backlog
+   * - link queue
+     - class 3 queue, two cells
+     - lower queue, two cells
+   * - transmit buffer
+     - class 3 region, two cells of rows
+     - lower region, two cells of rows
+   * - read stream
+     - class 3 job queue, served first at each beat
+     - lower job queue
+
+icred output
+~~~~~~~~~~~~
+
+icred already keeps class 3 and the lower classes in two output queues of
+four cells. Each queue now has its own output register and port. The commit
+stage still commits one head cell a cycle: the head of the class 3 queue
+when it is to be dropped or the ``c3`` register is free (empty, or taken in
+this cycle), and otherwise the head of the lower queue on the same condition
+for the ``cell`` register. A presented cell stays until ltx takes it.
+
+For example, a class 0 cell sits in the ``cell`` register because neither
+active link can take it. A class 3 cell picked after it reaches the ``c3``
+register in the cycle after ibuf answers, and ltx takes it as soon as one
+link qualifies for class 3. The class 0 cell stays presented and goes later.
+
+Dispatcher
+~~~~~~~~~~
+
+The dispatcher takes at most one cell a cycle, class 3 before classes 0 to 2.
+GRANT and VOQ_STATE alternate when both wait, and control cells and class 3
+data alternate in the same way, so neither waits for more than one cell of
+the other.
+
+Each link reports two backlogs in words: the class 3 backlog (the rest of
+the cell in transmission and the class 3 queue) and the total backlog (that
+and the lower queue). A class 3 cell may go to a usable link with credit for
+its class, room in the class 3 queue, rows in the class 3 region for a data
+cell, and a class 3 backlog below ``COMMIT_THRESHOLD`` (8 words). A lower
+cell needs the same of the lower queue and region and a total backlog below
+8 words. Among the candidates the least backlog of the same kind wins, ties
+to the lower link, from an order registered one cycle earlier. A link is
+held out for two cycles after a commit until its counts show the cell: for
+class 3 after a class 3 commit, for the lower classes after any commit.
+
+Link queues and the cell boundary
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At each cell boundary a link starts, in this order, a pending link-local
+cell, the head of its class 3 queue and the head of its lower queue. When
+the class 3 head is a data cell whose first row has not been written yet,
+the link waits for it and starts no lower cell. That wait is a few cycles,
+because the read streams serve class 3 first. A lower cell committed before
+the class 3 cell is thereby overtaken. Each queue starts its cells in commit
+order.
+
+For example, link 0 is sending a full class 0 cell with 6 words left, and a
+second class 0 cell has just been committed behind it (total backlog 39). A
+class 3 cell arrives: the class 3 backlog of link 0 is 6, so it is committed
+there, its rows fill in about four cycles, and it starts when the first
+class 0 cell ends. The second class 0 cell follows it.
+
+A class 3 cell therefore waits at most 33 words for the cell in
+transmission, plus link-local cells (2 words each) and earlier class 3
+cells. Before this change it could also wait for a full lower cell queued on
+its link and, in icred, for a lower cell that no link could take.
+
+Transmit buffers
+~~~~~~~~~~~~~~~~
+
+Each link builds its cells from a transmit buffer of host-beat rows that the
+two ibuf read streams fill, one beat per cycle. The buffer has two regions,
+class 3 in the upper half and the lower classes in the lower half, each a
+ring of two cells of rows with its own head, tail, free and filled counts. A
+data cell holds its rows from its commit until its last word has left. A
+busy link commits its next cell while the current one still holds its rows,
+so each region needs two cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - rows per link
+     - table depth
+     - macros per link
+   * - large (8 links)
+     - 2 regions x 2 cells x 8 beats of 256 bits
+     - 32
+     - 4 x ``fakeregfile_64x64``
+   * - small (4 links)
+     - 2 regions x 2 cells x 16 beats of 128 bits
+     - 64
+     - 2 x ``fakeregfile_64x64``
+
+The buffer sits in ``lfa_ram_1r1w``, which maps both depths onto the same
+macros as the single region did, so the class 3 region costs no macro and
+no flop. The wrapper reads in the cycle after the read enable and returns
+the old contents for a row written in the same cycle, and the sequencer
+reads row ``r`` of a cell only once the filled count of its region (which
+counts a write from the next cycle) has passed ``r``.
+
+A read stream keeps two job queues, class 3 and lower, of ``2 x NUM_LINKS``
+jobs each, and issues a beat of the class 3 head whenever it has one, so a
+class 3 job overtakes a lower job at a beat boundary. A read that ibuf
+refuses is repeated unchanged, as the valid/ready rule asks, so class 3 takes
+over after the next granted beat. Every beat carries its own link and row,
+so interleaved jobs need no other state. The cells of one
+link stay on one stream while any of them is being read, so each buffer has
+one writer, and the rows of one region fill in commit order.
+
+We did not pace the ibuf reads per link instead. A link needs one beat every
+4 cycles, so paced reads would need only 3 or 4 rows per link, but those
+would be flops (under 32 entries), the two streams would have to interleave
+beats of four links each, and a read that waits behind the seg write would
+leave an idle word inside a cell. Two streams carry 2 beats per cycle,
+exactly the rate of 8 busy links, so there is no slack to catch up.
+
+Parking, link-down and clear
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each ltx link keeps a park state next to its link state. It follows
+``park_req[l]`` and the rules of the link parking section of the interface
+specification. When a link starts to drain for a park, the dispatcher stops
+choosing it at once. Cells already in its queues are sent as usual, class 3
+first, and ``PARK`` goes only when both queues and the cell in transmission
+are empty and every class has its allocation back.
+
+When ``link_up`` falls, or a ``LINK_INIT`` clears the link, every cell in
+both queues is killed. A killed cell is not sent, and its rows are freed
+once its read stream has written them, class 3 queue first, so every slot
+read finishes and ibuf frees the slot. The destination recovers the cell as
+it would a cell lost in the fabric. A cell in transmission is abandoned when
+``link_up`` falls and finished on a clear.
+
+Order per VOQ
+~~~~~~~~~~~~~
+
+Class 3 VOQs are VOQs of their own, so overtaking moves cells of one class
+past cells of other VOQs only. The cells of one VOQ keep their pick order up
+to the link: one output queue and one register in icred, one dispatcher
+input and one queue per link, each in order. Across links order is not kept
+in any case, and rob puts the cells back in sequence order. A VOQ_STATE of a
+lower-class VOQ can overtake data cells that its sent edge counts and that
+still wait in a lower queue. They follow within one cell time of their
+link, well inside ``LOSS_TIMEOUT``.
+
+Submodules
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``lfa_ltx``
+     - shared link timers, buffer write routing, wiring
+   * - ``lfa_ltx_dispatch``
+     - link choice, commit register, stream choice, ``class_ok``
+   * - ``lfa_ltx_stream``
+     - the two job queues of one read stream, beat reads, buffer writes
+   * - ``lfa_ltx_link``
+     - cell boundary choice, word sequencer, cell in transmission
+   * - ``lfa_ltx_link_state``
+     - link state, ``LINK_INIT`` numbers, link-local cell requests, credit
+       counters
+   * - ``lfa_ltx_park``
+     - park handshake, clock gate of the parked link
+   * - ``lfa_ltx_queue``
+     - class 3 and lower queues, backlogs, row counts of both regions
+   * - ``lfa_ltx_frame``
+     - transmit buffer, word assembly, CRC, output queue
