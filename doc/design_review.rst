@@ -9,6 +9,9 @@ from writing the interface specification and the protocol models. Rows R24
 to R32 come from the review of the table pipelines described in Unit
 interfaces, which moved every per-context table into register files, and of
 the link transmit buffers and park gating, before that RTL was changed.
+Rows R33 to R35 come from the review of the class 3 transmit path (Unit
+interfaces, link transmit), in which class 3 got its own path from icred
+and its own queue in each link, before that RTL was written.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -337,6 +340,44 @@ proof is shown at present only by the other runs of that row and by
        ``a_gate_open_when_busy`` and ``a_gate_open_on_word``.
      - ``tb_lfa_link`` ``far-end LINK_INIT while parked`` and ``unpark on
        demand`` (``make test-unit``)
+   * - R33
+     - Two usable links, a class 3 stream of 64 KB packets offered at host
+       rate, and a class 0 cell X1 committed to the lower queue of link 1
+       just before the stream starts. Each time a link nears a cell boundary
+       a class 3 cell is ready and starts ahead of X1, so X1 waits for the
+       whole stream (about 16,000 cycles). The sent edge of the class 0 VOQ
+       already counts X1, so the destination marks it lost after
+       ``LOSS_TIMEOUT`` and cuts a packet on a lossless fabric.
+     - high
+     - A lower head is overtaken by one class 3 data cell at most. Once
+       overtaken it starts before the class 3 queue, and the link reports its
+       total backlog as its class 3 backlog until then. Assertion
+       ``a_overtake_once`` in ``lfa_ltx_link``.
+     - not covered by a directed test. The assertion runs in every
+       top-level test (``make test-top``).
+   * - R34
+     - The same class 3 stream keeps a class 0 cell in the ``cell`` register
+       of icred, because class 3 is taken first whenever a link has room.
+       The emptying VOQ_STATE counts the presented cell as sent, and the
+       destination marks it lost as in R33.
+     - high
+     - The dispatcher marks a presented lower cell passed when a link could
+       have taken it and class 3 data went instead, and a passed cell goes
+       ahead of class 3 at the next chance. The proposed search of the
+       output registers for the sent edge was not taken, because it changes
+       what a report counts as sent. Assertion ``a_passed_first`` in
+       ``lfa_ltx_dispatch``.
+     - not covered by a directed test. The assertion runs in every
+       top-level test (``make test-top``).
+   * - R35
+     - GRANT G, VOQ_STATE V and class 3 data D1 and D2 wait on four idle
+       links with the data turn first and the control turn at VOQ_STATE.
+       Pairwise alternation takes D1, V, D2, G, so G waits for two data
+       cells, against the stated bound of one.
+     - low
+     - One round robin over GRANT, VOQ_STATE and class 3 data. Each waits
+       for at most one cell of each other kind.
+     - not covered by a directed test
 
 Design decision
 ---------------

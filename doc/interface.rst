@@ -597,7 +597,10 @@ adapter starts, in this order, a link-local cell, a class 3 cell and a cell
 of class 0 to 2, so class 3 overtakes lower classes at the next cell
 boundary. A class 3 cell thus waits on its link at most for the rest of the
 cell in transmission (up to 33 words), for link-local cells and for class 3
-cells that were ready before it. For example, with two links each sending a
+cells that were ready before it. Each cell of class 0 to 2 is overtaken by
+at most one class 3 data cell on its way out, so when every usable link has
+such an overtaken cell waiting, a class 3 cell also waits for one of them
+(up to 34 more words). For example, with two links each sending a
 full class 0 cell, 10 and 20 words from their end, and a second class 0
 cell ready for each, a class 3 command starts on the first link within about
 10 words plus the adapter's own pipeline, ahead of both waiting class 0
@@ -1646,8 +1649,9 @@ both.
        boundary of one link
      - the class 3 cell starts first, also when the lower cell was ready
        earlier
-   * - a GRANT or VOQ_STATE and a class 3 data cell ready for the links
-     - either goes first. Neither waits for more than one cell of the other.
+   * - GRANT, VOQ_STATE and class 3 data cells ready for the links
+     - any goes first. Each waits for at most one cell of each of the other
+       two kinds.
 
 Software rules
 --------------

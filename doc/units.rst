@@ -1452,13 +1452,21 @@ active link can take it. A class 3 cell picked after it reaches the ``c3``
 register in the cycle after ibuf answers, and ltx takes it as soon as one
 link qualifies for class 3. The class 0 cell stays presented and goes later.
 
+A cell in an output register already counts in the sent edge of a report,
+so the time it can wait there must stay far below ``LOSS_TIMEOUT``, also
+while class 3 keeps every link busy. The dispatcher rule below bounds it.
+
 Dispatcher
 ~~~~~~~~~~
 
 The dispatcher takes at most one cell a cycle, class 3 before classes 0 to 2.
-GRANT and VOQ_STATE alternate when both wait, and control cells and class 3
-data alternate in the same way, so neither waits for more than one cell of
-the other.
+GRANT, VOQ_STATE and class 3 data take turns in a round robin when more than
+one of them waits, so each waits for at most one cell of each of the other
+two. A lower cell that a link could have taken in a cycle in which class 3
+data was taken instead is marked passed. A passed lower cell goes at the
+next chance, ahead of every class 3 cell, so class 3 passes the presented
+lower cell at most once and it leaves icred within about one cell time of a
+link.
 
 Each link reports two backlogs in words: the class 3 backlog (the rest of
 the cell in transmission and the class 3 queue) and the total backlog (that
@@ -1482,16 +1490,31 @@ because the read streams serve class 3 first. A lower cell committed before
 the class 3 cell is thereby overtaken. Each queue starts its cells in commit
 order.
 
+A lower head is overtaken by one class 3 data cell at most. When a class 3
+data cell starts while the lower queue holds a cell, the link marks its
+lower head overtaken. Until that head starts (or is killed), it goes ahead
+of the class 3 queue, and the link reports its total backlog as its class 3
+backlog, so the dispatcher sends class 3 to another link or waits. Without
+this, a class 3 stream at line rate would hold a lower cell in the queue for
+as long as the stream lasts, while the sent edge of its VOQ, which counts
+the cell, made the destination declare it lost after ``LOSS_TIMEOUT``. A
+lower cell now waits at most for the rest of the cell in transmission and
+one class 3 cell, about 68 words. Link-local cells and control cells still
+go ahead of it. They are short, and control cells come at most one per
+chunk of data.
+
 For example, link 0 is sending a full class 0 cell with 6 words left, and a
 second class 0 cell has just been committed behind it (total backlog 39). A
 class 3 cell arrives: the class 3 backlog of link 0 is 6, so it is committed
 there, its rows fill in about four cycles, and it starts when the first
 class 0 cell ends. The second class 0 cell follows it.
 
-A class 3 cell therefore waits at most 33 words for the cell in
-transmission, plus link-local cells (2 words each) and earlier class 3
-cells. Before this change it could also wait for a full lower cell queued on
-its link and, in icred, for a lower cell that no link could take.
+A class 3 cell therefore waits on its link for at most 33 words of the cell
+in transmission, link-local cells (2 words each) and earlier class 3 cells.
+When every usable link holds an overtaken lower head, it also waits for one
+of them, up to 34 more words. Before this change it could wait for a full
+lower cell queued on its link and, in icred, for a lower cell that no link
+could take.
 
 Transmit buffers
 ~~~~~~~~~~~~~~~~
@@ -1569,8 +1592,10 @@ to the link: one output queue and one register in icred, one dispatcher
 input and one queue per link, each in order. Across links order is not kept
 in any case, and rob puts the cells back in sequence order. A VOQ_STATE of a
 lower-class VOQ can overtake data cells that its sent edge counts and that
-still wait in a lower queue. They follow within one cell time of their
-link, well inside ``LOSS_TIMEOUT``.
+still wait in the ``cell`` register or a lower queue. The two bounds above
+let such a cell leave within a few cell times of a link (about 100 words
+in all), far below ``LOSS_TIMEOUT``, unless the switch element withholds
+the link credit of its class.
 
 Submodules
 ~~~~~~~~~~
