@@ -36,6 +36,9 @@ module lfa_icred
     output logic                         cell_valid_o,
     input  logic                         cell_ready_i,
     output tx_cell_t                     cell_o,
+    output logic                         c3_valid_o,
+    input  logic                         c3_ready_i,
+    output tx_cell_t                     c3_o,
     output logic                         vs_valid_o,
     input  logic                         vs_ready_i,
     output vs_msg_t                      vs_o,
@@ -324,6 +327,9 @@ module lfa_icred
       .cell_valid_o(cell_valid_o),
       .cell_ready_i(cell_ready_i),
       .cell_o      (cell_o),
+      .c3_valid_o  (c3_valid_o),
+      .c3_ready_i  (c3_ready_i),
+      .c3_o        (c3_o),
       .rel_valid_o (rel_valid_o),
       .rel_slot_o  (rel_slot_o),
       .rel_class_o (rel_class_o)
@@ -655,14 +661,16 @@ module lfa_icred
     if (!rst_ni) begin
       evt_o <= '0;
     end else begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      for (int cls = 0; cls < NUM_CLASSES - 1; cls++) begin
         evt_o.cell_out[cls] <= cell_valid_o && cell_ready_i && (cell_o.cls == class_t'(cls));
         evt_o.pkt_out[cls]  <= cell_valid_o && cell_ready_i && (cell_o.cls == class_t'(cls)) &&
             cell_o.last;
       end
-      evt_o.restart_drop  <= cm_drop;
+      evt_o.cell_out[NUM_CLASSES-1] <= c3_valid_o && c3_ready_i;
+      evt_o.pkt_out[NUM_CLASSES-1] <= c3_valid_o && c3_ready_i && c3_o.last;
+      evt_o.restart_drop <= cm_drop;
       evt_o.credit_return <= ret_push;
-      evt_o.restart_sent  <= restart_sent;
+      evt_o.restart_sent <= restart_sent;
     end
   end
 

@@ -1,6 +1,8 @@
 // Commit. Descriptors come back from ibuf in pick order and meet their numbers
-// from the pick stage; class 3 and the rest queue separately, and the head cell
-// is handed to ltx or, for a destination that is restarting or disabled, released.
+// from the pick stage. Class 3 and the rest queue separately and leave through
+// their own output registers, so a class 3 cell never waits for a lower cell
+// that ltx has not taken. One head cell a cycle is handed to its register or,
+// for a destination that is restarting or disabled, released.
 
 `include "lfa_assert.svh"
 
@@ -50,6 +52,9 @@ module lfa_icred_commit
     output logic                       cell_valid_o,
     input  logic                       cell_ready_i,
     output tx_cell_t                   cell_o,
+    output logic                       c3_valid_o,
+    input  logic                       c3_ready_i,
+    output tx_cell_t                   c3_o,
     output logic                       rel_valid_o,
     output islot_t                     rel_slot_o,
     output class_t                     rel_class_o
@@ -161,30 +166,47 @@ module lfa_icred_commit
       .entry_valid_o(lo_entry_valid)
   );
 
-  // The head cell is sent with its number, or released to ibuf
+  // The head cell is sent with its number, or released to ibuf. Class 3 goes
+  // first whenever its own register is free, whatever the lower register holds.
   out_entry_t cm_entry;
   voq_t cm_voq;
   node_t cm_node;
-  logic cm_have;
+  logic hi_drop;
+  logic lo_drop;
+  logic hi_go;
+  logic lo_go;
   logic cm_drop_reason;
   logic cm_valid;
   logic cm_send;
   logic cm_drop;
   logic cell_valid_q;
+  logic c3_valid_q;
   tx_cell_t cell_q;
-  logic out_free;
+  tx_cell_t c3_q;
+  tx_cell_t cm_cell;
+  logic lo_free;
+  logic hi_free;
 
-  assign cm_have = hi_valid || lo_valid;
-  assign cm_entry = hi_valid ? hi_head : lo_head;
+  function automatic logic drop_reason(voq_t voq, logic [NUM_NODES-1:0] peer_en,
+                                       logic [NUM_NODES-1:0] sync, logic [NUM_VOQ-1:0] drop);
+    return !peer_en[voq_node(voq)] || !sync[voq_node(voq)] || drop[voq];
+  endfunction
+
+  assign hi_drop = drop_reason(hi_head.voq, peer_en_i, sync_i, drop_i);
+  assign lo_drop = drop_reason(lo_head.voq, peer_en_i, sync_i, drop_i);
+  assign lo_free = !cell_valid_q || cell_ready_i;
+  assign hi_free = !c3_valid_q || c3_ready_i;
+  assign hi_go = enable_i && hi_valid && (hi_drop || hi_free);
+  assign lo_go = enable_i && lo_valid && (lo_drop || lo_free) && !hi_go;
+  assign cm_valid = hi_go || lo_go;
+  assign cm_entry = hi_go ? hi_head : lo_head;
+  assign cm_drop_reason = hi_go ? hi_drop : lo_drop;
   assign cm_voq = cm_entry.voq;
   assign cm_node = voq_node(cm_voq);
-  assign cm_drop_reason = !peer_en_i[cm_node] || !sync_i[cm_node] || drop_i[cm_voq];
-  assign out_free = !cell_valid_q || cell_ready_i;
-  assign cm_valid = enable_i && cm_have && (cm_drop_reason || out_free);
   assign cm_send = cm_valid && !cm_drop_reason;
   assign cm_drop = cm_valid && cm_drop_reason;
-  assign hi_pop = cm_valid && hi_valid;
-  assign lo_pop = cm_valid && !hi_valid;
+  assign hi_pop = hi_go;
+  assign lo_pop = lo_go;
 
   // The cells of one VOQ sit in one output queue and, younger, in the number queue,
   // both in pick order, so the first match is the oldest
@@ -225,34 +247,30 @@ module lfa_icred_commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cell_valid_q <= 1'b0;
+      c3_valid_q   <= 1'b0;
       res_hi_q     <= '0;
       res_lo_q     <= '0;
     end else begin
-      if (cm_send) begin
+      if (cm_send && lo_go) begin
         cell_valid_q <= 1'b1;
       end else if (cell_ready_i) begin
         cell_valid_q <= 1'b0;
+      end
+      if (cm_send && hi_go) begin
+        c3_valid_q <= 1'b1;
+      end else if (c3_ready_i) begin
+        c3_valid_q <= 1'b0;
       end
       res_hi_q <= res_hi_q + RES_W'(take_hi_i) - RES_W'(hi_pop);
       res_lo_q <= res_lo_q + RES_W'(take_lo_i) - RES_W'(lo_pop);
     end
   end
 
-  // Cell register, clocked only when a cell is sent
+  // Output registers, clocked only when a cell is sent
   logic cell_clk;
+  logic c3_clk;
 
-  lfa_clk_gate u_cell_gate (
-      .clk_i    (clk_i),
-      .en_i     (cm_send || !rst_ni),
-      .test_en_i(1'b0),
-      .gclk_o   (cell_clk)
-  );
-
-  always_ff @(posedge cell_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cell_q <= '0;
-    end else begin
-      cell_q <= '{
+  assign cm_cell = '{
           slot: cm_entry.desc.slot,
           dst: cm_node,
           cls: voq_class(cm_voq),
@@ -263,11 +281,41 @@ module lfa_icred_commit
           last: cm_entry.desc.last,
           aborted: cm_entry.desc.aborted
       };
+
+  lfa_clk_gate u_cell_gate (
+      .clk_i    (clk_i),
+      .en_i     ((cm_send && lo_go) || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (cell_clk)
+  );
+
+  lfa_clk_gate u_c3_gate (
+      .clk_i    (clk_i),
+      .en_i     ((cm_send && hi_go) || !rst_ni),
+      .test_en_i(1'b0),
+      .gclk_o   (c3_clk)
+  );
+
+  always_ff @(posedge cell_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_q <= '0;
+    end else begin
+      cell_q <= cm_cell;
+    end
+  end
+
+  always_ff @(posedge c3_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c3_q <= '0;
+    end else begin
+      c3_q <= cm_cell;
     end
   end
 
   assign cell_valid_o = cell_valid_q;
   assign cell_o = cell_q;
+  assign c3_valid_o = c3_valid_q;
+  assign c3_o = c3_q;
 
   // Released slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -285,7 +333,10 @@ module lfa_icred_commit
   end
 
   `LFA_ASSERT_HANDSHAKE(a_cell_hs, cell_valid_o, cell_ready_i, cell_o, clk_i, rst_ni)
-  `LFA_ASSERT_KNOWN(a_cell_known, cell_valid_o, clk_i, rst_ni)
+  `LFA_ASSERT_HANDSHAKE(a_c3_hs, c3_valid_o, c3_ready_i, c3_o, clk_i, rst_ni)
+  `LFA_ASSERT_KNOWN(a_cell_known, {cell_valid_o, c3_valid_o}, clk_i, rst_ni)
+  `LFA_ASSERT(a_c3_class, !c3_valid_o || (c3_o.cls == 2'd3), clk_i, rst_ni)
+  `LFA_ASSERT(a_cell_class, !cell_valid_o || (cell_o.cls != 2'd3), clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_rel_known, rel_valid_o, clk_i, rst_ni)
   // Every descriptor finds its number, which P2 made a cycle before ibuf answers
   `LFA_ASSERT(a_deq_response, deq_valid_i |-> num_head_valid && (num_head.voq == deq_voq_i), clk_i,

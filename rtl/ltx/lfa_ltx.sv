@@ -2,9 +2,11 @@
 //
 // The dispatcher commits each data cell, GRANT and VOQ_STATE to the usable
 // link with the least backlog, just before that link needs it, and queues the
-// slot read on one of the two ibuf read streams. Each link then builds the
-// cell words from the header and its transmit buffer, adds the CRC and
-// multiplexes its own link-local cells in front at cell boundaries.
+// slot read on one of the two ibuf read streams. Class 3 has its own input,
+// link queue and buffer rows, so it overtakes lower classes at the next cell
+// boundary. Each link then builds the cell words from the header and its
+// transmit buffer, adds the CRC and multiplexes its own link-local cells in
+// front at cell boundaries.
 
 `include "lfa_assert.svh"
 
@@ -31,6 +33,9 @@ module lfa_ltx
     input  logic                                                      cell_valid_i,
     output logic                                                      cell_ready_o,
     input  tx_cell_t                                                  cell_i,
+    input  logic                                                      c3_valid_i,
+    output logic                                                      c3_ready_o,
+    input  tx_cell_t                                                  c3_i,
     input  logic                                                      vs_valid_i,
     output logic                                                      vs_ready_o,
     input  vs_msg_t                                                   vs_i,
@@ -67,10 +72,10 @@ module lfa_ltx
   logic init_tick;
 
   logic [NUM_LINKS-1:0] usable;
-  logic [NUM_LINKS-1:0][BACKLOG_W-1:0] backlog;
-  logic [NUM_LINKS-1:0] queue_room;
-  logic [NUM_LINKS-1:0][ROW_CNT_W-1:0] rows_free;
-  logic [NUM_LINKS-1:0][ROW_W-1:0] tail_row;
+  logic [NUM_LINKS-1:0][KINDS-1:0][BACKLOG_W-1:0] backlog;
+  logic [NUM_LINKS-1:0][KINDS-1:0] queue_room;
+  logic [NUM_LINKS-1:0][KINDS-1:0][ROW_CNT_W-1:0] rows_free;
+  logic [NUM_LINKS-1:0][KINDS-1:0][REGION_W-1:0] tail_row;
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0][ROOM_W-1:0] room;
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] any_credit;
   logic [NUM_LINKS-1:0] commit;
@@ -115,6 +120,9 @@ module lfa_ltx
       .cell_valid_i   (cell_valid_i),
       .cell_ready_o   (cell_ready_o),
       .cell_i         (cell_i),
+      .c3_valid_i     (c3_valid_i),
+      .c3_ready_o     (c3_ready_o),
+      .c3_i           (c3_i),
       .vs_valid_i     (vs_valid_i),
       .vs_ready_o     (vs_ready_o),
       .vs_i           (vs_i),
@@ -224,8 +232,10 @@ module lfa_ltx
     `LFA_ASSERT(a_one_writer, $onehot0(writers), clk_i, rst_ni)
   end
   `LFA_ASSERT(a_commit_onehot, $onehot0(commit), clk_i, rst_ni)
-  `LFA_ASSERT_KNOWN(a_ready_known, {cell_ready_o, vs_ready_o, grant_ready_o}, clk_i, rst_ni)
-  `LFA_ASSERT(a_disabled_quiet, cfg_i.enable || !(cell_ready_o || vs_ready_o || grant_ready_o),
-              clk_i, rst_ni)
+  `LFA_ASSERT_KNOWN(a_ready_known, {cell_ready_o, c3_ready_o, vs_ready_o, grant_ready_o}, clk_i,
+                    rst_ni)
+  `LFA_ASSERT(a_disabled_quiet,
+              cfg_i.enable || !(cell_ready_o || c3_ready_o || vs_ready_o || grant_ready_o), clk_i,
+              rst_ni)
 
 endmodule

@@ -1,10 +1,11 @@
 // Cell dispatch: commits data and end-to-end control cells to links.
 //
-// Each cycle we take at most one cell, a GRANT or VOQ_STATE ahead of data, and
-// commit it to the usable link with the least backlog among those that have
-// credit for its class, room in their queue and fewer than COMMIT_THRESHOLD
-// words waiting. Data cells also get a read job on a stream: the one that
-// already reads for that link, or else the least loaded one.
+// Each cycle we take at most one cell, class 3 (GRANT, VOQ_STATE or data)
+// ahead of classes 0 to 2, and commit it to the usable link with the least
+// backlog among those that have credit for its class, room in the queue of its
+// kind and fewer than COMMIT_THRESHOLD words waiting ahead of it. Only class 3
+// words count ahead of a class 3 cell. Data cells also get a read job on a
+// stream: the one that already reads for that link, or else the least loaded.
 
 `include "lfa_assert.svh"
 
@@ -12,62 +13,79 @@ module lfa_ltx_dispatch
   import lfa_pkg::*;
   import lfa_ltx_pkg::*;
 (
-    input  logic                                                      clk_i,
-    input  logic                                                      rst_ni,
-    input  logic                                                      enable_i,
-    input  node_t                                                     node_id_i,
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    input  logic                                                         enable_i,
+    input  node_t                                                        node_id_i,
     // cells from icred and egrant
-    output logic       [NUM_CLASSES-1:0]                              class_ok_o,
-    input  logic                                                      cell_valid_i,
-    output logic                                                      cell_ready_o,
-    input  tx_cell_t                                                  cell_i,
-    input  logic                                                      vs_valid_i,
-    output logic                                                      vs_ready_o,
-    input  vs_msg_t                                                   vs_i,
-    input  logic                                                      grant_valid_i,
-    output logic                                                      grant_ready_o,
-    input  grant_msg_t                                                grant_i,
+    output logic       [NUM_CLASSES-1:0]                                 class_ok_o,
+    input  logic                                                         cell_valid_i,
+    output logic                                                         cell_ready_o,
+    input  tx_cell_t                                                     cell_i,
+    input  logic                                                         c3_valid_i,
+    output logic                                                         c3_ready_o,
+    input  tx_cell_t                                                     c3_i,
+    input  logic                                                         vs_valid_i,
+    output logic                                                         vs_ready_o,
+    input  vs_msg_t                                                      vs_i,
+    input  logic                                                         grant_valid_i,
+    output logic                                                         grant_ready_o,
+    input  grant_msg_t                                                   grant_i,
     // link state
-    input  logic       [  NUM_LINKS-1:0]                              usable_i,
-    input  logic       [  NUM_LINKS-1:0][  BACKLOG_W-1:0]             backlog_i,
-    input  logic       [  NUM_LINKS-1:0]                              queue_room_i,
-    input  logic       [  NUM_LINKS-1:0][  ROW_CNT_W-1:0]             rows_free_i,
-    input  logic       [  NUM_LINKS-1:0][      ROW_W-1:0]             tail_row_i,
-    input  logic       [  NUM_LINKS-1:0][NUM_CLASSES-1:0][ROOM_W-1:0] room_i,
-    input  logic       [  NUM_LINKS-1:0][NUM_CLASSES-1:0]             any_credit_i,
+    input  logic       [  NUM_LINKS-1:0]                                 usable_i,
+    input  logic       [  NUM_LINKS-1:0][      KINDS-1:0][BACKLOG_W-1:0] backlog_i,
+    input  logic       [  NUM_LINKS-1:0][      KINDS-1:0]                queue_room_i,
+    input  logic       [  NUM_LINKS-1:0][      KINDS-1:0][ROW_CNT_W-1:0] rows_free_i,
+    input  logic       [  NUM_LINKS-1:0][      KINDS-1:0][ REGION_W-1:0] tail_row_i,
+    input  logic       [  NUM_LINKS-1:0][NUM_CLASSES-1:0][   ROOM_W-1:0] room_i,
+    input  logic       [  NUM_LINKS-1:0][NUM_CLASSES-1:0]                any_credit_i,
     // commits
-    output logic       [  NUM_LINKS-1:0]                              commit_o,
-    output commit_t                                                   commit_entry_o,
+    output logic       [  NUM_LINKS-1:0]                                 commit_o,
+    output commit_t                                                      commit_entry_o,
     // read streams
-    input  logic       [ RD_STREAMS-1:0][     LOAD_W-1:0]             stream_load_i,
-    input  logic       [ RD_STREAMS-1:0]                              job_done_i,
-    input  logic       [ RD_STREAMS-1:0][ LINK_IDX_W-1:0]             job_done_link_i,
-    output logic       [ RD_STREAMS-1:0]                              job_push_o,
-    output job_t                                                      job_o
+    input  logic       [ RD_STREAMS-1:0][     LOAD_W-1:0]                stream_load_i,
+    input  logic       [ RD_STREAMS-1:0]                                 job_done_i,
+    input  logic       [ RD_STREAMS-1:0][ LINK_IDX_W-1:0]                job_done_link_i,
+    output logic       [ RD_STREAMS-1:0]                                 job_push_o,
+    output job_t                                                         job_o
 );
 
-  localparam int unsigned JOBS_W = $clog2(LINK_QUEUE + 2);
+  localparam int unsigned JOBS_W = $clog2(2 * JOB_BOUND / NUM_LINKS + 1);
 
-  logic [4:0] granules;
-  logic [COST_W-1:0] data_cost;
-  logic [BEAT_CNT_W-1:0] data_beats;
-  logic [NUM_LINKS-1:0] recent1_q;
-  logic [NUM_LINKS-1:0] recent2_q;
-  logic [NUM_LINKS-1:0] base_ok;
+  islot_t data_slot;
+  commit_t c3_entry;
+  commit_t cell_entry;
+  logic [BEAT_CNT_W-1:0] c3_beats;
+  logic [BEAT_CNT_W-1:0] cell_beats;
+  logic [NUM_LINKS-1:0][KINDS-1:0] recent1_q;
+  logic [NUM_LINKS-1:0][KINDS-1:0] recent2_q;
+  logic [NUM_LINKS-1:0][KINDS-1:0] base_ok;
   logic [NUM_LINKS-1:0] data_cand;
+  logic [NUM_LINKS-1:0] c3_cand;
   logic [NUM_LINKS-1:0] ctrl_cand;
-  logic [NUM_LINKS-1:0][NUM_LINKS-1:0] ahead_q;
+  logic [KINDS-1:0][NUM_LINKS-1:0][NUM_LINKS-1:0] ahead_q;
   logic [NUM_LINKS-1:0] data_win;
+  logic [NUM_LINKS-1:0] c3_win;
   logic [NUM_LINKS-1:0] ctrl_win;
   logic [NUM_LINKS-1:0] pick_win;
   logic [NUM_LINKS-1:0][STREAM_W-1:0] link_stream;
   logic [LINK_IDX_W-1:0] data_link;
+  logic [LINK_IDX_W-1:0] c3_link;
   logic [LINK_IDX_W-1:0] ctrl_link;
   logic [LINK_IDX_W-1:0] pick_link;
-  logic ctrl_turn_q;
+  logic [1:0] turn_q;
+  logic [1:0] turn_next;
+  logic [2:0] upper_wants;
+  logic ctrl_wants;
+  logic c3_wants;
+  logic lower_wants;
+  logic passed_q;
   logic take_grant;
   logic take_vs;
+  logic take_c3;
   logic take_cell;
+  logic take_data;
+  logic take_upper;
   logic take;
   logic [RD_STREAMS-1:0][LOAD_W-1:0] load_eff;
   logic [STREAM_W-1:0] idle_stream;
@@ -79,7 +97,6 @@ module lfa_ltx_dispatch
   logic [NUM_LINKS-1:0] job_up;
   logic [NUM_LINKS-1:0] job_down;
 
-  hdr_data_t data_hdr;
   hdr_vs_t vs_hdr;
   hdr_grant_t grant_hdr;
   commit_t pick_entry;
@@ -117,23 +134,24 @@ module lfa_ltx_dispatch
   endfunction
 
   // Cell sizes
-  assign granules   = cell_granules(cell_i.len_m1);
-  assign data_cost  = COST_W'(granules) + COST_W'(1);
-  assign data_beats = BEAT_CNT_W'(cell_i.len_m1 >> $clog2(BEAT_BYTES)) + BEAT_CNT_W'(1);
+  assign c3_beats   = c3_entry.beats;
+  assign cell_beats = cell_entry.beats;
 
-  // Link order by backlog, registered to keep the compares off the decision
-  // path. It is one cycle old, but a backlog only jumps at a commit, and that
-  // link is held out for the next two cycles anyway.
+  // Link order by backlog, one order per kind, registered to keep the compares
+  // off the decision path. It is one cycle old, but a backlog only jumps at a
+  // commit, and that link is held out for the next two cycles anyway.
   // The order is clocked only when it changes, which at idle is almost never.
-  logic [NUM_LINKS-1:0][NUM_LINKS-1:0] ahead_d;
+  logic [KINDS-1:0][NUM_LINKS-1:0][NUM_LINKS-1:0] ahead_d;
   logic ahead_en;
   logic ahead_clk;
 
   always_comb begin
-    for (int link = 0; link < NUM_LINKS; link++) begin
-      for (int other = 0; other < NUM_LINKS; other++) begin
-        ahead_d[link][other] = backlog_i[link] < backlog_i[other] ||
-            (backlog_i[link] == backlog_i[other] && link < other);
+    for (int kind = 0; kind < KINDS; kind++) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        for (int other = 0; other < NUM_LINKS; other++) begin
+          ahead_d[kind][link][other] = backlog_i[link][kind] < backlog_i[other][kind] ||
+              (backlog_i[link][kind] == backlog_i[other][kind] && link < other);
+        end
       end
     end
   end
@@ -149,9 +167,11 @@ module lfa_ltx_dispatch
 
   always_ff @(posedge ahead_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int link = 0; link < NUM_LINKS; link++) begin
-        for (int other = 0; other < NUM_LINKS; other++) begin
-          ahead_q[link][other] <= link < other;
+      for (int kind = 0; kind < KINDS; kind++) begin
+        for (int link = 0; link < NUM_LINKS; link++) begin
+          for (int other = 0; other < NUM_LINKS; other++) begin
+            ahead_q[kind][link][other] <= link < other;
+          end
         end
       end
     end else begin
@@ -160,59 +180,122 @@ module lfa_ltx_dispatch
   end
 
   // Candidate links. A link is held out for two cycles after a commit, until
-  // its backlog, queue and credit show that cell.
+  // its backlog, queue and credit show that cell: for class 3 after a class 3
+  // commit, for the lower classes after any commit.
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
-      base_ok[link] = usable_i[link] && queue_room_i[link] && !recent1_q[link] &&
-          !recent2_q[link] && backlog_i[link] < BACKLOG_W'(COMMIT_THRESHOLD);
-      data_cand[link] = base_ok[link] && rows_free_i[link] >= ROW_CNT_W'(data_beats) &&
+      for (int kind = 0; kind < KINDS; kind++) begin
+        base_ok[link][kind] = usable_i[link] && queue_room_i[link][kind] &&
+            !recent1_q[link][kind] && !recent2_q[link][kind] &&
+            backlog_i[link][kind] < BACKLOG_W'(COMMIT_THRESHOLD);
+      end
+      data_cand[link] = base_ok[link][LOWER] &&
+          rows_free_i[link][LOWER] >= ROW_CNT_W'(cell_beats) &&
           ROOM_W'(cell_i.len_m1[7:4]) < room_i[link][cell_i.cls];
-      ctrl_cand[link] = base_ok[link] && any_credit_i[link][NUM_CLASSES-1];
+      c3_cand[link] = base_ok[link][UPPER] && rows_free_i[link][UPPER] >= ROW_CNT_W'(c3_beats) &&
+          ROOM_W'(c3_i.len_m1[7:4]) < room_i[link][NUM_CLASSES-1];
+      ctrl_cand[link] = base_ok[link][UPPER] && any_credit_i[link][NUM_CLASSES-1];
     end
   end
 
-  assign data_win  = least_backlog(data_cand, ahead_q);
-  assign ctrl_win  = least_backlog(ctrl_cand, ahead_q);
+  assign data_win  = least_backlog(data_cand, ahead_q[LOWER]);
+  assign c3_win    = least_backlog(c3_cand, ahead_q[UPPER]);
+  assign ctrl_win  = least_backlog(ctrl_cand, ahead_q[UPPER]);
   assign data_link = link_index(data_win);
+  assign c3_link   = link_index(c3_win);
   assign ctrl_link = link_index(ctrl_win);
 
-  // Source choice: control cells alternate between GRANT and VOQ_STATE
+  // Source choice. A lower cell that class 3 data passed over once goes
+  // first, then GRANT, VOQ_STATE and class 3 data in turn, then lower cells.
+  localparam logic [1:0] TURN_GRANT = 2'd0;
+  localparam logic [1:0] TURN_VS = 2'd1;
+  localparam logic [1:0] TURN_C3 = 2'd2;
+
+  assign ctrl_wants = ctrl_cand != '0 && (grant_valid_i || vs_valid_i);
+  assign c3_wants = c3_cand != '0 && c3_valid_i;
+  assign lower_wants = data_cand != '0 && cell_valid_i;
+  assign upper_wants[TURN_GRANT] = ctrl_cand != '0 && grant_valid_i;
+  assign upper_wants[TURN_VS] = ctrl_cand != '0 && vs_valid_i;
+  assign upper_wants[TURN_C3] = c3_wants;
+
   always_comb begin
+    logic [1:0] turn;
+    logic found;
     take_grant = 1'b0;
     take_vs = 1'b0;
+    take_c3 = 1'b0;
     take_cell = 1'b0;
+    turn_next = turn_q;
+    turn = turn_q;
+    found = 1'b0;
     if (enable_i) begin
-      if (ctrl_cand != '0 && grant_valid_i && (!vs_valid_i || !ctrl_turn_q)) begin
-        take_grant = 1'b1;
-      end else if (ctrl_cand != '0 && vs_valid_i) begin
-        take_vs = 1'b1;
-      end else if (data_cand != '0 && cell_valid_i) begin
+      if (passed_q && lower_wants) begin
         take_cell = 1'b1;
+      end else begin
+        for (int step = 0; step < 3; step++) begin
+          turn = (turn_q + 2'(step) >= 2'd3) ? turn_q + 2'(step) - 2'd3 : turn_q + 2'(step);
+          if (!found && upper_wants[turn]) begin
+            found = 1'b1;
+            take_grant = turn == TURN_GRANT;
+            take_vs = turn == TURN_VS;
+            take_c3 = turn == TURN_C3;
+            turn_next = (turn == 2'd2) ? 2'd0 : turn + 2'd1;
+          end
+        end
+        if (!found && lower_wants) begin
+          take_cell = 1'b1;
+        end
       end
     end
   end
 
-  assign take = take_grant || take_vs || take_cell;
-  assign pick_link = take_cell ? data_link : ctrl_link;
-  assign pick_win = take_cell ? data_win : ctrl_win;
+  assign take_data = take_c3 || take_cell;
+  assign take_upper = take_grant || take_vs || take_c3;
+  assign take = take_upper || take_cell;
+  assign data_slot = take_c3 ? c3_i.slot : cell_i.slot;
+  assign pick_link = take_cell ? data_link : (take_c3 ? c3_link : ctrl_link);
+  assign pick_win = take_cell ? data_win : (take_c3 ? c3_win : ctrl_win);
   assign grant_ready_o = take_grant;
   assign vs_ready_o = take_vs;
+  assign c3_ready_o = take_c3;
   assign cell_ready_o = take_cell;
 
-  // Headers
-  always_comb begin
-    data_hdr = '0;
-    data_hdr.ctype = CT_DATA;
-    data_hdr.cls = cell_i.cls;
-    data_hdr.epoch = cell_i.epoch;
-    data_hdr.dst = 8'(cell_i.dst);
-    data_hdr.src = 8'(node_id_i);
-    data_hdr.seq = cell_i.seq;
-    data_hdr.len_m1 = cell_i.len_m1;
-    data_hdr.first = cell_i.first;
-    data_hdr.last = cell_i.last;
-    data_hdr.aborted = cell_i.aborted;
+  // Data cell entries of both inputs, built before the choice so that the
+  // header check stays off the decision path. The slot goes to the read job.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic commit_t data_entry(tx_cell_t source, node_t node_id);
+    hdr_data_t hdr;
+    commit_t entry;
+    logic [4:0] granules;
+    granules = cell_granules(source.len_m1);
+    hdr = '0;
+    hdr.ctype = CT_DATA;
+    hdr.cls = source.cls;
+    hdr.epoch = source.epoch;
+    hdr.dst = 8'(source.dst);
+    hdr.src = 8'(node_id);
+    hdr.seq = source.seq;
+    hdr.len_m1 = source.len_m1;
+    hdr.first = source.first;
+    hdr.last = source.last;
+    hdr.aborted = source.aborted;
+    entry = '0;
+    entry.data = 1'b1;
+    entry.hdr = hdr_seal(hdr);
+    entry.cls = source.cls;
+    entry.cost = COST_W'(granules) + COST_W'(1);
+    entry.len_m1 = source.len_m1;
+    entry.beats = BEAT_CNT_W'(source.len_m1 >> $clog2(BEAT_BYTES)) + BEAT_CNT_W'(1);
+    entry.words = WORD_W'(2) * WORD_W'(granules) + WORD_W'(2);
+    return entry;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
+  assign c3_entry   = data_entry(c3_i, node_id_i);
+  assign cell_entry = data_entry(cell_i, node_id_i);
+
+  // Control headers
+  always_comb begin
     vs_hdr = '0;
     vs_hdr.ctype = CT_VOQ_STATE;
     vs_hdr.cls = vs_i.cls;
@@ -237,14 +320,10 @@ module lfa_ltx_dispatch
 
   always_comb begin
     pick_entry = '0;
-    if (take_cell) begin
-      pick_entry.data = 1'b1;
-      pick_entry.hdr = hdr_seal(data_hdr);
-      pick_entry.cls = cell_i.cls;
-      pick_entry.cost = data_cost;
-      pick_entry.len_m1 = cell_i.len_m1;
-      pick_entry.beats = data_beats;
-      pick_entry.words = WORD_W'(2) * WORD_W'(granules) + WORD_W'(2);
+    if (take_c3) begin
+      pick_entry = c3_entry;
+    end else if (take_cell) begin
+      pick_entry = cell_entry;
     end else begin
       pick_entry.hdr   = take_grant ? hdr_seal(grant_hdr) : hdr_seal(vs_hdr);
       pick_entry.cls   = class_t'(NUM_CLASSES - 1);
@@ -268,7 +347,7 @@ module lfa_ltx_dispatch
     pick_stream = '0;
     for (int link = 0; link < NUM_LINKS; link++) begin
       link_stream[link] = link_jobs_q[link] != '0 ? link_stream_q[link] : idle_stream;
-      if (data_win[link]) begin
+      if (pick_win[link]) begin
         pick_stream = pick_stream | link_stream[link];
       end
     end
@@ -277,7 +356,7 @@ module lfa_ltx_dispatch
   // Link and stream bookkeeping
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
-      job_up[link]   = take_cell && data_win[link];
+      job_up[link]   = take_data && pick_win[link];
       job_down[link] = 1'b0;
       for (int stream = 0; stream < RD_STREAMS; stream++) begin
         if (job_done_i[stream] && job_done_link_i[stream] == LINK_IDX_W'(link)) begin
@@ -299,17 +378,22 @@ module lfa_ltx_dispatch
     if (!rst_ni) begin
       recent1_q     <= '0;
       recent2_q     <= '0;
-      ctrl_turn_q   <= 1'b0;
+      turn_q        <= TURN_GRANT;
+      passed_q      <= 1'b0;
       link_jobs_q   <= '0;
       link_stream_q <= '0;
       class_ok_q    <= '0;
     end else begin
-      recent1_q <= take ? pick_win : '0;
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        recent1_q[link][LOWER] <= take && pick_win[link];
+        recent1_q[link][UPPER] <= take_upper && pick_win[link];
+      end
       recent2_q <= recent1_q;
-      if (take_grant) begin
-        ctrl_turn_q <= 1'b1;
-      end else if (take_vs) begin
-        ctrl_turn_q <= 1'b0;
+      turn_q <= turn_next;
+      if (take_cell) begin
+        passed_q <= 1'b0;
+      end else if (take_c3 && lower_wants) begin
+        passed_q <= 1'b1;
       end
       for (int link = 0; link < NUM_LINKS; link++) begin
         link_jobs_q[link] <= link_jobs_q[link] + JOBS_W'(job_up[link]) - JOBS_W'(job_down[link]);
@@ -351,7 +435,7 @@ module lfa_ltx_dispatch
       commit_link_q   <= pick_link;
       commit_stream_q <= pick_stream;
       commit_entry_q  <= pick_entry;
-      commit_slot_q   <= cell_i.slot;
+      commit_slot_q   <= data_slot;
     end
   end
 
@@ -367,26 +451,39 @@ module lfa_ltx_dispatch
     job_o.cls = commit_entry_q.cls;
     job_o.beats_m1 = BEAT_IDX_W'(commit_entry_q.beats - BEAT_CNT_W'(1));
     job_o.link = commit_link_q;
-    job_o.row = tail_row_i[commit_link_q];
+    job_o.row = tail_row_i[commit_link_q][commit_entry_q.cls==class_t'(NUM_CLASSES-1)];
   end
 
   // Assertions
   `LFA_ASSERT_HANDSHAKE(a_cell_in, cell_valid_i, cell_ready_o, cell_i, clk_i, rst_ni)
+  `LFA_ASSERT_HANDSHAKE(a_c3_in, c3_valid_i, c3_ready_o, c3_i, clk_i, rst_ni)
   `LFA_ASSERT_HANDSHAKE(a_vs_in, vs_valid_i, vs_ready_o, vs_i, clk_i, rst_ni)
   `LFA_ASSERT_HANDSHAKE(a_grant_in, grant_valid_i, grant_ready_o, grant_i, clk_i, rst_ni)
-  `LFA_ASSERT(a_one_take, $onehot0({take_grant, take_vs, take_cell}), clk_i, rst_ni)
+  `LFA_ASSERT(a_c3_class, !c3_valid_i || c3_i.cls == class_t'(NUM_CLASSES - 1), clk_i, rst_ni)
+  `LFA_ASSERT(a_cell_class, !cell_valid_i || cell_i.cls != class_t'(NUM_CLASSES - 1), clk_i, rst_ni)
+  `LFA_ASSERT(a_one_take, $onehot0({take_grant, take_vs, take_c3, take_cell}), clk_i, rst_ni)
   `LFA_ASSERT(a_take_credit,
-              !take_cell || ROOM_W'(cell_i.len_m1[7:4]) < room_i[pick_link][cell_i.cls], clk_i,
-              rst_ni)
+              !take_data || ROOM_W'(pick_entry.len_m1[7:4]) < room_i[pick_link][pick_entry.cls],
+              clk_i, rst_ni)
   `LFA_ASSERT(a_take_ctrl_credit,
               !(take_grant || take_vs) || any_credit_i[pick_link][NUM_CLASSES-1], clk_i, rst_ni)
-  `LFA_ASSERT(a_one_winner, $onehot0(data_win) && $onehot0(ctrl_win), clk_i, rst_ni)
+  `LFA_ASSERT(a_one_winner, $onehot0(data_win) && $onehot0(c3_win) && $onehot0(ctrl_win), clk_i,
+              rst_ni)
   `LFA_ASSERT(a_take_usable, !take || usable_i[pick_link], clk_i, rst_ni)
   `LFA_ASSERT(a_idle_when_disabled, enable_i || !take, clk_i, rst_ni)
-  `LFA_ASSERT(a_jobs_bound, !take_cell || link_jobs_q[data_link] <= JOBS_W'(LINK_QUEUE), clk_i,
+  `LFA_ASSERT(a_jobs_bound,
+              !take_data || link_jobs_q[pick_link] < JOBS_W'(2 * JOB_BOUND / NUM_LINKS), clk_i,
               rst_ni)
+  // A lower cell goes while a class 3 cell could only once class 3 passed it over
+  `LFA_ASSERT(a_upper_first, !take_cell || passed_q || !(c3_wants || ctrl_wants), clk_i, rst_ni)
+  `LFA_ASSERT(a_passed_first, !(enable_i && passed_q && lower_wants) || take_cell, clk_i, rst_ni)
+  `LFA_ASSERT(a_passed_waits, !passed_q || cell_valid_i, clk_i, rst_ni)
+  `LFA_ASSERT(a_turn_range, turn_q != 2'd3, clk_i, rst_ni)
   `LFA_COVER(c_both_ctrl, grant_valid_i && vs_valid_i && take, clk_i, rst_ni)
   `LFA_COVER(c_cell_waits_for_ctrl, cell_valid_i && data_cand != '0 && (take_grant || take_vs),
              clk_i, rst_ni)
+  `LFA_COVER(c_c3_passes_cell, cell_valid_i && !cell_ready_o && take_c3, clk_i, rst_ni)
+  `LFA_COVER(c_c3_meets_ctrl, c3_wants && ctrl_wants, clk_i, rst_ni)
+  `LFA_COVER(c_passed_lower_goes, passed_q && take_cell && c3_wants, clk_i, rst_ni)
 
 endmodule

@@ -1,9 +1,10 @@
 // Transmit side of one fabric link.
 //
-// The link state, the park handshake and the transmit queue sit in their own
-// modules. Here we choose what starts at each cell boundary, a pending
-// link-local cell first, then the queue head, and send it one word per cycle
-// through lfa_ltx_frame. Cells killed by link-down or a received LINK_INIT are
+// The link state, the park handshake and the two transmit queues sit in their
+// own modules. Here we choose what starts at each cell boundary, a pending
+// link-local cell first, then the class 3 queue head, then the lower queue
+// head, and send it one word per cycle through lfa_ltx_frame. While the class
+// 3 head waits for its first row, no lower cell starts. Cells killed by link-down or a received LINK_INIT are
 // not sent, but we still drain their buffer rows once the read streams have
 // written them, so every slot read finishes.
 //
@@ -18,43 +19,43 @@ module lfa_ltx_link
 #(
     parameter int unsigned LINK = 0
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     // gasket
-    input  logic                                    link_up_i,
-    output logic                                    tx_valid_o,
-    input  logic                                    tx_ready_i,
-    output logic      [     LINK_W-1:0]             tx_data_o,
+    input  logic                                       link_up_i,
+    output logic                                       tx_valid_o,
+    input  logic                                       tx_ready_i,
+    output logic      [     LINK_W-1:0]                tx_data_o,
     // lrx
-    input  logic                                    link_msg_valid_i,
-    input  link_msg_t                               link_msg_i,
-    input  logic      [NUM_CLASSES-1:0][LCNT_W-1:0] rx_limit_i,
-    output logic                                    link_clear_o,
-    output logic                                    link_ready_o,
+    input  logic                                       link_msg_valid_i,
+    input  link_msg_t                                  link_msg_i,
+    input  logic      [NUM_CLASSES-1:0][   LCNT_W-1:0] rx_limit_i,
+    output logic                                       link_clear_o,
+    output logic                                       link_ready_o,
     // shared timers
-    input  logic                                    sync_tick_i,
-    input  logic                                    init_tick_i,
+    input  logic                                       sync_tick_i,
+    input  logic                                       init_tick_i,
     // park control
-    input  logic                                    park_req_i,
-    output logic                                    parked_o,
-    output logic                                    park_done_o,
-    output logic                                    unpark_done_o,
-    output logic                                    park_retry_o,
+    input  logic                                       park_req_i,
+    output logic                                       parked_o,
+    output logic                                       park_done_o,
+    output logic                                       unpark_done_o,
+    output logic                                       park_retry_o,
     // commit from the dispatcher
-    input  logic                                    commit_i,
-    input  commit_t                                 commit_entry_i,
+    input  logic                                       commit_i,
+    input  commit_t                                    commit_entry_i,
     // state for the dispatcher
-    output logic                                    usable_o,
-    output logic      [  BACKLOG_W-1:0]             backlog_o,
-    output logic                                    queue_room_o,
-    output logic      [  ROW_CNT_W-1:0]             rows_free_o,
-    output logic      [      ROW_W-1:0]             tail_row_o,
-    output logic      [NUM_CLASSES-1:0][ROOM_W-1:0] room_o,
-    output logic      [NUM_CLASSES-1:0]             any_credit_o,
+    output logic                                       usable_o,
+    output logic      [      KINDS-1:0][BACKLOG_W-1:0] backlog_o,
+    output logic      [      KINDS-1:0]                queue_room_o,
+    output logic      [      KINDS-1:0][ROW_CNT_W-1:0] rows_free_o,
+    output logic      [      KINDS-1:0][ REGION_W-1:0] tail_row_o,
+    output logic      [NUM_CLASSES-1:0][   ROOM_W-1:0] room_o,
+    output logic      [NUM_CLASSES-1:0]                any_credit_o,
     // transmit buffer write from the read streams
-    input  logic                                    wr_valid_i,
-    input  logic      [      ROW_W-1:0]             wr_row_i,
-    input  logic      [     HOST_W-1:0]             wr_data_i
+    input  logic                                       wr_valid_i,
+    input  logic      [      ROW_W-1:0]                wr_row_i,
+    input  logic      [     HOST_W-1:0]                wr_data_i
 );
 
   logic link_is_up;
@@ -78,12 +79,30 @@ module lfa_ltx_link
   logic gclk;
   logic frame_busy;
 
+  commit_t [KINDS-1:0] kind_head;
+  logic [KINDS-1:0] kind_valid;
+  logic [KINDS-1:0] kind_kill;
+  logic [KINDS-1:0] kind_live;
+  logic [KINDS-1:0][BACKLOG_W-1:0] kind_words;
+  logic [KINDS-1:0][REGION_W-1:0] kind_row;
+  logic [KINDS-1:0][ROW_CNT_W-1:0] kind_filled;
+  logic [KINDS-1:0] kind_commit;
+  logic [KINDS-1:0] kind_pop;
+  logic [KINDS-1:0] kind_wr;
+  logic [KINDS-1:0][BEAT_CNT_W-1:0] kind_release;
+  logic head_upper;
+  logic overtaken_q;
   commit_t head;
   logic head_valid;
   logic head_kill;
   logic head_live;
-  logic [ROW_W-1:0] head_row;
-  logic [ROW_CNT_W-1:0] filled;
+  logic [ROW_CNT_W-1:0] head_filled;
+  logic head_written;
+  logic cur_upper_q;
+  logic [BACKLOG_W-1:0] cur_left_q;
+  logic [ROW_CNT_W-1:0] cur_filled;
+  logic [REGION_W-1:0] cur_row;
+  logic release_upper;
 
   logic cur_active_q;
   logic cur_local_q;
@@ -106,9 +125,7 @@ module lfa_ltx_link
   logic step;
   logic finish;
   logic [BEAT_CNT_W-1:0] release_rows;
-  logic [BACKLOG_W-1:0] drop_words;
   logic emit;
-  logic emit_counted;
   logic frame_space;
   logic pop;
 
@@ -186,31 +203,68 @@ module lfa_ltx_link
       .gclk_o          (gclk)
   );
 
-  lfa_ltx_queue u_queue (
-      .clk_i         (clk_i),
-      .gclk_i        (gclk),
-      .gate_en_i     (gate_en),
-      .rst_ni        (rst_ni),
-      .link_up_i     (link_up_i),
-      .clear_i       (clear),
-      .commit_i      (commit_i),
-      .commit_entry_i(commit_entry_i),
-      .queue_room_o  (queue_room_o),
-      .backlog_o     (backlog_o),
-      .rows_free_o   (rows_free_o),
-      .tail_row_o    (tail_row_o),
-      .head_o        (head),
-      .head_valid_o  (head_valid),
-      .head_kill_o   (head_kill),
-      .head_live_o   (head_live),
-      .pop_i         (pop),
-      .emit_counted_i(emit_counted),
-      .drop_words_i  (drop_words),
-      .release_rows_i(release_rows),
-      .head_row_o    (head_row),
-      .filled_o      (filled),
-      .wr_valid_i    (wr_valid_i)
-  );
+  // Transmit queues, classes 0 to 2 and class 3 with the end-to-end control cells
+  for (genvar kind = 0; kind < KINDS; kind++) begin : g_queue
+    assign kind_commit[kind] = commit_i && ((commit_entry_i.cls == class_t'(NUM_CLASSES - 1)) ==
+                                            (kind == UPPER));
+    assign kind_pop[kind] = pop && (head_upper == (kind == UPPER));
+    assign kind_wr[kind] = wr_valid_i && (wr_row_i[ROW_W-1] == (kind == UPPER));
+    assign kind_release[kind] = (release_upper == (kind == UPPER)) ? release_rows : '0;
+
+    lfa_ltx_queue #(
+        .DEPTH((kind == UPPER) ? UPPER_QUEUE : LINK_QUEUE)
+    ) u_queue (
+        .clk_i         (clk_i),
+        .gclk_i        (gclk),
+        .gate_en_i     (gate_en),
+        .rst_ni        (rst_ni),
+        .link_up_i     (link_up_i),
+        .clear_i       (clear),
+        .commit_i      (kind_commit[kind]),
+        .commit_entry_i(commit_entry_i),
+        .queue_room_o  (queue_room_o[kind]),
+        .words_o       (kind_words[kind]),
+        .rows_free_o   (rows_free_o[kind]),
+        .tail_row_o    (tail_row_o[kind]),
+        .head_o        (kind_head[kind]),
+        .head_valid_o  (kind_valid[kind]),
+        .head_kill_o   (kind_kill[kind]),
+        .head_live_o   (kind_live[kind]),
+        .pop_i         (kind_pop[kind]),
+        .release_rows_i(kind_release[kind]),
+        .head_row_o    (kind_row[kind]),
+        .filled_o      (kind_filled[kind]),
+        .wr_valid_i    (kind_wr[kind])
+    );
+  end
+
+  // Words ahead of a new class 3 cell, and ahead of a new lower cell. An
+  // overtaken lower head goes before class 3, so then both see every word.
+  assign backlog_o[LOWER] = cur_left_q + kind_words[UPPER] + kind_words[LOWER];
+  assign backlog_o[UPPER] = overtaken_q ? backlog_o[LOWER] : cur_left_q + kind_words[UPPER];
+
+  // The class 3 queue is served first, but a lower head is overtaken by one
+  // class 3 data cell at most, so that the sent edge of its VOQ, which already
+  // counts it, stays well ahead of the loss timeout at the destination.
+  assign head_upper = kind_valid[UPPER] && !(overtaken_q && kind_valid[LOWER]);
+
+  always_ff @(posedge gclk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overtaken_q <= 1'b0;
+    end else if (kind_pop[LOWER]) begin
+      overtaken_q <= 1'b0;
+    end else if (start == START_QUEUE && head_upper && head.data && kind_valid[LOWER]) begin
+      overtaken_q <= 1'b1;
+    end
+  end
+  assign head = kind_head[head_upper];
+  assign head_valid = |kind_valid;
+  assign head_kill = kind_kill[head_upper];
+  assign head_live = |kind_live;
+  assign head_filled = kind_filled[head_upper];
+  assign head_written = kind_wr[head_upper];
+  assign cur_filled = kind_filled[cur_upper_q];
+  assign cur_row = kind_row[cur_upper_q];
 
   // Cell boundary choice. A data cell may start while its first row is being
   // written, because word 1 reads that row no earlier than the next cycle.
@@ -220,13 +274,13 @@ module lfa_ltx_link
     start = START_NONE;
     if (!cur_active_q) begin
       if (head_valid && head_kill) begin
-        if (!head.data || filled >= ROW_CNT_W'(head.beats)) begin
+        if (!head.data || head_filled >= ROW_CNT_W'(head.beats)) begin
           start = START_DRAIN;
         end
       end else if (link_up_i && space) begin
         if (local_start != START_NONE) begin
           start = local_start;
-        end else if (head_valid && (!head.data || filled != '0 || wr_valid_i)) begin
+        end else if (head_valid && (!head.data || head_filled != '0 || head_written)) begin
           start = START_QUEUE;
         end else if (credit_pending) begin
           start = START_CREDIT;
@@ -242,26 +296,25 @@ module lfa_ltx_link
   assign cur_payload = cur_data_q && cur_word_q != cur_last_q;
   assign payload_idx = cur_word_q - WORD_W'(1);
   assign row_offset = ROW_CNT_W'(payload_idx >> LANE_W);
-  assign payload_ready = !cur_payload || filled > row_offset;
+  assign payload_ready = !cur_payload || cur_filled > row_offset;
   assign step = cur_active_q && !cur_kill_now && space && payload_ready;
   assign keep_bytes = (cur_rem_q >= 9'd8) ? 4'd8 : cur_rem_q[3:0];
 
   always_comb begin
     finish = 1'b0;
     release_rows = '0;
-    drop_words = '0;
+    release_upper = cur_upper_q;
     pop = 1'b0;
     if (start == START_DRAIN) begin
       pop = 1'b1;
       release_rows = head.data ? head.beats : '0;
-      drop_words = BACKLOG_W'(head.words);
+      release_upper = head_upper;
     end else if (start == START_QUEUE) begin
       pop = 1'b1;
     end else if (cur_active_q && cur_kill_now) begin
-      if (!cur_data_q || filled >= ROW_CNT_W'(cur_beats_q)) begin
+      if (!cur_data_q || cur_filled >= ROW_CNT_W'(cur_beats_q)) begin
         finish = 1'b1;
         release_rows = cur_data_q ? cur_beats_q : '0;
-        drop_words = cur_local_q ? '0 : BACKLOG_W'(cur_last_q - cur_word_q + WORD_W'(1));
       end
     end else if (step && cur_word_q == cur_last_q) begin
       finish = 1'b1;
@@ -270,11 +323,10 @@ module lfa_ltx_link
   end
 
   assign emit = step || (start != START_NONE && start != START_DRAIN);
-  assign emit_counted = (step && !cur_local_q) || start == START_QUEUE;
 
   always_comb begin
     req = '0;
-    req_row = head_row + ROW_W'(row_offset);
+    req_row = {cur_upper_q, cur_row + REGION_W'(row_offset)};
     if (!cur_active_q) begin
       req.word0 = 1'b1;
       req.hdr   = start_hdr[63:0];
@@ -316,6 +368,8 @@ module lfa_ltx_link
       cur_hdr_hi_q <= '0;
       cur_beats_q  <= '0;
       cur_rem_q    <= '0;
+      cur_upper_q  <= 1'b0;
+      cur_left_q   <= '0;
     end else if (!cur_active_q) begin
       if (start != START_NONE && start != START_DRAIN) begin
         cur_active_q <= 1'b1;
@@ -327,20 +381,26 @@ module lfa_ltx_link
         cur_hdr_hi_q <= start_hdr[95:64];
         cur_beats_q  <= head.beats;
         cur_rem_q    <= 9'(head.len_m1) + 9'd1;
+        cur_upper_q  <= start == START_QUEUE && head_upper;
+        cur_left_q   <= start == START_QUEUE ? BACKLOG_W'(head.words) - BACKLOG_W'(1) : '0;
       end
     end else begin
       if (!link_up_i) begin
         cur_kill_q <= 1'b1;
-      end
-      if (finish) begin
-        cur_active_q <= 1'b0;
-        cur_kill_q   <= 1'b0;
       end
       if (step) begin
         cur_word_q <= cur_word_q + WORD_W'(1);
         if (cur_payload) begin
           cur_rem_q <= cur_rem_q - 9'(keep_bytes);
         end
+        if (!cur_local_q) begin
+          cur_left_q <= cur_left_q - BACKLOG_W'(1);
+        end
+      end
+      if (finish) begin
+        cur_active_q <= 1'b0;
+        cur_kill_q   <= 1'b0;
+        cur_left_q   <= '0;
       end
     end
   end
@@ -375,6 +435,26 @@ module lfa_ltx_link
               !(quiet && (start == START_QUEUE || start == START_CREDIT || start == START_SYNC)),
               clk_i, rst_ni)
   `LFA_ASSERT(a_park_only_when_drained, !park_go || (!head_valid && !cur_active_q), clk_i, rst_ni)
+  `LFA_ASSERT(a_backlog_bound,
+              backlog_o[LOWER] < BACKLOG_W'(2 * (COMMIT_THRESHOLD + 2 * CELL_GRANULES + 2)), clk_i,
+              rst_ni)
+  // The last word of a cell leaves with one word left to count
+  `LFA_ASSERT(a_left_ends,
+              !(finish && !cur_kill_now && !cur_local_q) || cur_left_q == BACKLOG_W'(1), clk_i,
+              rst_ni)
   `LFA_COVER(c_kill_in_flight, cur_active_q && cur_data_q && !link_up_i, clk_i, rst_ni)
+  `LFA_ASSERT(
+      a_overtake_once,
+      !(start == START_QUEUE && head_upper && head.data && overtaken_q && kind_valid[LOWER]),
+      clk_i, rst_ni)
+  `LFA_ASSERT(a_overtaken_queued, !overtaken_q || kind_valid[LOWER], clk_i, rst_ni)
+  `LFA_COVER(c_upper_overtakes, start == START_QUEUE && head_upper && kind_valid[LOWER], clk_i,
+             rst_ni)
+  `LFA_COVER(c_overtaken_goes, start == START_QUEUE && !head_upper && kind_valid[UPPER], clk_i,
+             rst_ni)
+  `LFA_COVER(
+      c_upper_waits_rows,
+      !cur_active_q && kind_valid[UPPER] && kind_valid[LOWER] && kind_head[UPPER].data && head_filled == '0 && !head_written,
+      clk_i, rst_ni)
 
 endmodule

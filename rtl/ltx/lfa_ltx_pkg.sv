@@ -4,25 +4,33 @@ package lfa_ltx_pkg;
 
   import lfa_pkg::*;
 
-  // Transmit buffer, one beat per row
+  // Transmit buffer, one beat per row, in two regions of two cells each:
+  // classes 0 to 2 in the lower half and class 3 in the upper half
   localparam int unsigned LANES = BEAT_BYTES / LINK_BYTES;
   localparam int unsigned LANE_W = $clog2(LANES);
-  localparam int unsigned BUF_ROWS = 2 * BEATS_PER_CELL;
-  localparam int unsigned ROW_W = $clog2(BUF_ROWS);
+  localparam int unsigned REGION_ROWS = 2 * BEATS_PER_CELL;
+  localparam int unsigned REGION_W = $clog2(REGION_ROWS);
+  localparam int unsigned BUF_ROWS = 2 * REGION_ROWS;
+  localparam int unsigned ROW_W = REGION_W + 1;
 
   // The buffer table is at least 32 rows deep so that the RAM wrapper puts it
   // in register-file macros. Rows past BUF_ROWS are never addressed.
   localparam int unsigned RF_MIN_ROWS = 32;
   localparam int unsigned RAM_ROWS = (BUF_ROWS > RF_MIN_ROWS) ? BUF_ROWS : RF_MIN_ROWS;
   localparam int unsigned RAM_ROW_W = $clog2(RAM_ROWS);
-  localparam int unsigned ROW_CNT_W = ROW_W + 1;
+  localparam int unsigned ROW_CNT_W = REGION_W + 1;
   localparam int unsigned BEAT_CNT_W = BEAT_IDX_W + 1;
 
   // Commit rule: a link takes a new cell only while fewer than COMMIT_THRESHOLD
-  // words wait ahead of it and its queue has room
+  // words wait ahead of it and its queue has room. Class 3 and the lower
+  // classes have a queue each, and only class 3 words count ahead of class 3.
+  // One class 3 cell queued behind the one in transmission keeps a link busy,
+  // because class 3 is committed only when fewer than 8 words wait ahead.
   localparam int unsigned LINK_QUEUE = 2;
-  localparam int unsigned QUEUE_PTR_W = $clog2(LINK_QUEUE);
-  localparam int unsigned QUEUE_CNT_W = QUEUE_PTR_W + 1;
+  localparam int unsigned UPPER_QUEUE = 1;
+  localparam int unsigned KINDS = 2;
+  localparam int unsigned LOWER = 0;
+  localparam int unsigned UPPER = 1;
   localparam int unsigned COMMIT_THRESHOLD = 8;
   localparam int unsigned BACKLOG_W = 7;
   localparam int unsigned WORD_W = 6;
@@ -34,12 +42,13 @@ package lfa_ltx_pkg;
   localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int unsigned OUT_CNT_W = OUT_PTR_W + 1;
 
-  // Read jobs: at most LINK_QUEUE + 1 unfinished data cells per link
-  localparam int unsigned JOB_BOUND = NUM_LINKS * (LINK_QUEUE + 1);
+  // Read jobs: a region holds the rows of at most two data cells, so each job
+  // queue of a stream has at most two jobs per link
+  localparam int unsigned JOB_BOUND = NUM_LINKS * LINK_QUEUE;
   localparam int unsigned JOB_DEPTH = 2 ** $clog2(JOB_BOUND);
   localparam int unsigned JOB_PTR_W = $clog2(JOB_DEPTH);
   localparam int unsigned JOB_CNT_W = JOB_PTR_W + 1;
-  localparam int unsigned LOAD_W = $clog2(JOB_BOUND * BEATS_PER_CELL + 1);
+  localparam int unsigned LOAD_W = $clog2(2 * JOB_BOUND * BEATS_PER_CELL + 1);
   localparam int unsigned STREAM_W = $clog2(RD_STREAMS);
 
   // CRC-32 of one link word in parallel form. Column k of a mask table is the
@@ -108,13 +117,13 @@ package lfa_ltx_pkg;
     logic [WORD_W-1:0]     words;
   } commit_t;
 
-  // Slot read for one data cell on one stream
+  // Slot read for one data cell on one stream, into rows of the region of its class
   typedef struct packed {
     islot_t                slot;
     class_t                cls;
     logic [BEAT_IDX_W-1:0] beats_m1;
     logic [LINK_IDX_W-1:0] link;
-    logic [ROW_W-1:0]      row;
+    logic [REGION_W-1:0]   row;
   } job_t;
 
   // One link word asked of the framer

@@ -1,13 +1,18 @@
-// Transmit queue of one fabric link: the cells that the dispatcher committed
-// and the link has not started, the words waiting ahead of a new commit, and
-// the transmit buffer rows that the read streams fill in commit order.
+// One transmit queue of a fabric link, class 3 or classes 0 to 2: the cells
+// that the dispatcher committed and the link has not started, their words,
+// and the region of transmit buffer rows that the read streams fill in
+// commit order.
 
 `include "lfa_assert.svh"
 
 module lfa_ltx_queue
   import lfa_pkg::*;
   import lfa_ltx_pkg::*;
-(
+#(
+    parameter  int unsigned DEPTH = LINK_QUEUE,
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
     input  logic                     clk_i,
     input  logic                     gclk_i,
     input  logic                     gate_en_i,
@@ -18,39 +23,41 @@ module lfa_ltx_queue
     input  logic                     commit_i,
     input  commit_t                  commit_entry_i,
     output logic                     queue_room_o,
-    output logic    [ BACKLOG_W-1:0] backlog_o,
+    output logic    [ BACKLOG_W-1:0] words_o,
     output logic    [ ROW_CNT_W-1:0] rows_free_o,
-    output logic    [     ROW_W-1:0] tail_row_o,
+    output logic    [  REGION_W-1:0] tail_row_o,
     // head for the sequencer
     output commit_t                  head_o,
     output logic                     head_valid_o,
     output logic                     head_kill_o,
     output logic                     head_live_o,
     input  logic                     pop_i,
-    input  logic                     emit_counted_i,
-    input  logic    [ BACKLOG_W-1:0] drop_words_i,
     input  logic    [BEAT_CNT_W-1:0] release_rows_i,
-    output logic    [     ROW_W-1:0] head_row_o,
+    output logic    [  REGION_W-1:0] head_row_o,
     output logic    [ ROW_CNT_W-1:0] filled_o,
     // transmit buffer write from the read streams
     input  logic                     wr_valid_i
 );
 
-  commit_t [LINK_QUEUE-1:0] queue_q;
-  logic [LINK_QUEUE-1:0] kill_q;
-  logic [QUEUE_PTR_W-1:0] queue_head_q;
-  logic [QUEUE_PTR_W-1:0] queue_tail_q;
-  logic [QUEUE_CNT_W-1:0] queue_count_q;
+  commit_t [DEPTH-1:0] queue_q;
+  logic [DEPTH-1:0] kill_q;
+  logic [PTR_W-1:0] queue_head_q;
+  logic [PTR_W-1:0] queue_tail_q;
+  logic [CNT_W-1:0] queue_count_q;
   commit_t head;
   logic head_valid;
   logic head_kill;
   logic kill_now;
 
-  logic [BACKLOG_W-1:0] backlog_q;
-  logic [ROW_W-1:0] head_row_q;
-  logic [ROW_W-1:0] tail_row_q;
+  logic [BACKLOG_W-1:0] words_q;
+  logic [REGION_W-1:0] head_row_q;
+  logic [REGION_W-1:0] tail_row_q;
   logic [ROW_CNT_W-1:0] rows_free_q;
   logic [ROW_CNT_W-1:0] filled_q;
+
+  function automatic logic [PTR_W-1:0] bump(logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + PTR_W'(1);
+  endfunction
 
   assign kill_now = clear_i || !link_up_i;
 
@@ -71,18 +78,18 @@ module lfa_ltx_queue
       end
       if (commit_i) begin
         kill_q[queue_tail_q] <= kill_now;
-        queue_tail_q <= queue_tail_q + 1'b1;
+        queue_tail_q <= bump(queue_tail_q);
       end
       if (pop_i) begin
-        queue_head_q <= queue_head_q + 1'b1;
+        queue_head_q <= bump(queue_head_q);
       end
-      queue_count_q <= queue_count_q + QUEUE_CNT_W'(commit_i) - QUEUE_CNT_W'(pop_i);
+      queue_count_q <= queue_count_q + CNT_W'(commit_i) - CNT_W'(pop_i);
     end
   end
 
   // Queue entries. This gate runs from the root clock, so it also checks that
   // the parked link clock is running, like the rest of the queue.
-  commit_t [LINK_QUEUE-1:0] queue_d;
+  commit_t [DEPTH-1:0] queue_d;
   logic queue_en;
   logic queue_clk;
 
@@ -106,37 +113,37 @@ module lfa_ltx_queue
     queue_q <= queue_d;
   end
 
-  assign queue_room_o = queue_count_q < QUEUE_CNT_W'(LINK_QUEUE);
+  assign queue_room_o = queue_count_q < CNT_W'(DEPTH);
   assign head_o = head;
   assign head_valid_o = head_valid;
   assign head_kill_o = head_kill;
   assign head_live_o = head_valid && !kill_q[queue_head_q];
 
-  // Backlog and buffer rows. The gate runs from the root clock and also waits
-  // for the parked link clock.
-  logic [BACKLOG_W-1:0] backlog_d;
-  logic [ROW_W-1:0] head_row_d;
-  logic [ROW_W-1:0] tail_row_d;
+  // Queued words and buffer rows. The gate runs from the root clock and also
+  // waits for the parked link clock.
+  logic [BACKLOG_W-1:0] words_d;
+  logic [REGION_W-1:0] head_row_d;
+  logic [REGION_W-1:0] tail_row_d;
   logic [ROW_CNT_W-1:0] rows_free_d;
   logic [ROW_CNT_W-1:0] filled_d;
   logic rows_en;
   logic rows_clk;
 
   always_comb begin
-    backlog_d = backlog_q + (commit_i ? BACKLOG_W'(commit_entry_i.words) : '0) -
-        BACKLOG_W'(emit_counted_i) - drop_words_i;
+    words_d = words_q + (commit_i ? BACKLOG_W'(commit_entry_i.words) : '0) -
+        (pop_i ? BACKLOG_W'(head.words) : '0);
     tail_row_d = tail_row_q;
     if (commit_i && commit_entry_i.data) begin
-      tail_row_d = tail_row_q + ROW_W'(commit_entry_i.beats);
+      tail_row_d = tail_row_q + REGION_W'(commit_entry_i.beats);
     end
-    head_row_d = head_row_q + ROW_W'(release_rows_i);
+    head_row_d = head_row_q + REGION_W'(release_rows_i);
     rows_free_d = rows_free_q + ROW_CNT_W'(release_rows_i) -
         ((commit_i && commit_entry_i.data) ? ROW_CNT_W'(commit_entry_i.beats) : '0);
     filled_d = filled_q + ROW_CNT_W'(wr_valid_i) - ROW_CNT_W'(release_rows_i);
   end
 
-  assign rows_en = (gate_en_i && (commit_i || emit_counted_i || (drop_words_i != '0) ||
-                                  (release_rows_i != '0) || wr_valid_i)) || !rst_ni;
+  assign rows_en = (gate_en_i && (commit_i || pop_i || (release_rows_i != '0) || wr_valid_i)) ||
+      !rst_ni;
 
   lfa_clk_gate u_rows_gate (
       .clk_i    (clk_i),
@@ -147,13 +154,13 @@ module lfa_ltx_queue
 
   always_ff @(posedge rows_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      backlog_q   <= '0;
+      words_q     <= '0;
       head_row_q  <= '0;
       tail_row_q  <= '0;
-      rows_free_q <= ROW_CNT_W'(BUF_ROWS);
+      rows_free_q <= ROW_CNT_W'(REGION_ROWS);
       filled_q    <= '0;
     end else begin
-      backlog_q   <= backlog_d;
+      words_q     <= words_d;
       head_row_q  <= head_row_d;
       tail_row_q  <= tail_row_d;
       rows_free_q <= rows_free_d;
@@ -161,24 +168,24 @@ module lfa_ltx_queue
     end
   end
 
-  assign backlog_o   = backlog_q;
+  assign words_o     = words_q;
   assign rows_free_o = rows_free_q;
   assign tail_row_o  = tail_row_q;
   assign head_row_o  = head_row_q;
   assign filled_o    = filled_q;
 
   // Assertions
-  `LFA_ASSERT(a_queue_no_overflow, !commit_i || queue_count_q < QUEUE_CNT_W'(LINK_QUEUE), clk_i,
-              rst_ni)
+  `LFA_ASSERT(a_queue_no_overflow, !commit_i || queue_count_q < CNT_W'(DEPTH), clk_i, rst_ni)
   `LFA_ASSERT(a_rows_reserved,
               !(commit_i && commit_entry_i.data) || rows_free_q >= ROW_CNT_W'(commit_entry_i.beats),
               clk_i, rst_ni)
-  `LFA_ASSERT(a_rows_filled, filled_q + rows_free_q <= ROW_CNT_W'(BUF_ROWS), clk_i, rst_ni)
-  `LFA_ASSERT(a_backlog_bound, backlog_q < BACKLOG_W'(COMMIT_THRESHOLD + 2 * CELL_GRANULES + 2),
-              clk_i, rst_ni)
+  `LFA_ASSERT(a_rows_filled, filled_q + rows_free_q <= ROW_CNT_W'(REGION_ROWS), clk_i, rst_ni)
+  `LFA_ASSERT(a_words_bound, words_q < BACKLOG_W'(COMMIT_THRESHOLD + 2 * CELL_GRANULES + 2), clk_i,
+              rst_ni)
+  `LFA_ASSERT(a_words_empty, (queue_count_q == '0) == (words_q == '0), clk_i, rst_ni)
   `LFA_ASSERT(
       a_rows_gate,
-      (gate_en_i && !rows_en) |-> (backlog_d == backlog_q) && (head_row_d == head_row_q) && (tail_row_d == tail_row_q) && (rows_free_d == rows_free_q) && (filled_d == filled_q),
+      (gate_en_i && !rows_en) |-> (words_d == words_q) && (head_row_d == head_row_q) && (tail_row_d == tail_row_q) && (rows_free_d == rows_free_q) && (filled_d == filled_q),
       clk_i, rst_ni)
   `LFA_ASSERT(a_queue_gate, !queue_en |-> queue_d == queue_q, clk_i, rst_ni)
   `LFA_COVER(c_clear_with_queue, clear_i && head_valid, clk_i, rst_ni)

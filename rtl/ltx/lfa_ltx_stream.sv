@@ -1,4 +1,7 @@
-// One ibuf read stream: slot reads for committed data cells, in commit order
+// One ibuf read stream: slot reads for committed data cells. Class 3 jobs and
+// lower jobs queue apart, each in commit order, and a beat of the class 3 head
+// goes ahead of the lower head at every beat, so a class 3 cell never waits
+// for the rest of a lower cell's read.
 
 `include "lfa_assert.svh"
 
@@ -30,15 +33,22 @@ module lfa_ltx_stream
     output logic   [    HOST_W-1:0] wr_data_o
 );
 
-  job_t [JOB_DEPTH-1:0] jobs_q;
-  logic [JOB_PTR_W-1:0] head_q;
-  logic [JOB_PTR_W-1:0] tail_q;
-  logic [JOB_CNT_W-1:0] count_q;
-  logic [BEAT_IDX_W-1:0] beat_q;
+  job_t [KINDS-1:0][JOB_DEPTH-1:0] jobs_q;
+  logic [KINDS-1:0][JOB_PTR_W-1:0] head_q;
+  logic [KINDS-1:0][JOB_PTR_W-1:0] tail_q;
+  logic [KINDS-1:0][JOB_CNT_W-1:0] count_q;
+  logic [KINDS-1:0][BEAT_IDX_W-1:0] beat_q;
   logic [LOAD_W-1:0] load_q;
+  job_t [KINDS-1:0] kind_head;
+  logic [KINDS-1:0] kind_valid;
+  logic [KINDS-1:0] push;
+  logic [KINDS-1:0] grant;
+  logic [KINDS-1:0] pop;
+  logic upper_turn;
+  logic hold_q;
+  logic hold_upper_q;
   job_t head;
-  logic grant;
-  logic pop;
+  logic [BEAT_IDX_W-1:0] beat;
 
   // Beats granted, waiting for their data
   logic [IBUF_DEQ_LAT-1:0] pend_valid_q;
@@ -47,42 +57,68 @@ module lfa_ltx_stream
 
   // An empty queue shows the job being pushed, so the first read goes out in
   // the cycle after the commit
-  assign head  = (count_q == '0) ? job_i : jobs_q[head_q];
-  assign grant = rd_valid_o && rd_ready_i;
-  assign pop   = grant && rd_last_o;
+  always_comb begin
+    push[UPPER] = push_i && job_i.cls == class_t'(NUM_CLASSES - 1);
+    push[LOWER] = push_i && job_i.cls != class_t'(NUM_CLASSES - 1);
+    for (int kind = 0; kind < KINDS; kind++) begin
+      kind_head[kind]  = (count_q[kind] == '0) ? job_i : jobs_q[kind][head_q[kind]];
+      kind_valid[kind] = count_q[kind] != '0 || push[kind];
+    end
+  end
 
-  // Job queue
+  // A refused read is repeated unchanged, so class 3 takes over only after a
+  // granted beat
+  assign upper_turn = hold_q ? hold_upper_q : kind_valid[UPPER];
+  assign head = upper_turn ? kind_head[UPPER] : kind_head[LOWER];
+  assign beat = upper_turn ? beat_q[UPPER] : beat_q[LOWER];
+
+  always_comb begin
+    for (int kind = 0; kind < KINDS; kind++) begin
+      grant[kind] = rd_valid_o && rd_ready_i && (upper_turn == (kind == UPPER));
+      pop[kind]   = grant[kind] && rd_last_o;
+    end
+  end
+
+  // Job queues
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
+      head_q <= '0;
+      tail_q <= '0;
       count_q <= '0;
-      beat_q  <= '0;
-      load_q  <= '0;
+      beat_q <= '0;
+      load_q <= '0;
+      hold_q <= 1'b0;
+      hold_upper_q <= 1'b0;
     end else begin
-      if (push_i) begin
-        tail_q <= tail_q + 1'b1;
+      hold_q <= rd_valid_o && !rd_ready_i;
+      hold_upper_q <= upper_turn;
+      for (int kind = 0; kind < KINDS; kind++) begin
+        if (push[kind]) begin
+          tail_q[kind] <= tail_q[kind] + 1'b1;
+        end
+        if (pop[kind]) begin
+          head_q[kind] <= head_q[kind] + 1'b1;
+          beat_q[kind] <= '0;
+        end else if (grant[kind]) begin
+          beat_q[kind] <= beat_q[kind] + 1'b1;
+        end
+        count_q[kind] <= count_q[kind] + JOB_CNT_W'(push[kind]) - JOB_CNT_W'(pop[kind]);
       end
-      if (pop) begin
-        head_q <= head_q + 1'b1;
-        beat_q <= '0;
-      end else if (grant) begin
-        beat_q <= beat_q + 1'b1;
-      end
-      count_q <= count_q + JOB_CNT_W'(push_i) - JOB_CNT_W'(pop);
-      load_q  <= load_q + (push_i ? LOAD_W'(job_i.beats_m1) + LOAD_W'(1) : '0) - LOAD_W'(grant);
+      load_q <= load_q + (push_i ? LOAD_W'(job_i.beats_m1) + LOAD_W'(1) : '0) - LOAD_W'(|grant);
     end
   end
 
   // Job entries
-  job_t [JOB_DEPTH-1:0] jobs_d;
+  job_t [KINDS-1:0][JOB_DEPTH-1:0] jobs_d;
   logic jobs_en;
   logic jobs_clk;
 
   always_comb begin
     jobs_d = jobs_q;
-    if (push_i) begin
-      jobs_d[tail_q] = job_i;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      if (push[kind]) begin
+        jobs_d[kind][tail_q[kind]] = job_i;
+      end
     end
   end
 
@@ -100,14 +136,14 @@ module lfa_ltx_stream
   end
 
   assign load_o = load_q;
-  assign done_o = pop;
+  assign done_o = |pop;
   assign done_link_o = head.link;
 
   // Read requests
-  assign rd_valid_o = count_q != '0 || push_i;
+  assign rd_valid_o = |kind_valid;
   assign rd_slot_o = head.slot;
-  assign rd_beat_o = beat_q;
-  assign rd_last_o = beat_q == head.beats_m1;
+  assign rd_beat_o = beat;
+  assign rd_last_o = beat == head.beats_m1;
   assign rd_class_o = head.cls;
 
   // Data return, exactly IBUF_DEQ_LAT cycles after the grant
@@ -117,9 +153,9 @@ module lfa_ltx_stream
       pend_link_q  <= '0;
       pend_row_q   <= '0;
     end else begin
-      pend_valid_q <= {pend_valid_q[IBUF_DEQ_LAT-2:0], grant};
+      pend_valid_q <= {pend_valid_q[IBUF_DEQ_LAT-2:0], |grant};
       pend_link_q  <= {pend_link_q[IBUF_DEQ_LAT-2:0], head.link};
-      pend_row_q   <= {pend_row_q[IBUF_DEQ_LAT-2:0], head.row + ROW_W'(beat_q)};
+      pend_row_q   <= {pend_row_q[IBUF_DEQ_LAT-2:0], {upper_turn, head.row + REGION_W'(beat)}};
     end
   end
 
@@ -131,11 +167,16 @@ module lfa_ltx_stream
   // Assertions
   `LFA_ASSERT_HANDSHAKE(a_rd, rd_valid_o, rd_ready_i, {rd_slot_o, rd_beat_o, rd_last_o, rd_class_o
                         }, clk_i, rst_ni)
-  `LFA_ASSERT(a_jobs_no_overflow, !(push_i && !pop && count_q == JOB_CNT_W'(JOB_DEPTH)), clk_i,
-              rst_ni)
-  `LFA_ASSERT(a_jobs_bound, count_q <= JOB_CNT_W'(JOB_BOUND), clk_i, rst_ni)
+  for (genvar kind = 0; kind < KINDS; kind++) begin : g_kind_check
+    `LFA_ASSERT(a_jobs_no_overflow,
+                !(push[kind] && !pop[kind] && count_q[kind] == JOB_CNT_W'(JOB_DEPTH)), clk_i,
+                rst_ni)
+    `LFA_ASSERT(a_jobs_bound, count_q[kind] <= JOB_CNT_W'(JOB_BOUND), clk_i, rst_ni)
+  end
   `LFA_ASSERT(a_data_on_time, rd_data_valid_i == pend_valid_q[IBUF_DEQ_LAT-1], clk_i, rst_ni)
   `LFA_ASSERT(a_jobs_gate, !jobs_en |-> jobs_d == jobs_q, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_rd_valid_known, rd_valid_o, clk_i, rst_ni)
+  `LFA_COVER(c_upper_overtakes, kind_valid[UPPER] && count_q[LOWER] != '0 && beat_q[LOWER] != '0,
+             clk_i, rst_ni)
 
 endmodule

@@ -83,6 +83,9 @@ module lfa_top
   logic tx_cell_valid;
   logic tx_cell_ready;
   tx_cell_t tx_cell;
+  logic tx_c3_valid;
+  logic tx_c3_ready;
+  tx_cell_t tx_c3;
   logic vs_tx_valid;
   logic vs_tx_ready;
   vs_msg_t vs_tx;
@@ -245,6 +248,9 @@ module lfa_top
       .cell_valid_o (tx_cell_valid),
       .cell_ready_i (tx_cell_ready),
       .cell_o       (tx_cell),
+      .c3_valid_o   (tx_c3_valid),
+      .c3_ready_i   (tx_c3_ready),
+      .c3_o         (tx_c3),
       .vs_valid_o   (vs_tx_valid),
       .vs_ready_i   (vs_tx_ready),
       .vs_o         (vs_tx),
@@ -267,6 +273,9 @@ module lfa_top
       .cell_valid_i    (tx_cell_valid),
       .cell_ready_o    (tx_cell_ready),
       .cell_i          (tx_cell),
+      .c3_valid_i      (tx_c3_valid),
+      .c3_ready_o      (tx_c3_ready),
+      .c3_i            (tx_c3),
       .vs_valid_i      (vs_tx_valid),
       .vs_ready_o      (vs_tx_ready),
       .vs_i            (vs_tx),
@@ -409,14 +418,14 @@ module lfa_top
       .link_tx_word_i(link_tx_valid_o & link_tx_ready_i),
       .link_rx_word_i(link_rx_valid_i & link_rx_ready_o),
       .cell_wait_i   (cell_wait),
-      .cell_offer_i  (tx_cell_valid),
+      .cell_offer_i  (tx_cell_valid || tx_c3_valid),
       .link_parked_i (link_parked),
       .link_usable_i (link_usable),
       .ltx_evt_i     (ltx_evt),
       .park_req_o    (park_req)
   );
 
-  // A data cell in credit waits for link capacity
-  assign cell_wait = tx_cell_valid && !tx_cell_ready;
+  // A data cell in credit waits for link capacity, on either path
+  assign cell_wait = (tx_cell_valid && !tx_cell_ready) || (tx_c3_valid && !tx_c3_ready);
 
 endmodule

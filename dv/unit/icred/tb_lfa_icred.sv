@@ -839,6 +839,9 @@ module tb_lfa_icred;
   logic cell_valid;
   logic cell_ready;
   tx_cell_t tx_cell;
+  logic c3_valid;
+  logic c3_ready;
+  tx_cell_t tx_c3;
   logic vs_valid;
   logic vs_ready;
   vs_msg_t vs;
@@ -870,6 +873,9 @@ module tb_lfa_icred;
       .cell_valid_o (cell_valid),
       .cell_ready_i (cell_ready),
       .cell_o       (tx_cell),
+      .c3_valid_o   (c3_valid),
+      .c3_ready_i   (c3_ready),
+      .c3_o         (tx_c3),
       .vs_valid_o   (vs_valid),
       .vs_ready_i   (vs_ready),
       .vs_o         (vs),
@@ -900,6 +906,8 @@ module tb_lfa_icred;
   cell_t rsp_pipe[IBUF_DEQ_LAT][$];
   bit in_flight_cell;
   tx_cell_t shown_cell;
+  bit in_flight_c3;
+  tx_cell_t shown_c3;
   bit shown_vs;
   longint enable_off_t;
   longint c3_elig_t;
@@ -1063,6 +1071,7 @@ module tb_lfa_icred;
     dest.queue.delete();
     for (int d = 0; d < NUM_NODES; d++) dest.running[d] = 1'b0;
     in_flight_cell = 1'b0;
+    in_flight_c3 = 1'b0;
     shown_vs = 1'b0;
     c3_elig_t = -1;
     for (int d = 0; d < NUM_NODES; d++) c3_since[d] = -1;
@@ -1098,6 +1107,21 @@ module tb_lfa_icred;
       if (!lost_cell(tx_cell)) dest.on_cell(tx_cell, cyc);
       free_slot(tx_cell.slot);
       in_flight_cell = 1'b0;
+    end
+    if (cell_valid && (tx_cell.cls == 2'd3)) $fatal(1, "[%0d] class 3 cell on the lower port", cyc);
+    if (c3_valid && (tx_c3.cls != 2'd3)) $fatal(1, "[%0d] lower cell on the class 3 port", cyc);
+    if (c3_valid && !in_flight_c3) begin
+      ref_model.on_cell(tx_c3, cyc);
+      shown_c3 = tx_c3;
+      in_flight_c3 = 1'b1;
+    end else if (c3_valid && (tx_c3 != shown_c3)) begin
+      $fatal(1, "[%0d] class 3 cell changed while waiting", cyc);
+    end
+    if (c3_valid && c3_ready) begin
+      cells_taken++;
+      if (!lost_cell(tx_c3)) dest.on_cell(tx_c3, cyc);
+      free_slot(tx_c3.slot);
+      in_flight_c3 = 1'b0;
     end
     if (vs_valid && !shown_vs) begin
       ref_model.on_vs(vs, cyc);
@@ -1184,6 +1208,7 @@ module tb_lfa_icred;
       enq_valid <= 1'b0;
     end
     cell_ready  <= chance(ready_percent);
+    c3_ready    <= chance(ready_percent);
     vs_ready    <= chance(vs_ready_percent);
     flush_ready <= chance(60);
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -1402,6 +1427,7 @@ module tb_lfa_icred;
     deq_rsp_valid = 1'b0;
     grant_valid = 1'b0;
     cell_ready = 1'b0;
+    c3_ready = 1'b0;
     vs_ready = 1'b0;
     flush_ready = 1'b0;
     nonempty = '0;
@@ -1446,7 +1472,7 @@ module tb_lfa_icred;
       for (int v = 0; v < NUM_VOQ; v++) begin
         if (ref_model.enabled[voq_node(voq_t'(v))]) left += ref_model.queued(v);
       end
-      if ((left == 0) && !cell_valid) return;
+      if ((left == 0) && !cell_valid && !c3_valid) return;
     end
     $fatal(1, "[%0d] %0d cells still queued after draining", cyc, left);
   endtask
@@ -1772,7 +1798,9 @@ module tb_lfa_icred;
         "dequeues per class %0d %0d %0d %0d, events: cells %0d returns %0d restarts %0d drops %0d",
         deq_count[0], deq_count[1], deq_count[2], deq_count[3], evt_cells, evt_returns,
         evt_restarts, evt_drops);
-    if ((evt_cells > cells_taken) || (evt_cells + 1 < cells_taken)) begin
+    // The events of the transfers in the last cycle before a reset are lost,
+    // one on each of the two cell ports
+    if ((evt_cells > cells_taken) || (evt_cells + 2 < cells_taken)) begin
       $fatal(1, "cell_out events %0d, cells taken %0d", evt_cells, cells_taken);
     end
     if ((evt_drops == 0) || (evt_drops > ref_model.cells_dropped)) begin

@@ -29,6 +29,10 @@ module tb_lfa_link;
   logic cell_valid;
   logic cell_ready;
   tx_cell_t offer_cell;
+  logic lower_valid;
+  logic lower_ready;
+  logic c3_valid;
+  logic c3_ready;
 
   logic [RD_STREAMS-1:0] rd_valid;
   logic [RD_STREAMS-1:0] rd_ready;
@@ -70,9 +74,12 @@ module tb_lfa_link;
       .tx_ready_i      (tx_ready),
       .tx_data_o       (tx_data),
       .class_ok_o      (class_ok),
-      .cell_valid_i    (cell_valid),
-      .cell_ready_o    (cell_ready),
+      .cell_valid_i    (lower_valid),
+      .cell_ready_o    (lower_ready),
       .cell_i          (offer_cell),
+      .c3_valid_i      (c3_valid),
+      .c3_ready_o      (c3_ready),
+      .c3_i            (offer_cell),
       .vs_valid_i      (1'b0),
       .vs_ready_o      (),
       .vs_i            ('0),
@@ -125,6 +132,11 @@ module tb_lfa_link;
       .vs_o            (vs_rx),
       .evt_o           (lrx_evt)
   );
+
+  // One offer at a time, on the port of its class
+  assign c3_valid = cell_valid && offer_cell.cls == 2'd3;
+  assign lower_valid = cell_valid && offer_cell.cls != 2'd3;
+  assign cell_ready = c3_ready || lower_ready;
 
   // Cells committed to a link and not yet started
   logic [NUM_LINKS-1:0] link_queued;
