@@ -1428,7 +1428,7 @@ class 3 path from the dispatcher on.
      - taken first, on the class 3 backlog of each link
      - taken when no class 3 cell is taken, on the total backlog
    * - link queue
-     - class 3 queue, two cells
+     - class 3 queue, one cell
      - lower queue, two cells
    * - transmit buffer
      - class 3 region, two cells of rows
@@ -1526,6 +1526,12 @@ ring of two cells of rows with its own head, tail, free and filled counts. A
 data cell holds its rows from its commit until its last word has left. A
 busy link commits its next cell while the current one still holds its rows,
 so each region needs two cells.
+
+The class 3 queue holds one cell. Class 3 is committed only while fewer than
+8 words wait ahead of it, so one queued cell behind the one in transmission
+keeps a link busy with class 3, and a second control cell simply goes to
+another link or one cell later. A second entry would cost 122 flop bits per
+link (the sealed header and the cell sizes).
 
 .. list-table::
    :header-rows: 1

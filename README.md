@@ -45,7 +45,8 @@ AXIS out <--| lfa_rob |<-----------------| lfa_lrx   |<--| links in   |
   time and hold-off.
 - Spraying over every usable link by least backlog, per-link, per-class link
   credit with LINK_SYNC settlement, and link initialisation with an echoed
-  number.
+  number. Class 3 has its own path from icred to each link, where it starts
+  ahead of lower classes at the next cell boundary.
 - Reorder buffer with a 1,024-cell window per context, in-order cut-through
   release, a loss sweep that acts on evidence only, cut_short termination and
   an owner idle timeout.
