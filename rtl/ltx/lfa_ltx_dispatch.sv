@@ -220,6 +220,7 @@ module lfa_ltx_dispatch
 
   always_comb begin
     logic [1:0] turn;
+    logic [2:0] sum;
     logic found;
     take_grant = 1'b0;
     take_vs = 1'b0;
@@ -227,13 +228,15 @@ module lfa_ltx_dispatch
     take_cell = 1'b0;
     turn_next = turn_q;
     turn = turn_q;
+    sum = '0;
     found = 1'b0;
     if (enable_i) begin
       if (passed_q && lower_wants) begin
         take_cell = 1'b1;
       end else begin
         for (int step = 0; step < 3; step++) begin
-          turn = (turn_q + 2'(step) >= 2'd3) ? turn_q + 2'(step) - 2'd3 : turn_q + 2'(step);
+          sum  = 3'(turn_q) + 3'(step);
+          turn = (sum >= 3'd3) ? 2'(sum - 3'd3) : 2'(sum);
           if (!found && upper_wants[turn]) begin
             found = 1'b1;
             take_grant = turn == TURN_GRANT;
