@@ -116,7 +116,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 123 cycles after the request | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, with the park settings of the interface specification | at most 2 | met, 2 on both adapters from 8 cycles after the load started, no unpark | `make test-long` (`park_low_load`) |
 | the same after 4,000 cycles of full load on every link | at most 2 | met at seed 114, 2 from 3,502 cycles after the load fell; missed at seed 118, where the longer full-load phase keeps three links for about 9,200 cycles | `make test-long` (`park_after_full_load`) |
-| class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | alone 88 cycles (met), p99 179 cycles at seed 114 (met), 195 to 221 cycles at seeds 116, 117 and 119 (missed) | `make test-long` (`park_low_load`) |
+| class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | p99 at the worse node 161, 129, 152 and 166 cycles at seeds 114, 115, 118 and 119 (met), 223 and 210 at seeds 116 and 117 (missed) | `make test-long` (`park_low_load`) |
 | a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,675 cycles | `make test-top` (`park_backlog_unpark`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.92% | `make power-idle` |
 | flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,557, of which 46,099 behind 238 clock gates | `make power-idle` |
@@ -156,12 +156,13 @@ Each line names the issue and its reason.
   within 20 us, because `UNPARK_WAIT` (8,192 cycles) is longer. After a long
   period of full load the average needs about 60,000 cycles to allow two
   links, a figure worked out in the interface specification and not run.
-- With two links active at 10% load, the class-3 p99 latency misses its
-  target on some seeds: 221 cycles against 186 at seed 119, while seed 114
-  gives 179 (`park_low_load`, `make test-long`). A class-3 cell waits in
-  icred behind a class 0 to 2 cell that icred has already presented to ltx
-  and that waits up to one cell time for one of the two links. A command
-  alone meets the target (88 cycles).
+- With two links active at 10% load, the class-3 p99 latency still misses
+  its target at node 3 on seeds 116 and 117 (223 and 210 cycles against 186,
+  `park_low_load`, `make test-long`), while seeds 114, 115, 118 and 119 now
+  meet it. Class 3 no longer waits behind a lower-class cell on the transmit
+  side. Where the remaining delay arises is not yet known. The egress queue
+  of rob keeps committed cells in commit order whatever their class, so a
+  class-3 cell can wait there behind up to three lower-class cells.
 - A backlog unpark brings every link back, not one more, and the links stay
   up until the backlog score has run down to 0.
 - lrx discards a cell that names another node without counting it, where
