@@ -108,7 +108,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | zero-load latency of a 200-byte class-3 packet, first ingress beat to last egress beat | 90 cycles plus the switch latency | 89 cycles including the 16 of the switch | `make test-top` (`latency`) |
-| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 47 cycles (150 alone, 197 loaded), 47.6% delivered | `make test-top` (`review_r8_class3_vs_class0`) |
+| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 40 cycles (150 alone, 190 loaded), 47.6% delivered | `make test-top` (`review_r8_class3_vs_class0`) |
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.4% of line rate | `make test-top` (`case_class3_rate`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.9% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB | at least 97% at ingress and egress | missed, 71.5% at ingress (node 3) and 72.3% at egress (node 9) at the weakest adapters | `make perf` (`throughput4_long`) |
