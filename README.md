@@ -46,7 +46,8 @@ AXIS out <--| lfa_rob |<-----------------| lfa_lrx   |<--| links in   |
   hold-off.
 - Spraying over every usable link by least backlog, per-link, per-class link
   credit with LINK_SYNC settlement, and link initialisation with an echoed
-  number.
+  number. Class 3 has its own path from icred to each link, where it starts
+  ahead of lower classes at the next cell boundary.
 - Reorder buffer with a 1,024-cell window per context, in-order cut-through
   release, a loss sweep that acts on evidence only, cut_short termination and
   an owner idle timeout.
@@ -193,7 +194,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | zero-load latency of a 200-byte class-3 packet, first ingress beat to last egress beat | 90 cycles plus the switch latency | 89 cycles including the 16 of the switch | `make test-top` (`latency`) |
-| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 47 cycles (150 alone, 197 loaded), 47.6% delivered | `make test-top` (`review_r8_class3_vs_class0`) |
+| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 40 cycles (150 alone, 190 loaded), 47.6% delivered | `make test-top` (`review_r8_class3_vs_class0`) |
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.4% of line rate | `make test-top` (`case_class3_rate`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.9% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB | at least 97% at ingress and egress | missed, 71.5% at ingress (node 3) and 72.3% at egress (node 9) at the weakest adapters | `make perf` (`throughput4_long`) |
@@ -201,7 +202,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 123 cycles after the request | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, at reset values | at most 2 | met at seeds 114 and 119, 2 on both adapters from the load start (parked before it), no unpark | `make test-long` (`park_low_load`) |
 | the same after 4,000 cycles of full load on every link | at most 2 | at reset values missed at seeds 114, 117 and 118: the full-load phase runs on two parked-down links, and its backlog brings all eight back until about 13,300 to 14,300 cycles after the load fell; with the park settings written when the load falls (`+park_settings`) met at seeds 114 and 118, two links from 2,287 to 5,509 cycles after the fall | `make test-long` (`park_after_full_load`) |
-| class-3 latency at 10% load with two links active (200-byte commands), at reset values | 90 cycles plus the switch latency alone, p99 at most 80 above that | alone 88 and 91 cycles at seeds 114 and 119 (met), p99 148 and 140 cycles at seed 114 (met), 194 cycles at node 12 at seed 119 (missed) | `make test-long` (`park_low_load`) |
+| class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | with the class 3 transmit path and the old park reset values: p99 at the worse node 161, 129, 152 and 166 cycles at seeds 114, 115, 118 and 119 (met), 223 and 210 at seeds 116 and 117 (missed); with the new park reset values before the class 3 path: alone 88 and 91 cycles, p99 148 at seed 114 (met), 194 at seed 119 (missed); the two together not yet run | `make test-long` (`park_low_load`) |
 | a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,675 cycles | `make test-top` (`park_backlog_unpark`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.92% | `make power-idle` |
 | flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,557, of which 46,099 behind 238 clock gates (250 more gate the RAM macro clocks) | `make power-idle` |
@@ -326,12 +327,15 @@ Each line names the issue and its reason.
   average lets the surplus links park within the 20 us (seeds 114 and 118). The
   testbench writes `PARK_CTRL` 0 in every test that does not measure
   parking.
-- With two links active at 10% load, the class-3 p99 latency misses its
-  target on some seeds: 194 cycles against 186 at seed 119, while seed 114
-  gives 148 (`park_low_load` at reset values, `make test-long`). A class-3
-  cell waits in icred behind a class 0 to 2 cell that icred has already
-  presented to ltx and that waits up to one cell time for one of the two
-  links. A command alone meets the target (88 and 91 cycles).
+- With two links active at 10% load, the class-3 p99 latency still misses
+  its target at node 3 on seeds 116 and 117 (223 and 210 cycles against 186,
+  `park_low_load`, `make test-long`, with the old park reset values), while
+  seeds 114, 115, 118 and 119 now meet it. At the new park reset values
+  without the class 3 path seed 119 gave 194 and seed 114 148, and the two
+  changes together have not been run on the long list. Class 3 no longer waits behind a lower-class cell on the transmit
+  side. Where the remaining delay arises is not yet known. The egress queue
+  of rob keeps committed cells in commit order whatever their class, so a
+  class-3 cell can wait there behind up to three lower-class cells.
 - A backlog unpark brings every link back, not one more, and the links stay
   up until the backlog score has run down to 0.
 - lrx counts a cell that names another node in `HDR_FAIL`, in the cycle
