@@ -113,8 +113,10 @@ Host ingress
      - class, equal to ``tid``
 
 ``s_axis_tready_o`` is high when the block is out of reset and
-``CTRL.enable`` is 1. It never falls because a class is short of buffer
-space, provided the ceilings are programmed as `Software rules`_ require.
+``CTRL.enable`` is 1, except for the short waits for a free slot given in
+`Admission`_. It never falls because a lower class holds buffer space that
+class 3 is reserved, provided the reserves are programmed as `Software
+rules`_ require.
 Clearing ``CTRL.enable`` takes ``tready`` low from the next cycle, and a
 packet that was open stays open and continues when the block is enabled again.
 
@@ -166,29 +168,110 @@ table. Discarded beats are never counted.
      - ``PEER_MASK`` bit of ``tdest`` is 0
      - ``BAD_DEST``
 
-Admission and ceilings
-~~~~~~~~~~~~~~~~~~~~~~
+Admission
+~~~~~~~~~
 
-The occupancy of a class is the number of ingress slots its cells hold. A
-slot is taken at the first beat of each cell and is given back when the cell
-has been sent on a link (or dropped at the source). Each class ``c`` has an
-admission threshold ``ADMIT_THRESH[c]`` and a hard ceiling ``CEILING[c]``,
-both in slots.
+The ingress buffer is shared. Each class ``c`` has a reserve
+``RESERVE[c]`` of slots that only it may use, and takes slots beyond its
+reserve from the shared remainder. A slot is taken in the cycle in which the
+first beat of its cell is accepted, and it is given back when the cell has
+been read out for a link or dropped at the source. The cells of a flushed VOQ
+(see `Restart`_ and ``PEER_MASK``) leave their class in the cycle of the flush
+and come back to the free slots at most one per cycle after it.
 
-* Admission is decided once per packet, at its first beat. A well-formed
-  first beat is admitted when the class occupancy is below both the
-  threshold and the ceiling. Otherwise the whole packet is discarded to
-  ``tlast`` and ``ADMIT_DROP`` counts it. An admitted packet counts once in
-  ``PKT_IN[c]``.
-* An admitted packet that needs a new slot while its class is at its
-  ceiling is ended like a malformed later beat: the held cell goes with
-  ``last`` and ``aborted``, the rest is discarded, and ``CEILING_ABORT``
-  counts it.
+These quantities decide admission. ``t`` is the cycle of the decision, and a
+value "of cycle ``t``" is the value at the start of that cycle, so it
+includes every take and every return of the cycles before.
 
-Every cell handed to its queue counts once in ``CELL_IN[c]``. Because
-occupancy falls only as cells leave on the links, a testbench can check
-admission cycle-exactly only while the class cannot send (for example while
-its destination grants nothing).
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - value
+   * - ``occ[c]``
+     - slots held by class ``c``
+   * - ``use[c]``
+     - shared slots held by class ``c``: ``max(0, occ[c] - RESERVE[c])``
+   * - ``W``
+     - slots of flushed VOQs not yet back on the free list
+   * - ``F``
+     - free shared slots:
+       ``max(0, IBUF_SLOTS - W - sum over c of max(occ[c], RESERVE[c]))``
+   * - ``scale(k, x)``
+     - ``floor(x * 2^k / 16)``, a factor of 1/16 (``k`` = 0) to 2048
+       (``k`` = 15). ``k`` = 4 is a factor of 1.
+   * - ``count[v]``
+     - cells queued in VOQ ``v``: handed to its queue and not yet dequeued.
+       A cell is handed to its queue 3 or more cycles after its last beat,
+       and a full cell without ``tlast`` only once the next beat of its
+       packet has arrived.
+
+Admission is decided once per packet, at its first beat, in the cycle the
+beat is accepted. A well-formed first beat of class ``c`` to VOQ ``v`` in
+cycle ``t`` is admitted when
+
+* ``occ[c]`` of cycle ``t`` is below ``RESERVE[c]`` (the reserve has room),
+  or
+* all three of these hold:
+
+  * the class is within its dynamic limit: ``use[c]`` of cycle ``t-2`` is
+    below ``scale(ADMIT_SHIFT[c].CLASS, F)``, with ``F`` computed from the
+    values of cycle ``t-2``,
+  * the VOQ is not over its limit: its bit ``over[v]`` (below) is clear in
+    cycle ``t``,
+  * a shared slot is free: ``F`` of cycle ``t-2`` is greater than the number
+    of shared takes in cycles ``t-2`` and ``t-1``. A take of class ``c`` in
+    cycle ``s`` is shared when ``occ[c]`` of cycle ``s`` is not below
+    ``RESERVE[c]``.
+
+Otherwise the whole packet is discarded to ``tlast`` and ``ADMIT_DROP``
+counts it. An admitted packet counts once in ``PKT_IN[c]``.
+
+Every later cell of an admitted packet takes its slot under the same reserve
+and free-slot rules, without the two dynamic limits: in cycle ``t`` the class
+reserve has room, or a shared slot is free. Otherwise the packet is ended like
+a malformed later beat: the held cell goes with ``last`` and ``aborted``, the
+rest is discarded, and ``CEILING_ABORT`` counts it. Every cell handed to its
+queue counts once in ``CELL_IN[c]``.
+
+The VOQ limit is kept as one bit per VOQ, ``over[v]``. The bit is evaluated
+in every cycle ``s`` in which the VOQ gets a cell, loses one to a dequeue, or
+is visited by the sweep, and it is then set when ``count[v]`` after that
+cycle's operations is at least ``scale(ADMIT_SHIFT[c].VOQ, F)``, where ``c`` is
+the VOQ's class and ``F`` is computed from the values of cycle ``s-2``. A
+flush clears it. The new bit is seen by decisions from cycle ``s+1``. The
+sweep visits one VOQ in every cycle in which no dequeue or flush starts,
+in the order 0, 1, ... ``NUM_VOQ``-1 and round again, so a VOQ that moves no
+cell is evaluated at least every ``NUM_VOQ`` such cycles.
+
+Because the checks read values two cycles old, the class limit and the VOQ
+limit can each let one or two more packets in than an exact rule would. The
+reserve and free-slot checks never lend out a slot that another class's
+reserve needs. The free-slot check counts every take exactly and sees a slot
+given back only from the third cycle after, so it errs only towards refusal.
+
+For example, in the large build at reset values, class 0 alone sending to one
+destination that grants nothing fills its reserve of 32 slots, and then
+grows in the shared remainder of 864 slots. Its VOQ stops at ``count`` = 448,
+where ``F`` = 1024 - (448 + 32 + 32 + 64) = 448 stops the VOQ (factor 1). The
+class itself would stop near ``use`` = 576, where ``F`` = 288 and the factor
+is 2, so a packet to another destination of class 0 is still admitted.
+
+A testbench can check every decision exactly while no slot is given back and
+no VOQ is dequeued or flushed, for instance while the destinations grant
+nothing. Then ``occ``, ``F`` and the shared takes follow from the accepted
+beats alone. ``over[v]`` can only rise then. Count the cells of ``v`` whose
+last beat has been accepted (a full cell without ``tlast`` from the next beat
+of its packet). From the first cycle in which that number is at least the VOQ
+limit of that cycle, either outcome of the VOQ check must be accepted for
+``NUM_VOQ + 16`` cycles, and after that the check refuses. Before that cycle
+the VOQ check passes.
+
+``s_axis_tready_o`` does not depend on admission. It is low outside
+``CTRL.enable``, and while no free slot is offered, which happens only while
+no slot has been free for more than four cycles. Because no class takes
+another class's reserve, class 3 is admitted and never held back while it
+holds fewer than ``RESERVE[3]`` slots, whatever classes 0 to 2 hold.
 
 Host egress
 -----------
@@ -1257,15 +1340,17 @@ advertises the new limit in its next ``LINK_CREDIT``.
      - bit ``n`` enables peer ``32 + n`` [reads 0]
      - 0
    * - 0x020 + 4c
-     - ``ADMIT_THRESH[c]``, c = 0..3
+     - ``RESERVE[c]``, c = 0..3
      - RW
-     - 10:0 [8:0] slots
-     - 192 [48]
+     - 10:0 [8:0] slots reserved for class ``c``
+     - 32 [8] for classes 0 to 2, 64 [16] for class 3
    * - 0x030 + 4c
-     - ``CEILING[c]``, c = 0..3
+     - ``ADMIT_SHIFT[c]``, c = 0..3
      - RW
-     - 10:0 [8:0] slots
-     - 256 [64]
+     - 3:0 ``CLASS``, the factor ``k`` of the class limit, 11:8 ``VOQ``,
+       the factor ``k`` of the limit of each VOQ of class ``c`` (see
+       `Admission`_)
+     - 0x0405 (factors 2 and 1)
    * - 0x040 + 4c
      - ``DWRR_QUANTUM[c]``, c = 0..2
      - RW
@@ -1449,7 +1534,7 @@ two links failing a CRC in one cycle add 2.
      - ``DROP``
    * - 1
      - ``CEILING_ABORT``
-     - packets ended at a class ceiling
+     - admitted packets ended because a later cell found no slot
      - ``DROP``
    * - 2 to 6
      - ``BAD_KEEP``, ``SHORT_BEAT``, ``FIELD_CHANGE``, ``TOO_LONG``,
@@ -1619,6 +1704,19 @@ both.
        a later VOQ_STATE carries the new demand
    * - ``link_up_i`` falling during a cell on that link
      - the cell is abandoned in both directions
+   * - a first beat, and a slot given back or a cell queued or dequeued
+     - the decision sees the occupancy, ``F`` and ``over`` bits as
+       `Admission`_ defines them for its cycle, which leave out events of
+       the same cycle
+   * - a write to ``RESERVE`` or ``ADMIT_SHIFT``, and traffic
+     - the reserve check uses the new reserve from the next cycle, the
+       dynamic limits use the new factors from the second cycle after the
+       access cycle, and ``F`` uses the new reserves from the third. An
+       ``over`` bit changes only at its next evaluation. A raised reserve is
+       whole only once the shared slots that other classes hold above the
+       new reserves have come back. Until then ``F`` is 0, and the raised
+       class can take slots that another reserve needs, so software raises
+       a reserve in mid-traffic only when it can accept that.
    * - ``CTRL.enable`` cleared while a packet is open at ingress
      - ``tready`` falls, and the packet continues on re-enable
    * - ``PEER_MASK`` bit cleared while cells for that peer are queued
@@ -1633,8 +1731,7 @@ The block relies on software for these rules, and does not check them. A
 write that breaks a rule is stored and read back like any other, and the
 traffic that uses the value may then behave in any way.
 
-* The ceilings add up to no more than ``IBUF_SLOTS``, and each admission
-  threshold is below its ceiling.
+* The reserves add up to no more than ``IBUF_SLOTS``.
 * ``sum(CLASS_POOL) + STANDING x (enabled peers) <= ROB_CHUNKS``, and
   ``OWNER_RESERVE`` is below every ``CLASS_POOL[c]`` of classes 0 to 2. The
   destination never grants beyond its free chunks in any case.

@@ -32,9 +32,17 @@ Segmentation and ingress buffer
        to take it for a cell of class ``free_class``; the next slot is offered
        the following cycle, so seg can take one slot every cycle. ibuf counts
        the slot into the class occupancy in the same cycle.
-   * - ``class_occ[c]``
-     - registered count of slots held by class ``c``: taken and not yet freed.
-       A take is visible the cycle after it; a free may be seen later.
+   * - ``reserve_room[c]``
+     - class ``c`` holds fewer slots than ``RESERVE[c]``. Compared from the
+       occupancy register and the configuration, so a take is seen the cycle
+       after it.
+   * - ``shared_room``
+     - a take outside a reserve is allowed in this cycle.
+   * - ``class_over[c]``
+     - class ``c`` is at or above its dynamic limit. Registered.
+   * - ``voq_over[v]``
+     - VOQ ``v`` is at or above its dynamic limit, from its last evaluation.
+       Registered, one bit per VOQ.
    * - ``wr_valid``, ``wr_slot``, ``wr_beat``, ``wr_data``
      - one host beat written into beat ``wr_beat`` of the slot. Always
        accepted, one per cycle.
@@ -49,6 +57,131 @@ An ``aborted`` cell always carries at least one byte. seg enqueues a full
 cell whose beat had no ``tlast`` only when the packet's next beat arrives, so
 that a ceiling or malformed beat at a cell boundary can still end the packet
 on the held cell.
+
+Admission
+---------
+
+The ingress buffer is shared by the four classes as the interface
+specification describes under Admission. lfa_ibuf keeps the accounting and
+lfa_seg makes one decision per cycle from registered values only, so the
+decision is a few gates deep and a packet is still decided in the cycle its
+first beat is accepted.
+
+Accounting
+~~~~~~~~~~
+
+lfa_ibuf counts the slots of each class in ``occ_q[c]``, as before: a take
+adds one in the cycle of ``free_take``, each slot given back by a read
+stream's last beat or by the release port removes one in its cycle, and a
+flush removes the VOQ's whole count in the cycle its D1 runs. Slots of a
+flushed VOQ then sit in the chain FIFO and the walker until they reach the
+free list, and ``W`` (``flushed_slots``) counts them. Every slot is in
+exactly one of ``occ_q``, ``W`` and the free list.
+
+The free shared count is built by a two-stage pipeline in
+``lfa_ibuf_admit``, so no adder chain sits between a take and the next
+decision:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - registers, written at the end of cycle ``s``
+     - seen in
+   * - A
+     - ``use_q[c] = max(0, occ_q[c] - RESERVE[c])``, ``held_q =
+       W + sum of max(occ_q[c], RESERVE[c])``, from the values of cycle ``s``
+     - ``s + 1``
+   * - B
+     - ``free_q = max(0, IBUF_SLOTS - held_q)`` (that is ``F``),
+       ``class_over_q[c] = use_q[c] >= scale(CLASS[c], F)``, ``voq_limit_q[c]
+       = scale(VOQ[c], F)``
+     - ``s + 2``
+
+``scale`` shifts ``F`` left by ``k`` and drops four bits, and saturates at
+``2^IBUF_CNT_W - 1``, which is above every count. ``F`` is exact for the
+values of cycle ``s``, but the decision in cycle ``s + 2`` must also not lend
+out the slots taken in the two cycles between. A shift register
+``shared_take_q[1:0]`` keeps one bit per cycle: the take of that cycle was
+outside its class reserve (``free_take`` and not ``reserve_room`` of its
+class). Then
+
+``shared_room = free_q > shared_take_q[0] + shared_take_q[1]``.
+
+A slot given back in those two cycles is not added, so ``shared_room`` can
+only be too cautious, for at most two cycles. No class ever takes a slot that
+another class's reserve needs, which ``a_reserves_kept`` checks in every
+cycle with the exact sum:
+``W + sum of max(occ_q[c], RESERVE[c]) <= IBUF_SLOTS`` whenever the
+reserves add up to no more than ``IBUF_SLOTS``.
+
+VOQ limit
+~~~~~~~~~
+
+A VOQ's count ``et - dt`` lives in the ``ER`` and ``dt`` register files, and
+reading it for a first beat would put a RAM read between the beat and its
+decision. Instead lfa_ibuf_voq keeps a flop bitmap ``over`` of ``NUM_VOQ``
+bits next to ``nonempty`` and ``multi``, and sets each bit where the exact
+count is already at hand:
+
+* E1 of an enqueue sets ``over[v]`` to ``c + 1 >= voq_limit_q[class(v)]``,
+  where ``c`` is the count E1 computes.
+* D1 of a dequeue sets it to ``c - 1 >= voq_limit_q[class(v)]``.
+* D1 of a flush clears it.
+* D1 of a sweep visit sets it to ``c >= voq_limit_q[class(v)]``.
+
+When E1 and D1 meet on one VOQ, E1's value is taken, because E1 already
+counts the dequeue (see Ordering in one cycle). The sweep is a third kind of
+D0 operation. It starts in every cycle in which no dequeue and no flush
+enters D0, at the VOQ of a ``VOQ_W``-bit pointer that then steps by one. It
+reads ``ER`` copy B and ``dt`` copy A like a dequeue, with the same
+forwarding, and writes no table, reads no descriptor or link, and does not
+take the link port from the walker. D2 does nothing for it.
+
+Without the sweep, a VOQ whose destination grants nothing would keep the
+bit it got when ``F`` was low, however much space came back later. Equally,
+a VOQ that got its last cell while ``F`` was high would stay clear while the
+other classes fill the buffer. The sweep bounds both to one lap of
+``NUM_VOQ`` free D0 cycles. A dequeue refreshes the bit of a draining VOQ at
+once.
+
+Decision in lfa_seg
+~~~~~~~~~~~~~~~~~~~
+
+For a well-formed first beat of class ``c`` to VOQ ``v``:
+
+``admit = reserve_room[c] || (!class_over[c] && !voq_over[v] && shared_room)``
+
+and for a beat that needs the slot of a later cell (the held-cell case):
+
+``more = reserve_room[c] || shared_room``
+
+A refused first beat starts discarding and raises ``admit_drop``. A held
+cell that finds ``more`` low is closed with ``last`` and ``aborted`` and
+raises ``ceiling_abort``, as the ceiling did before. Every input is a flop or
+a compare of flops (``reserve_room``), and ``voq_over[v]`` is a
+``NUM_VOQ``-to-1 multiplexer addressed by ``{tdest, tid}`` straight from the
+port, so the decision fits the cycle in which the beat is accepted, and
+takes, writes and events keep their old timing. A packet admitted through
+its reserve is not checked against either dynamic limit, so class 3 is
+admitted whenever ``occ[3]`` is below ``RESERVE[3]``, which
+``a_class3_reserve`` checks.
+
+Because the reserves cover the slots they promise, the free list can be
+empty only while every class is at or above its reserve and ``F`` is 0, or
+for the few cycles in which given-back slots move through the free-list
+staging, ring and prefetch (at most four cycles). ``tready`` still follows
+``free_valid``.
+
+Configuration
+~~~~~~~~~~~~~
+
+``RESERVE`` is read by ``reserve_room`` in the same cycle and by stage A, and
+the factors by stage B, so a write in mid-traffic reaches the reserve check
+in the next cycle, the dynamic limits in the second and ``F`` in the third.
+The ``over`` bits follow at their next evaluation. Nothing is stored that a
+register write would leave inconsistent: stage A recomputes ``held_q`` from
+``occ_q`` and the reserves in every cycle.
 
 Ingress buffer and credit
 -------------------------
