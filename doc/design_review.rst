@@ -8,7 +8,12 @@ to R18 come from a second review of the fixed plan. Rows R19 to R23 come
 from writing the interface specification and the protocol models. Rows R24
 to R32 come from the review of the table pipelines described in Unit
 interfaces, which moved every per-context table into register files, and of
-the link transmit buffers and park gating, before that RTL was changed.
+the link transmit buffers and park gating, before that RTL was changed. Rows
+R33 to R37 come from the review of the shared ingress buffer (reserves,
+dynamic class and VOQ limits) before its RTL was written. The same review
+worked through a class-3 burst while classes 0 to 2 hold every shared slot,
+one hot destination with the others idle, and the free count moving in the
+cycle of a decision, and found no fault beyond these rows.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -337,6 +342,62 @@ proof is shown at present only by the other runs of that row and by
        ``a_gate_open_when_busy`` and ``a_gate_open_on_word``.
      - ``tb_lfa_link`` ``far-end LINK_INIT while parked`` and ``unpark on
        demand`` (``make test-unit``)
+   * - R33
+     - A flush takes a class below its reserve. With ``F`` at 0 and the free
+       list holding only class 3's 64 reserve slots, a flush of 100 class-0
+       cells moved them out of the class count at once while the walker
+       returned them one a cycle. Class 0 then took its reserve from the free
+       list with one-beat packets, and a class-3 burst found no slot with
+       ``occ[3]`` below its reserve, so ``tready`` fell.
+     - medium
+     - A flushed cell stays in its class until the walker puts its slot on
+       the free list, and the walker carries the chain's class. A flush no
+       longer changes the reserve sum. Assertions ``a_reserves_kept`` and
+       ``a_shared_room_safe``.
+     - ``tb_lfa_ibuf`` case ``admission flush below reserve`` and the
+       assertions in every random phase with flushes (``make test-unit``)
+   * - R34
+     - Software raises ``RESERVE[0]`` from 32 to 100 while ``F`` is 0.
+       Class 0 takes 60 more slots as reserve takes, which are not counted
+       as shared, from the free slots that back class 3's reserve, and a
+       class-3 burst then finds the buffer empty.
+     - low
+     - The reserve in force climbs to a raised value one slot per cycle,
+       only in cycles with a free shared slot and no shared take, and each
+       step counts as a shared take. A lowered value is in force at once.
+     - ``tb_lfa_ibuf`` case ``admission reserve raised`` (``make test-unit``)
+   * - R35
+     - Class 3 at its reserve with the buffer full sends a cell and offers a
+       command the next cycle. The given-back slot needs up to four cycles
+       through the free-list staging, ring and prefetch, so ``tready`` stays
+       low though class 3 is below its reserve, against the text "never held
+       back".
+     - low
+     - Text: ``tready`` is low at most until four cycles after the last of
+       class 3's own slots was given back.
+     - ``tb_lfa_ibuf`` case ``admission class-3 reserve`` (a slot offered
+       within four cycles of a return to a full buffer, ``make test-unit``)
+   * - R36
+     - One-beat packets to one VOQ, one a cycle. A cell is queued three or
+       more cycles after its last beat and the bit is seen a cycle after
+       that, so at least three packets beyond an exact VOQ limit are
+       admitted, not "one or two".
+     - low
+     - Text: the VOQ limit also lets in the packets whose cells are not yet
+       queued. The testbench window was already wide enough.
+     - ``tb_lfa_ibuf`` case ``admission hot VOQ`` (``make test-unit``)
+   * - R37
+     - Later cells were checked only against the reserve and the free shared
+       slots. A 64 KB class-0 packet admitted just below the class limit
+       (``use`` 575, ``F`` 288) took class 0 to 863 of 1,024 slots, and a
+       class-1 packet of more than 65 cells was then ended by
+       ``CEILING_ABORT``.
+     - medium
+     - A later cell outside the reserve also needs ``use`` below the class
+       limit plus a headroom ``H`` of ``IBUF_SLOTS / 16`` slots, as the gap
+       between threshold and ceiling gave before.
+     - ``tb_lfa_ibuf`` case ``admission dynamic limit`` (``class_full``
+       against the testbench's own ``F``, ``make test-unit``)
 
 Design decision
 ---------------

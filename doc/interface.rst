@@ -171,17 +171,26 @@ table. Discarded beats are never counted.
 Admission
 ~~~~~~~~~
 
-The ingress buffer is shared. Each class ``c`` has a reserve
-``RESERVE[c]`` of slots that only it may use, and takes slots beyond its
-reserve from the shared remainder. A slot is taken in the cycle in which the
-first beat of its cell is accepted, and it is given back when the cell has
-been read out for a link or dropped at the source. The cells of a flushed VOQ
-(see `Restart`_ and ``PEER_MASK``) leave their class in the cycle of the flush
-and come back to the free slots at most one per cycle after it.
+The ingress buffer is shared. Each class ``c`` has a reserve of slots that
+only it may use, and takes slots beyond its reserve from the shared remainder.
+A slot is taken in the cycle in which the first beat of its cell is accepted.
+It is given back when the cell has been read out for a link or dropped at the
+source, or, for a cell of a flushed VOQ (see `Restart`_ and ``PEER_MASK``),
+when it is put back on the free list, at most one slot per cycle after the
+flush.
+
+The reserve in force, ``res[c]``, follows the register ``RESERVE[c]``. It
+takes a lower value from the cycle after the write. It climbs to a higher
+value one slot at a time: in a cycle in which the free-slot check below
+passes and no shared take happens, the lowest class whose ``res`` is below
+its ``RESERVE`` gains one slot, and the climb counts as a shared take of that
+cycle. A raised reserve is therefore only ever made of free shared slots and
+never takes one that another reserve needs. At reset ``res`` equals the
+reset value of ``RESERVE``.
 
 These quantities decide admission. ``t`` is the cycle of the decision, and a
 value "of cycle ``t``" is the value at the start of that cycle, so it
-includes every take and every return of the cycles before.
+includes every take, return and climb of the cycles before.
 
 .. list-table::
    :header-rows: 1
@@ -191,15 +200,16 @@ includes every take and every return of the cycles before.
    * - ``occ[c]``
      - slots held by class ``c``
    * - ``use[c]``
-     - shared slots held by class ``c``: ``max(0, occ[c] - RESERVE[c])``
-   * - ``W``
-     - slots of flushed VOQs not yet back on the free list
+     - shared slots held by class ``c``: ``max(0, occ[c] - res[c])``
    * - ``F``
      - free shared slots:
-       ``max(0, IBUF_SLOTS - W - sum over c of max(occ[c], RESERVE[c]))``
+       ``max(0, IBUF_SLOTS - sum over c of max(occ[c], res[c]))``
    * - ``scale(k, x)``
      - ``floor(x * 2^k / 16)``, a factor of 1/16 (``k`` = 0) to 2048
        (``k`` = 15). ``k`` = 4 is a factor of 1.
+   * - ``H``
+     - headroom of a packet past its class limit: ``IBUF_SLOTS / 16``, 64
+       [16] slots
    * - ``count[v]``
      - cells queued in VOQ ``v``: handed to its queue and not yet dequeued.
        A cell is handed to its queue 3 or more cycles after its last beat,
@@ -210,8 +220,8 @@ Admission is decided once per packet, at its first beat, in the cycle the
 beat is accepted. A well-formed first beat of class ``c`` to VOQ ``v`` in
 cycle ``t`` is admitted when
 
-* ``occ[c]`` of cycle ``t`` is below ``RESERVE[c]`` (the reserve has room),
-  or
+* ``occ[c]`` of cycle ``t`` is below ``res[c]`` of cycle ``t`` (the reserve
+  has room), or
 * all three of these hold:
 
   * the class is within its dynamic limit: ``use[c]`` of cycle ``t-2`` is
@@ -222,56 +232,63 @@ cycle ``t`` is admitted when
   * a shared slot is free: ``F`` of cycle ``t-2`` is greater than the number
     of shared takes in cycles ``t-2`` and ``t-1``. A take of class ``c`` in
     cycle ``s`` is shared when ``occ[c]`` of cycle ``s`` is not below
-    ``RESERVE[c]``.
+    ``res[c]`` of cycle ``s``.
 
 Otherwise the whole packet is discarded to ``tlast`` and ``ADMIT_DROP``
 counts it. An admitted packet counts once in ``PKT_IN[c]``.
 
-Every later cell of an admitted packet takes its slot under the same reserve
-and free-slot rules, without the two dynamic limits: in cycle ``t`` the class
-reserve has room, or a shared slot is free. Otherwise the packet is ended like
-a malformed later beat: the held cell goes with ``last`` and ``aborted``, the
-rest is discarded, and ``CEILING_ABORT`` counts it. Every cell handed to its
-queue counts once in ``CELL_IN[c]``.
+Every later cell of an admitted packet, taking its slot in cycle ``t``, needs
+the reserve to have room, or both a free shared slot (as above) and
+``use[c]`` of cycle ``t-2`` below ``scale(ADMIT_SHIFT[c].CLASS, F) + H``.
+Otherwise the packet is ended like a malformed later beat: the held cell goes
+with ``last`` and ``aborted``, the rest is discarded, and ``CEILING_ABORT``
+counts it. Every cell handed to its queue counts once in ``CELL_IN[c]``.
 
 The VOQ limit is kept as one bit per VOQ, ``over[v]``. The bit is evaluated
 in every cycle ``s`` in which the VOQ gets a cell, loses one to a dequeue, or
-is visited by the sweep, and it is then set when ``count[v]`` after that
-cycle's operations is at least ``scale(ADMIT_SHIFT[c].VOQ, F)``, where ``c`` is
-the VOQ's class and ``F`` is computed from the values of cycle ``s-2``. A
-flush clears it. The new bit is seen by decisions from cycle ``s+1``. The
-sweep visits one VOQ in every cycle in which no dequeue or flush starts,
-in the order 0, 1, ... ``NUM_VOQ``-1 and round again, so a VOQ that moves no
-cell is evaluated at least every ``NUM_VOQ`` such cycles.
+is visited by the sweep. It is then set when ``count[v]`` after that cycle's
+operations is at least 1 and at least ``scale(ADMIT_SHIFT[c].VOQ, F)``, where
+``c`` is the VOQ's class and ``F`` is computed from the values of cycle
+``s-2``, and cleared otherwise. A flush clears it. The new bit is seen by
+decisions from cycle ``s+1``. The sweep visits one VOQ in every cycle in
+which some VOQ holds a cell and no dequeue or flush starts, in the order 0,
+1, ... ``NUM_VOQ``-1 and round again, so a VOQ that moves no cell is
+evaluated at least once in every ``NUM_VOQ`` such cycles.
 
-Because the checks read values two cycles old, the class limit and the VOQ
-limit can each let one or two more packets in than an exact rule would. The
-reserve and free-slot checks never lend out a slot that another class's
-reserve needs. The free-slot check counts every take exactly and sees a slot
-given back only from the third cycle after, so it errs only towards refusal.
+Because the checks read values two cycles old, the class limit can let up to
+two more packets in than an exact rule would. The VOQ limit also lets in the
+packets whose cells are not yet queued, three or more when one-beat packets
+arrive back to back. The reserve and free-slot checks never lend out a slot
+that another class's reserve needs. The free-slot check counts every take
+and climb exactly and sees a slot given back only from the third cycle after,
+so it errs only towards refusal.
 
 For example, in the large build at reset values, class 0 alone sending to one
 destination that grants nothing fills its reserve of 32 slots, and then
 grows in the shared remainder of 864 slots. Its VOQ stops at ``count`` = 448,
 where ``F`` = 1024 - (448 + 32 + 32 + 64) = 448 stops the VOQ (factor 1). The
 class itself would stop near ``use`` = 576, where ``F`` = 288 and the factor
-is 2, so a packet to another destination of class 0 is still admitted.
+is 2, so a packet to another destination of class 0 is still admitted. A
+packet admitted just below the class limit can grow by about 21 cells past
+it before ``use`` reaches ``2F + 64`` and it is ended.
 
-A testbench can check every decision exactly while no slot is given back and
-no VOQ is dequeued or flushed, for instance while the destinations grant
-nothing. Then ``occ``, ``F`` and the shared takes follow from the accepted
-beats alone. ``over[v]`` can only rise then. Count the cells of ``v`` whose
-last beat has been accepted (a full cell without ``tlast`` from the next beat
-of its packet). From the first cycle in which that number is at least the VOQ
-limit of that cycle, either outcome of the VOQ check must be accepted for
+A testbench can check every decision exactly while no slot is given back,
+no reserve climbs and no VOQ is dequeued or flushed, for instance while the
+destinations grant nothing and the reserves have not been raised. Then
+``occ``, ``F`` and the shared takes follow from the accepted beats alone.
+``over[v]`` can only rise then. Count the cells of ``v`` whose last beat has
+been accepted (a full cell without ``tlast`` from the next beat of its
+packet). From the first cycle in which that number is at least the VOQ limit
+of that cycle, either outcome of the VOQ check must be accepted for
 ``NUM_VOQ + 16`` cycles, and after that the check refuses. Before that cycle
 the VOQ check passes.
 
 ``s_axis_tready_o`` does not depend on admission. It is low outside
 ``CTRL.enable``, and while no free slot is offered, which happens only while
 no slot has been free for more than four cycles. Because no class takes
-another class's reserve, class 3 is admitted and never held back while it
-holds fewer than ``RESERVE[3]`` slots, whatever classes 0 to 2 hold.
+another class's reserve, class 3 is admitted whenever it holds fewer than
+``res[3]`` slots, whatever classes 0 to 2 hold, and ``tready`` is then low at
+most until four cycles after the last of its own slots was given back.
 
 Host egress
 -----------
@@ -1709,14 +1726,10 @@ both.
        `Admission`_ defines them for its cycle, which leave out events of
        the same cycle
    * - a write to ``RESERVE`` or ``ADMIT_SHIFT``, and traffic
-     - the reserve check uses the new reserve from the next cycle, the
-       dynamic limits use the new factors from the second cycle after the
-       access cycle, and ``F`` uses the new reserves from the third. An
-       ``over`` bit changes only at its next evaluation. A raised reserve is
-       whole only once the shared slots that other classes hold above the
-       new reserves have come back. Until then ``F`` is 0, and the raised
-       class can take slots that another reserve needs, so software raises
-       a reserve in mid-traffic only when it can accept that.
+     - a lowered reserve is in force from the next cycle, a raised one climbs
+       as `Admission`_ describes. The dynamic limits use new factors from the
+       second cycle after the access cycle. An ``over`` bit changes only at
+       its next evaluation.
    * - ``CTRL.enable`` cleared while a packet is open at ingress
      - ``tready`` falls, and the packet continues on re-enable
    * - ``PEER_MASK`` bit cleared while cells for that peer are queued

@@ -70,13 +70,20 @@ first beat is accepted.
 Accounting
 ~~~~~~~~~~
 
-lfa_ibuf counts the slots of each class in ``occ_q[c]``, as before: a take
-adds one in the cycle of ``free_take``, each slot given back by a read
-stream's last beat or by the release port removes one in its cycle, and a
-flush removes the VOQ's whole count in the cycle its D1 runs. Slots of a
-flushed VOQ then sit in the chain FIFO and the walker until they reach the
-free list, and ``W`` (``flushed_slots``) counts them. Every slot is in
-exactly one of ``occ_q``, ``W`` and the free list.
+lfa_ibuf counts the slots of each class in ``occ_q[c]``: a take adds one in
+the cycle of ``free_take``, and each slot given back removes one in its
+cycle. Slots come back from the last beat of a read stream, from the release
+port, and from the flush walker, which now carries the class of its chain.
+The slots of a flushed VOQ therefore stay in their class until they are on
+the free list, so a flush never moves a slot out of the sums below, and every
+slot is in exactly one of ``occ_q`` and the free list.
+
+The reserve in force is ``res[c] = min(RESERVE[c], climb_q[c])``. A lower
+``RESERVE`` is in force at once, and ``climb_q`` follows it down. A higher one
+is reached by ``climb_q`` one slot a cycle: in a cycle with ``shared_room``
+and no shared take, the lowest class with ``climb_q`` below ``RESERVE`` steps
+up by one, and the step goes into ``shared_take_q`` like a take, so ``F``
+drops by one for it before the climbed slot can be lent out.
 
 The free shared count is built by a two-stage pipeline in
 ``lfa_ibuf_admit``, so no adder chain sits between a take and the next
@@ -89,31 +96,34 @@ decision:
      - registers, written at the end of cycle ``s``
      - seen in
    * - A
-     - ``use_q[c] = max(0, occ_q[c] - RESERVE[c])``, ``held_q =
-       W + sum of max(occ_q[c], RESERVE[c])``, from the values of cycle ``s``
+     - ``use_q[c] = max(0, occ_q[c] - res[c])``, ``held_q = sum of
+       max(occ_q[c], res[c])``, from the values of cycle ``s``
      - ``s + 1``
    * - B
      - ``free_q = max(0, IBUF_SLOTS - held_q)`` (that is ``F``),
-       ``class_over_q[c] = use_q[c] >= scale(CLASS[c], F)``, ``voq_limit_q[c]
-       = scale(VOQ[c], F)``
+       ``class_over_q[c] = use_q[c] >= scale(CLASS[c], F)``,
+       ``class_full_q[c] = use_q[c] >= scale(CLASS[c], F) + H``,
+       ``voq_limit_q[c] = scale(VOQ[c], F)``
      - ``s + 2``
 
 ``scale`` shifts ``F`` left by ``k`` and drops four bits, and saturates at
 ``2^IBUF_CNT_W - 1``, which is above every count. ``F`` is exact for the
 values of cycle ``s``, but the decision in cycle ``s + 2`` must also not lend
 out the slots taken in the two cycles between. A shift register
-``shared_take_q[1:0]`` keeps one bit per cycle: the take of that cycle was
+``shared_take_q[1:0]`` keeps one bit per cycle: a take of that cycle was
 outside its class reserve (``free_take`` and not ``reserve_room`` of its
-class). Then
+class), or a reserve climbed. Then
 
 ``shared_room = free_q > shared_take_q[0] + shared_take_q[1]``.
 
 A slot given back in those two cycles is not added, so ``shared_room`` can
-only be too cautious, for at most two cycles. No class ever takes a slot that
-another class's reserve needs, which ``a_reserves_kept`` checks in every
-cycle with the exact sum:
-``W + sum of max(occ_q[c], RESERVE[c]) <= IBUF_SLOTS`` whenever the
-reserves add up to no more than ``IBUF_SLOTS``.
+only be too cautious, for at most two cycles. Both stages sit behind one clock
+gate that opens for two cycles after a take, a return, a climb or a change of
+the admission fields, so the pipeline is still at idle. No class ever takes a
+slot that another class's reserve needs. ``a_reserves_kept`` checks the exact
+sum ``sum of max(occ_q[c], res[c]) <= IBUF_SLOTS`` in every cycle (while the
+reserves add up to no more than ``IBUF_SLOTS``), and ``a_shared_room_safe``
+checks that ``shared_room`` never passes with that sum at ``IBUF_SLOTS``.
 
 VOQ limit
 ~~~~~~~~~
@@ -122,28 +132,30 @@ A VOQ's count ``et - dt`` lives in the ``ER`` and ``dt`` register files, and
 reading it for a first beat would put a RAM read between the beat and its
 decision. Instead lfa_ibuf_voq keeps a flop bitmap ``over`` of ``NUM_VOQ``
 bits next to ``nonempty`` and ``multi``, and sets each bit where the exact
-count is already at hand:
+count is already at hand. With ``L = voq_limit_q[class(v)]``:
 
-* E1 of an enqueue sets ``over[v]`` to ``c + 1 >= voq_limit_q[class(v)]``,
-  where ``c`` is the count E1 computes.
-* D1 of a dequeue sets it to ``c - 1 >= voq_limit_q[class(v)]``.
+* E1 of an enqueue sets ``over[v]`` to ``c + 1 >= L``, where ``c`` is the
+  count E1 computes.
+* D1 of a dequeue sets it to ``c > 1`` and ``c > L`` (the count after the
+  dequeue is ``c - 1``).
 * D1 of a flush clears it.
-* D1 of a sweep visit sets it to ``c >= voq_limit_q[class(v)]``.
+* D1 of a sweep visit sets it to ``c >= 1`` and ``c >= L``.
 
-When E1 and D1 meet on one VOQ, E1's value is taken, because E1 already
-counts the dequeue (see Ordering in one cycle). The sweep is a third kind of
-D0 operation. It starts in every cycle in which no dequeue and no flush
-enters D0, at the VOQ of a ``VOQ_W``-bit pointer that then steps by one. It
-reads ``ER`` copy B and ``dt`` copy A like a dequeue, with the same
-forwarding, and writes no table, reads no descriptor or link, and does not
-take the link port from the walker. D2 does nothing for it.
+An empty VOQ never keeps its bit, so a VOQ cannot stay over with nothing
+queued. When E1 and D1 meet on one VOQ, E1's value is taken, because E1
+already counts the dequeue (see Ordering in one cycle). The sweep is a third
+kind of D0 operation. It starts in every cycle in which some ``nonempty`` bit
+is set and no dequeue and no flush enters D0, at the VOQ of a ``VOQ_W``-bit
+pointer that then steps by one. It reads ``ER`` copy B and ``dt`` copy A like
+a dequeue, with the same forwarding, and writes no table, reads no descriptor
+or link, leaves the link port to the walker, and does nothing in D2.
 
 Without the sweep, a VOQ whose destination grants nothing would keep the
 bit it got when ``F`` was low, however much space came back later. Equally,
 a VOQ that got its last cell while ``F`` was high would stay clear while the
 other classes fill the buffer. The sweep bounds both to one lap of
-``NUM_VOQ`` free D0 cycles. A dequeue refreshes the bit of a draining VOQ at
-once.
+``NUM_VOQ`` free D0 cycles, and a dequeue refreshes the bit of a draining VOQ
+at once. With nothing queued, the sweep stops and the bitmap is all clear.
 
 Decision in lfa_seg
 ~~~~~~~~~~~~~~~~~~~
@@ -154,7 +166,7 @@ For a well-formed first beat of class ``c`` to VOQ ``v``:
 
 and for a beat that needs the slot of a later cell (the held-cell case):
 
-``more = reserve_room[c] || shared_room``
+``more = reserve_room[c] || (!class_full[c] && shared_room)``
 
 A refused first beat starts discarding and raises ``admit_drop``. A held
 cell that finds ``more`` low is closed with ``last`` and ``aborted`` and
@@ -164,24 +176,23 @@ a compare of flops (``reserve_room``), and ``voq_over[v]`` is a
 port, so the decision fits the cycle in which the beat is accepted, and
 takes, writes and events keep their old timing. A packet admitted through
 its reserve is not checked against either dynamic limit, so class 3 is
-admitted whenever ``occ[3]`` is below ``RESERVE[3]``, which
-``a_class3_reserve`` checks.
+admitted whenever ``occ[3]`` is below ``res[3]``, which ``a_class3_reserve``
+checks.
 
 Because the reserves cover the slots they promise, the free list can be
 empty only while every class is at or above its reserve and ``F`` is 0, or
-for the few cycles in which given-back slots move through the free-list
-staging, ring and prefetch (at most four cycles). ``tready`` still follows
-``free_valid``.
+for the cycles in which given-back slots move through the free-list staging,
+ring and prefetch (at most four). ``tready`` still follows ``free_valid``.
 
 Configuration
 ~~~~~~~~~~~~~
 
-``RESERVE`` is read by ``reserve_room`` in the same cycle and by stage A, and
-the factors by stage B, so a write in mid-traffic reaches the reserve check
-in the next cycle, the dynamic limits in the second and ``F`` in the third.
-The ``over`` bits follow at their next evaluation. Nothing is stored that a
-register write would leave inconsistent: stage A recomputes ``held_q`` from
-``occ_q`` and the reserves in every cycle.
+``RESERVE`` is read by ``reserve_room`` and the climb in the same cycle and by
+stage A, and the factors by stage B, so a lowered reserve reaches the reserve
+check in the next cycle and ``F`` in the third, and new factors reach the
+dynamic limits in the second. The ``over`` bits follow at their next
+evaluation. Stage A recomputes ``held_q`` from ``occ_q`` and ``res`` whenever
+either changes, so no stored sum can go stale.
 
 Ingress buffer and credit
 -------------------------
