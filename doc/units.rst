@@ -40,6 +40,9 @@ Segmentation and ingress buffer
      - a take outside a reserve is allowed in this cycle.
    * - ``class_over[c]``
      - class ``c`` is at or above its dynamic limit. Registered.
+   * - ``class_full[c]``
+     - class ``c`` is at or above its dynamic limit plus the headroom ``H``,
+       which stops the later cells of its packets. Registered.
    * - ``voq_over[v]``
      - VOQ ``v`` is at or above its dynamic limit, from its last evaluation.
        Registered, one bit per VOQ.
@@ -214,8 +217,9 @@ Ingress buffer and credit
    * - ``rel_valid``, ``rel_slot``, ``rel_class``
      - icred drops a dequeued cell (restart) and returns its slot.
    * - ``flush_valid``, ``flush_voq``, ``flush_ready``
-     - splice the whole VOQ onto the free list in one operation and reduce
-       the class occupancy by its cell count. icred issues it when a peer is
+     - splice the whole VOQ onto the flush walker in one operation. Its cells
+       leave the class occupancy one a cycle as the walker frees their
+       slots. icred issues it when a peer is
        disabled, and never dequeues that VOQ in the same cycle. No cell is
        enqueued to a disabled peer.
 
@@ -629,11 +633,12 @@ Flush
 
 A flush is accepted in a cycle without ``deq_valid`` and runs through the
 dequeue pipeline. D1 finds the head and the count as for a dequeue, writes
-``dt = et`` into both copies, lowers the class occupancy by the count and
-pushes ``(head, count)`` onto the chain FIFO when the count is not zero. D2
-writes ``HR`` with ``use_first`` set. The cells are counted in the class
-occupancy until the chain is pushed and on the flush path afterwards, so the
-slot conservation check holds in every cycle.
+``dt = et`` into both copies, clears the VOQ's ``over`` bit and pushes
+``(head, count, class)`` onto the chain FIFO when the count is not zero. D2
+writes ``HR`` with ``use_first`` set. The cells stay in the class occupancy
+until the walker hands each slot to the free list, so the slot conservation
+check (free slots plus class occupancy) holds in every cycle, and admission
+never counts a slot as free before it is.
 
 An enqueue of the flushed VOQ in an earlier cycle is flushed, and one in a
 later cycle is kept. The walker feeds the chain to the free list one slot a
@@ -872,9 +877,11 @@ Flops
 ~~~~~
 
 By a count from the RTL (not a synthesis result), the large build keeps about
-2,200 flop bits: 1,024 in the four bitmaps, about 170 in the two pipelines and their forwarding registers, 110
-in the chain FIFO and walker, about 330 in the free list staging and
-prefetch, 540 in the read data path and 44 in the class occupancy.
+2,750 flop bits: 1,280 in the five bitmaps, about 180 in the two pipelines
+and their forwarding registers and the sweep pointer, 120 in the chain FIFO
+and walker, about 330 in the free list staging and prefetch, 540 in the read
+data path, 44 in the class occupancy and about 250 in the admission
+accounting (reserves in force, the two stages and the fields they last saw).
    * - reader
      - value
      - same-cycle write taken

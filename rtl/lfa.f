@@ -11,6 +11,7 @@ ${LFA_ROOT}/rtl/seg/lfa_seg.sv
 ${LFA_ROOT}/rtl/ibuf/lfa_ibuf.sv
 ${LFA_ROOT}/rtl/ibuf/lfa_ibuf_free.sv
 ${LFA_ROOT}/rtl/ibuf/lfa_ibuf_voq.sv
+${LFA_ROOT}/rtl/ibuf/lfa_ibuf_admit.sv
 ${LFA_ROOT}/rtl/icred/lfa_icred_pkg.sv
 ${LFA_ROOT}/rtl/icred/lfa_icred.sv
 ${LFA_ROOT}/rtl/icred/lfa_icred_fifo.sv

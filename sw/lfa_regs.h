@@ -28,8 +28,8 @@
 #define LFA_REG_NODE_ID 0x00Cu
 #define LFA_REG_PEER_MASK_LO 0x010u
 #define LFA_REG_PEER_MASK_HI 0x014u
-#define LFA_REG_ADMIT_THRESH(c) (0x020u + 4u * (c))
-#define LFA_REG_CEILING(c) (0x030u + 4u * (c))
+#define LFA_REG_RESERVE(c) (0x020u + 4u * (c))
+#define LFA_REG_ADMIT_SHIFT(c) (0x030u + 4u * (c))
 #define LFA_REG_DWRR_QUANTUM(c) (0x040u + 4u * (c))
 #define LFA_REG_EGRESS_WEIGHT 0x04Cu
 #define LFA_REG_RESYNC_PERIOD 0x050u
@@ -101,6 +101,12 @@
 #define LFA_PACER_RATE_MASK 0x00000FFFu
 #define LFA_STANDING_MASK 0x00000007u
 
+/* ADMIT_SHIFT: factors 2^(k - 4) of the class limit and of each VOQ limit of the class */
+#define LFA_ADMIT_SHIFT_CLASS_SHIFT 0u
+#define LFA_ADMIT_SHIFT_CLASS_MASK 0x0000000Fu
+#define LFA_ADMIT_SHIFT_VOQ_SHIFT 8u
+#define LFA_ADMIT_SHIFT_VOQ_MASK 0x00000F00u
+
 /* EGRESS_WEIGHT: class c in bits 8c+7:8c, c = 0..2 */
 #define LFA_EGRESS_WEIGHT_SHIFT(c) (8u * (c))
 #define LFA_EGRESS_WEIGHT_MASK(c) (0xFFu << (8u * (c)))
@@ -148,18 +154,17 @@
 #define LFA_RST_NODE_ID 0x00000000u
 #define LFA_RST_PEER_MASK 0x00000000u
 #ifdef LFA_SMALL
-#define LFA_RST_ADMIT_THRESH 48u
-#define LFA_RST_CEILING 64u
+#define LFA_RST_RESERVE(c) ((c) == 3u ? 16u : 8u)
 #define LFA_RST_PACER_RATE 256u
 #define LFA_RST_OWNER_RESERVE 2u
 #define LFA_RST_CLASS_POOL 4u
 #else
-#define LFA_RST_ADMIT_THRESH 192u
-#define LFA_RST_CEILING 256u
+#define LFA_RST_RESERVE(c) ((c) == 3u ? 64u : 32u)
 #define LFA_RST_PACER_RATE 512u
 #define LFA_RST_OWNER_RESERVE 8u
 #define LFA_RST_CLASS_POOL 16u
 #endif
+#define LFA_RST_ADMIT_SHIFT 0x00000405u
 #define LFA_RST_DWRR_QUANTUM 2048u
 #define LFA_RST_EGRESS_WEIGHT 0x00010101u
 #define LFA_RST_RESYNC_PERIOD 4096u

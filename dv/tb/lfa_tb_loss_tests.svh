@@ -211,20 +211,24 @@ task automatic run_loss();
       if (env.cycle >= env.fabric.held_cycle + hold)
         $fatal(1, "%s: the held VOQ_STATE went before the restart finished", name);
 
-      // The ghost's class-2 cells held 8 slots. With the class-2 threshold at 8, a new class-2
-      // packet is admitted only if the disable gave those slots back.
-      env.apb[0].write(REG_ADMIT_THRESH0 + 8, 8);
+      // The ghost's class-2 cells held 8 slots. With a class-2 reserve of 8 and class 3 reserving
+      // every other slot, a new class-2 packet is admitted only if the disable gave those back.
+      env.apb[0].write(REG_RESERVE0 + 8, 8);
+      env.apb[0].write(REG_RESERVE0 + 12, NUM_LINKS == 4 ? 232 : 952);
+      // A raised reserve climbs one slot a cycle through the free shared slots
+      wait_cycles(1000);
       env.send(0, 2, 500);
       start = env.cycle;
       while (env.latencies[1][2].size() == 0 && env.cycle - start < 5000)
       @(negedge env.apb_vif[0].clk);
       if (env.latencies[1][2].size() == 0) begin
         $display(
-            "ERROR: %s: a class-2 packet was not delivered with ADMIT_THRESH[2] at 8, so the ghost's cells may still hold their slots",
+            "ERROR: %s: a class-2 packet was not delivered with RESERVE[2] at 8, so the ghost's cells may still hold their slots",
             name);
         errors++;
       end
-      env.apb[0].write(REG_ADMIT_THRESH0 + 8, NUM_LINKS == 4 ? 48 : 192);
+      env.apb[0].write(REG_RESERVE0 + 12, NUM_LINKS == 4 ? 16 : 64);
+      env.apb[0].write(REG_RESERVE0 + 8, NUM_LINKS == 4 ? 8 : 32);
       start = env.cycle;
       while (env.fabric.held_cells.size() != 0) begin
         @(negedge env.apb_vif[0].clk);

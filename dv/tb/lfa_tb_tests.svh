@@ -335,8 +335,9 @@ class lfa_test;
       end
 
       "admit_drop": begin
-        env.extra_addr = '{REG_ADMIT_THRESH0, REG_CEILING0};
-        env.extra_data = '{4, 12};
+        // Class 0 gets 12 slots and no shared ones: class 3 takes the rest as its reserve
+        env.extra_addr = '{REG_RESERVE0, REG_RESERVE0 + 12};
+        env.extra_data = '{12, NUM_LINKS == 4 ? 228 : 948};
         env.egress[1].stall = 1'b1;
         env.start();
         for (int count = 0; count < 120; count++) env.send(0, 0, pick_length(1024, 4096));
@@ -399,8 +400,9 @@ class lfa_test;
         env.apb[1].expect_read(REG_OWNER_RESERVE, NUM_LINKS == 4 ? 2 : 8);
         env.apb[1].expect_read(REG_LINK_INIT_TIMEOUT, 1024);
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          env.apb[1].expect_read(REG_CEILING0 + 4 * cls, NUM_LINKS == 4 ? 64 : 256);
-          env.apb[1].expect_read(REG_ADMIT_THRESH0 + 4 * cls, NUM_LINKS == 4 ? 48 : 192);
+          env.apb[1].expect_read(REG_RESERVE0 + 4 * cls,
+                                 (NUM_LINKS == 4 ? 8 : 32) * (cls == 3 ? 2 : 1));
+          env.apb[1].expect_read(REG_ADMIT_SHIFT0 + 4 * cls, 'h405);
           env.apb[1].expect_read(REG_CLASS_POOL0 + 4 * cls, NUM_LINKS == 4 ? 4 : 16);
         end
         for (int cls = 0; cls < 3; cls++) env.apb[1].expect_read(REG_DWRR_QUANTUM0 + 4 * cls, 2048);
@@ -474,6 +476,11 @@ class lfa_test;
         env.ghost_node = 9;
         env.extra_peers[0] = longint'(1) << env.ghost_node;
         env.knobs.class3_first = 1'b1;
+        // Reserves that fill the buffer leave no shared slot, so each class is held to its own
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          env.extra_addr.push_back(REG_RESERVE0 + 4 * cls);
+          env.extra_data.push_back(ceiling_slots);
+        end
         env.start();
         for (int round = 0; round < 3; round++)
         for (int cls = 0; cls < 3; cls++) begin
@@ -1167,11 +1174,9 @@ class lfa_test;
       "throughput4", "throughput4_long": begin
         // Each adapter offers back-to-back packets of 64 B to 64 KB in classes 0 to 2 to random
         // destinations. The ingress rate counts only the bytes admitted, the egress rate is taken
-        // while every host is still sending. Classes 0 to 2 share nearly the whole ingress buffer.
+        // while every host is still sending. Classes 0 to 2 share the ingress buffer at reset values.
         int packets = name == "throughput4" ? 20 : 150;
-        int slots = NUM_LINKS == 4 ? 256 : 1024;
         int classes = 'h7;
-        int ceiling;
         longint window_start;
         longint window_end;
         longint egress_start[PORTS];
@@ -1181,13 +1186,6 @@ class lfa_test;
         real worst = 1.0;
         all_links();
         void'($value$plusargs("classes=%d", classes));
-        ceiling = (slots - slots / 64) / $countones(classes);
-        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          env.extra_addr.push_back(REG_CEILING0 + 4 * cls);
-          env.extra_data.push_back(classes[cls] ? ceiling : slots / 64);
-          env.extra_addr.push_back(REG_ADMIT_THRESH0 + 4 * cls);
-          env.extra_data.push_back(classes[cls] ? ceiling * 3 / 4 : slots / 128);
-        end
         env.start();
         uniform_traffic(packets, 64, MAX_PKT_BYTES, classes);
         wait_cycles(4000);

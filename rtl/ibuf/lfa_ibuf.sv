@@ -2,8 +2,9 @@
 // macros: beat b of slot s sits in column (b + s) mod BEATS_PER_CELL of bank
 // s / 256, so one-beat cells spread over every column. The seg write always
 // goes ahead, and a read stream that meets it or the other stream in one macro
-// waits a cycle. VOQ lists and the free slot supply are in submodules, and the
-// class occupancy is counted here.
+// waits a cycle. VOQ lists, the free slot supply and the admission accounting
+// are in submodules, and the class occupancy is counted here. A flushed slot
+// stays in its class until the walker puts it back on the free list.
 
 `include "lfa_assert.svh"
 
@@ -20,7 +21,15 @@ module lfa_ibuf
     output islot_t                                       free_slot_o,
     input  logic                                         free_take_i,
     input  class_t                                       free_class_i,
-    output logic       [NUM_CLASSES-1:0][IBUF_CNT_W-1:0] class_occ_o,
+    // admission
+    input  logic       [NUM_CLASSES-1:0][IBUF_CNT_W-1:0] reserve_i,
+    input  logic       [NUM_CLASSES-1:0][   SHIFT_W-1:0] class_shift_i,
+    input  logic       [NUM_CLASSES-1:0][   SHIFT_W-1:0] voq_shift_i,
+    output logic       [NUM_CLASSES-1:0]                 reserve_room_o,
+    output logic                                         shared_room_o,
+    output logic       [NUM_CLASSES-1:0]                 class_over_o,
+    output logic       [NUM_CLASSES-1:0]                 class_full_o,
+    output logic       [    NUM_VOQ-1:0]                 voq_over_o,
     // cell memory write
     input  logic                                         wr_valid_i,
     input  islot_t                                       wr_slot_i,
@@ -92,13 +101,14 @@ module lfa_ibuf
   islot_t [    RETURNS-1:0]                           ret_slot;
   class_t [    RETURNS-1:0]                           ret_class;
   logic                                               flush_done;
-  voq_t                                               flush_done_voq;
   count_t                                             flush_count;
   count_t [NUM_CLASSES-1:0]                           occ_q;
+  logic                                               occ_en;
   count_t                                             free_slots;
-  count_t                                             flushed_slots;
   logic                                               walk_valid;
   islot_t                                             walk_slot;
+  class_t                                             walk_class;
+  count_t [NUM_CLASSES-1:0]                           voq_limit;
   logic   [FREE_INPUTS-1:0]                           free_in_valid;
   islot_t [FREE_INPUTS-1:0]                           free_in_slot;
 
@@ -231,9 +241,11 @@ module lfa_ibuf
   // Class occupancy
   logic occ_clk;
 
+  assign occ_en = free_take_i || (|ret_valid) || walk_valid;
+
   lfa_clk_gate u_occ_gate (
       .clk_i    (clk_i),
-      .en_i     (free_take_i || (|ret_valid) || flush_done || !rst_ni),
+      .en_i     (occ_en || !rst_ni),
       .test_en_i(1'b0),
       .gclk_o   (occ_clk)
   );
@@ -253,44 +265,61 @@ module lfa_ibuf
             occ = occ - 1'b1;
           end
         end
-        if (flush_done && (voq_class(flush_done_voq) == class_t'(cls))) begin
-          occ = occ - flush_count;
+        if (walk_valid && (walk_class == class_t'(cls))) begin
+          occ = occ - 1'b1;
         end
         occ_q[cls] <= occ;
       end
     end
   end
 
-  assign class_occ_o = occ_q;
+  // Admission accounting
+  lfa_ibuf_admit u_admit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .reserve_i     (reserve_i),
+      .class_shift_i (class_shift_i),
+      .voq_shift_i   (voq_shift_i),
+      .occ_i         (occ_q),
+      .occ_moved_i   (occ_en),
+      .take_i        (free_take_i),
+      .take_class_i  (free_class_i),
+      .reserve_room_o(reserve_room_o),
+      .shared_room_o (shared_room_o),
+      .class_over_o  (class_over_o),
+      .class_full_o  (class_full_o),
+      .voq_limit_o   (voq_limit)
+  );
 
   lfa_ibuf_voq u_voq (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .enq_valid_i     (enq_valid_i),
-      .enq_voq_i       (enq_voq_i),
-      .enq_desc_i      (enq_desc_i),
-      .nonempty_o      (nonempty_o),
-      .deq_valid_i     (deq_valid_i),
-      .deq_voq_i       (deq_voq_i),
-      .deq_valid_o     (deq_valid_o),
-      .deq_voq_o       (deq_voq_o),
-      .deq_desc_o      (deq_desc_o),
-      .flush_valid_i   (flush_valid_i),
-      .flush_voq_i     (flush_voq_i),
-      .flush_ready_o   (flush_ready_o),
-      .flush_done_o    (flush_done),
-      .flush_done_voq_o(flush_done_voq),
-      .flush_count_o   (flush_count),
-      .walk_valid_o    (walk_valid),
-      .walk_slot_o     (walk_slot),
-      .walk_take_i     (walk_valid),
-      .flushed_slots_o (flushed_slots)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enq_valid_i  (enq_valid_i),
+      .enq_voq_i    (enq_voq_i),
+      .enq_desc_i   (enq_desc_i),
+      .nonempty_o   (nonempty_o),
+      .voq_limit_i  (voq_limit),
+      .over_o       (voq_over_o),
+      .deq_valid_i  (deq_valid_i),
+      .deq_voq_i    (deq_voq_i),
+      .deq_valid_o  (deq_valid_o),
+      .deq_voq_o    (deq_voq_o),
+      .deq_desc_o   (deq_desc_o),
+      .flush_valid_i(flush_valid_i),
+      .flush_voq_i  (flush_voq_i),
+      .flush_ready_o(flush_ready_o),
+      .flush_done_o (flush_done),
+      .flush_count_o(flush_count),
+      .walk_valid_o (walk_valid),
+      .walk_slot_o  (walk_slot),
+      .walk_class_o (walk_class),
+      .walk_take_i  (walk_valid)
   );
 
   assign flush_done_o  = flush_done;
   assign flush_count_o = flush_count;
 
-  // Flushed slots join the returns, and their class occupancy already dropped at the flush
+  // Flushed slots join the returns and leave their class as they go
   assign free_in_valid = {walk_valid, ret_valid};
   assign free_in_slot  = {walk_slot, ret_slot};
 
@@ -316,11 +345,10 @@ module lfa_ibuf
                 rst_ni)
   end
 
-  // Every slot is free, waiting on a flush walk or counted in some class
-  `LFA_ASSERT(
-      slots_conserved,
-      free_slots + flushed_slots + occ_q[0] + occ_q[1] + occ_q[2] + occ_q[3] == count_t'(IBUF_SLOTS),
-      clk_i, rst_ni)
+  // Every slot is free or counted in some class
+  `LFA_ASSERT(slots_conserved,
+              free_slots + occ_q[0] + occ_q[1] + occ_q[2] + occ_q[3] == count_t'(IBUF_SLOTS),
+              clk_i, rst_ni)
   `LFA_ASSERT(read_return_distinct, &ret_valid[RD_STREAMS-1:0] |-> ret_slot[0] != ret_slot[1],
               clk_i, rst_ni)
   `LFA_ASSERT(
@@ -330,7 +358,7 @@ module lfa_ibuf
   `LFA_ASSERT(enq_not_offered, enq_valid_i && free_valid_o |-> enq_desc_i.slot != free_slot_o,
               clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(rd_ready_known, rd_ready_o, clk_i, rst_ni)
-  `LFA_ASSERT_KNOWN(occ_known, class_occ_o, clk_i, rst_ni)
+  `LFA_ASSERT_KNOWN(occ_known, occ_q, clk_i, rst_ni)
   `LFA_COVER(read_waits_write, rd_valid_i[0] && rd_hits_write[0], clk_i, rst_ni)
   `LFA_COVER(read_clash, rd_clash, clk_i, rst_ni)
 

@@ -5,7 +5,9 @@
 // difference of the totals. Both pipelines read in stage 0 and decide in stage
 // 1, forwarding from the writes their reads missed; when they meet on one VOQ
 // the dequeue counts first. A flush runs through the dequeue pipeline and
-// leaves its chain to a walker that frees one slot a cycle.
+// leaves its chain to a walker that frees one slot a cycle. The over-limit
+// bitmap of admission is set wherever a stage has a VOQ's exact count, and a
+// sweep through idle dequeue cycles refreshes the VOQs that move no cell.
 
 `include "lfa_assert.svh"
 
@@ -15,31 +17,33 @@
 module lfa_ibuf_voq
   import lfa_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // enqueue
-    input  logic                        enq_valid_i,
-    input  voq_t                        enq_voq_i,
-    input  cell_desc_t                  enq_desc_i,
-    output logic       [   NUM_VOQ-1:0] nonempty_o,
+    input  logic                                         enq_valid_i,
+    input  voq_t                                         enq_voq_i,
+    input  cell_desc_t                                   enq_desc_i,
+    output logic       [    NUM_VOQ-1:0]                 nonempty_o,
+    // VOQ limits of admission
+    input  logic       [NUM_CLASSES-1:0][IBUF_CNT_W-1:0] voq_limit_i,
+    output logic       [    NUM_VOQ-1:0]                 over_o,
     // dequeue
-    input  logic                        deq_valid_i,
-    input  voq_t                        deq_voq_i,
-    output logic                        deq_valid_o,
-    output voq_t                        deq_voq_o,
-    output cell_desc_t                  deq_desc_o,
+    input  logic                                         deq_valid_i,
+    input  voq_t                                         deq_voq_i,
+    output logic                                         deq_valid_o,
+    output voq_t                                         deq_voq_o,
+    output cell_desc_t                                   deq_desc_o,
     // flush
-    input  logic                        flush_valid_i,
-    input  voq_t                        flush_voq_i,
-    output logic                        flush_ready_o,
-    output logic                        flush_done_o,
-    output voq_t                        flush_done_voq_o,
-    output logic       [IBUF_CNT_W-1:0] flush_count_o,
+    input  logic                                         flush_valid_i,
+    input  voq_t                                         flush_voq_i,
+    output logic                                         flush_ready_o,
+    output logic                                         flush_done_o,
+    output logic       [ IBUF_CNT_W-1:0]                 flush_count_o,
     // flushed slots towards the free list
-    output logic                        walk_valid_o,
-    output islot_t                      walk_slot_o,
-    input  logic                        walk_take_i,
-    output logic       [IBUF_CNT_W-1:0] flushed_slots_o
+    output logic                                         walk_valid_o,
+    output islot_t                                       walk_slot_o,
+    output class_t                                       walk_class_o,
+    input  logic                                         walk_take_i
 );
 
   localparam int unsigned DESC_W = LEN_W + 3;
@@ -94,7 +98,11 @@ module lfa_ibuf_voq
   logic                         flush_fire;
   logic                         d1_valid_q;
   logic                         d1_flush_q;
+  logic                         d1_sweep_q;
   voq_t                         d1_voq_q;
+  logic                         sweep_go;
+  voq_t                         sweep_voq_q;
+  logic                         d1_write;
   enq_view_t                    er_deq_rdata;
   count_t                       dt_deq_rdata;
   head_rec_t                    hr_rdata;
@@ -136,6 +144,8 @@ module lfa_ibuf_voq
   logic       [    NUM_VOQ-1:0] nonempty_d;
   logic       [    NUM_VOQ-1:0] multi_q;
   logic       [    NUM_VOQ-1:0] multi_d;
+  logic       [    NUM_VOQ-1:0] over_q;
+  logic       [    NUM_VOQ-1:0] over_d;
 
   // Link and descriptor RAMs
   logic                         link_we;
@@ -148,6 +158,8 @@ module lfa_ibuf_voq
   // Flushed chains and walker
   islot_t     [CHAIN_DEPTH-1:0] chain_head_q;
   count_t     [CHAIN_DEPTH-1:0] chain_count_q;
+  class_t     [CHAIN_DEPTH-1:0] chain_class_q;
+  class_t                       walk_class_q;
   chain_ptr_t                   chain_rd_q;
   chain_ptr_t                   chain_wr_q;
   chain_cnt_t                   chain_used_q;
@@ -174,7 +186,7 @@ module lfa_ibuf_voq
     if (e1_valid_q) begin
       enq_known_d[e1_voq_q] = 1'b1;
     end
-    if (d1_valid_q) begin
+    if (d1_write) begin
       deq_known_d[d1_voq_q] = 1'b1;
     end
   end
@@ -228,7 +240,7 @@ module lfa_ibuf_voq
     end
 
     e1_dt = deq_known_q[e1_voq_q] ? dt_enq_rdata : '0;
-    if (d1_valid_q && (d1_voq_q == e1_voq_q)) begin
+    if (d1_write && (d1_voq_q == e1_voq_q)) begin
       e1_dt = d1_dt_new;
     end else if (d_last_valid_q && (d_last_voq_q == e1_voq_q)) begin
       e1_dt = d_last_total_q;
@@ -252,9 +264,19 @@ module lfa_ibuf_voq
   assign er_waddr = e1_voq_q;
   assign er_wdata = e1_new;
 
-  // D0: a flush takes the dequeue pipeline in a cycle without a dequeue
-  assign d0_valid = deq_valid_i || flush_fire;
-  assign d0_voq = deq_valid_i ? deq_voq_i : flush_voq_i;
+  // D0: a flush takes the dequeue pipeline in a cycle without a dequeue, and
+  // the sweep takes it in a cycle without either while some VOQ holds a cell
+  assign sweep_go = !deq_valid_i && !flush_fire && (|nonempty_q);
+  assign d0_valid = deq_valid_i || flush_fire || sweep_go;
+
+  always_comb begin
+    d0_voq = sweep_voq_q;
+    if (deq_valid_i) begin
+      d0_voq = deq_voq_i;
+    end else if (flush_fire) begin
+      d0_voq = flush_voq_i;
+    end
+  end
 
   lfa_ram_1r1w #(
       .DEPTH(NUM_VOQ),
@@ -299,10 +321,12 @@ module lfa_ibuf_voq
     if (!rst_ni) begin
       d1_valid_q <= 1'b0;
       d1_flush_q <= 1'b0;
+      d1_sweep_q <= 1'b0;
       d1_voq_q   <= '0;
     end else begin
       d1_valid_q <= d0_valid;
       d1_flush_q <= flush_fire;
+      d1_sweep_q <= sweep_go;
       if (d0_valid) begin
         d1_voq_q <= d0_voq;
       end
@@ -331,14 +355,15 @@ module lfa_ibuf_voq
 
   assign d1_count = d1_rec.total - d1_dt;
   assign d1_head = d1_hr.use_first ? d1_rec.first : d1_hr.head;
-  assign d1_deq = d1_valid_q && !d1_flush_q;
+  assign d1_deq = d1_valid_q && !d1_flush_q && !d1_sweep_q;
+  assign d1_write = d1_valid_q && !d1_sweep_q;
   assign d1_link_read = d1_deq && (d1_count > count_t'(1));
   assign d1_dt_new = d1_flush_q ? d1_rec.total : d1_dt + 1'b1;
 
   // Cells left once every operation before this cycle is applied
   assign d1_left = d1_count - 1'b1 + count_t'(e1_valid_q && (e1_voq_q == d1_voq_q));
 
-  assign dt_we = d1_valid_q;
+  assign dt_we = d1_write;
   assign dt_waddr = d1_voq_q;
   assign dt_wdata = d1_dt_new;
 
@@ -350,10 +375,10 @@ module lfa_ibuf_voq
       d2_voq_q   <= '0;
       d2_slot_q  <= '0;
     end else begin
-      d2_valid_q <= d1_valid_q;
+      d2_valid_q <= d1_write;
       d2_deq_q   <= d1_deq;
       d2_more_q  <= d1_link_read;
-      if (d1_valid_q) begin
+      if (d1_write) begin
         d2_voq_q  <= d1_voq_q;
         d2_slot_q <= d1_head;
       end
@@ -417,8 +442,8 @@ module lfa_ibuf_voq
         e_last_voq_q <= e1_voq_q;
         e_last_rec_q <= e1_new;
       end
-      d_last_valid_q <= d1_valid_q;
-      if (d1_valid_q) begin
+      d_last_valid_q <= d1_write;
+      if (d1_write) begin
         d_last_voq_q   <= d1_voq_q;
         d_last_total_q <= d1_dt_new;
       end
@@ -436,6 +461,22 @@ module lfa_ibuf_voq
     multi_d = multi_q;
     if (d1_deq) begin
       multi_d[d1_voq_q] = d1_left > count_t'(1);
+    end
+
+    // Over-limit bits from the exact counts; E1 counts D1's dequeue, so it goes last
+    over_d = over_q;
+    if (d1_valid_q) begin
+      if (d1_flush_q) begin
+        over_d[d1_voq_q] = 1'b0;
+      end else if (d1_sweep_q) begin
+        over_d[d1_voq_q] = (d1_count != '0) && (d1_count >= voq_limit_i[voq_class(d1_voq_q)]);
+      end else begin
+        over_d[d1_voq_q] = (d1_count > count_t'(1)) &&
+            (d1_count > voq_limit_i[voq_class(d1_voq_q)]);
+      end
+    end
+    if (e1_valid_q) begin
+      over_d[e1_voq_q] = e1_count + 1'b1 >= voq_limit_i[voq_class(e1_voq_q)];
     end
 
     // A VOQ with more than one cell stays non-empty; D1 settles multi next cycle
@@ -458,7 +499,8 @@ module lfa_ibuf_voq
   logic map_en;
   logic map_clk;
 
-  assign map_en = enq_valid_i || deq_valid_i || flush_fire || e1_valid_q || d1_valid_q || !rst_ni;
+  assign map_en = enq_valid_i || deq_valid_i || flush_fire || sweep_go || e1_valid_q || d1_valid_q ||
+      !rst_ni;
 
   lfa_clk_gate u_map_gate (
       .clk_i    (clk_i),
@@ -471,17 +513,22 @@ module lfa_ibuf_voq
     if (!rst_ni) begin
       nonempty_q <= '0;
       multi_q <= '0;
+      over_q <= '0;
       enq_known_q <= '0;
       deq_known_q <= '0;
+      sweep_voq_q <= '0;
     end else begin
       nonempty_q <= nonempty_d;
       multi_q <= multi_d;
+      over_q <= over_d;
       enq_known_q <= enq_known_d;
       deq_known_q <= deq_known_d;
+      sweep_voq_q <= sweep_voq_q + voq_t'(sweep_go);
     end
   end
 
   assign nonempty_o = nonempty_q;
+  assign over_o = over_q;
 
   // Link RAM: the old tail learns its successor only while it is still queued
   assign link_we = e1_valid_q && !e1_empty;
@@ -524,7 +571,6 @@ module lfa_ibuf_voq
   assign flush_fire = flush_valid_i && flush_ready_o;
 
   assign flush_done_o = d1_valid_q && d1_flush_q;
-  assign flush_done_voq_o = d1_voq_q;
   assign flush_count_o = d1_count;
   assign chain_push = flush_done_o && (d1_count != '0);
 
@@ -544,6 +590,7 @@ module lfa_ibuf_voq
     if (!rst_ni) begin
       chain_head_q <= '0;
       chain_count_q <= '0;
+      chain_class_q <= '0;
       chain_rd_q <= '0;
       chain_wr_q <= '0;
       chain_used_q <= '0;
@@ -551,6 +598,7 @@ module lfa_ibuf_voq
       if (chain_push) begin
         chain_head_q[chain_wr_q] <= d1_head;
         chain_count_q[chain_wr_q] <= d1_count;
+        chain_class_q[chain_wr_q] <= voq_class(d1_voq_q);
         chain_wr_q <= chain_wr_q + 1'b1;
       end
       if (chain_pop) begin
@@ -561,10 +609,11 @@ module lfa_ibuf_voq
   end
 
   // Walker: one slot a cycle while no dequeue holds the link read port
-  assign link_busy = d1_valid_q && !d1_flush_q;
+  assign link_busy = d1_deq;
   assign walk_head = walk_wait_q ? link_rdata : walk_head_q;
   assign walk_valid_o = walk_active_q && (walk_left_q == count_t'(1) || !link_busy);
   assign walk_slot_o = walk_head;
+  assign walk_class_o = walk_class_q;
   assign walk_read = walk_take_i && (walk_left_q != count_t'(1));
 
   logic walk_clk;
@@ -582,10 +631,12 @@ module lfa_ibuf_voq
       walk_wait_q   <= 1'b0;
       walk_head_q   <= '0;
       walk_left_q   <= '0;
+      walk_class_q  <= '0;
     end else if (chain_pop) begin
       walk_active_q <= 1'b1;
       walk_wait_q   <= 1'b0;
       walk_head_q   <= chain_head_q[chain_rd_q];
+      walk_class_q  <= chain_class_q[chain_rd_q];
       walk_left_q   <= chain_count_q[chain_rd_q];
     end else if (walk_take_i) begin
       walk_active_q <= walk_left_q != count_t'(1);
@@ -597,21 +648,10 @@ module lfa_ibuf_voq
     end
   end
 
-  // Slots waiting on the flush path, for the conservation check
-  always_comb begin
-    flushed_slots_o = walk_active_q ? walk_left_q : '0;
-    for (int idx = 0; idx < CHAIN_DEPTH; idx++) begin
-      if (chain_ptr_t'(idx - int'(chain_rd_q)) < chain_ptr_t'(chain_used_q) ||
-          chain_used_q == chain_cnt_t'(CHAIN_DEPTH)) begin
-        flushed_slots_o = flushed_slots_o + chain_count_q[idx];
-      end
-    end
-  end
-
   // Assertions
   `LFA_ASSERT(
       a_map_gate,
-      !map_en |-> (nonempty_d == nonempty_q) && (multi_d == multi_q) && (enq_known_d == enq_known_q) && (deq_known_d == deq_known_q),
+      !map_en |-> (nonempty_d == nonempty_q) && (multi_d == multi_q) && (over_d == over_q) && (enq_known_d == enq_known_q) && (deq_known_d == deq_known_q),
       clk_i, rst_ni)
   `LFA_ASSERT_HANDSHAKE(flush, flush_valid_i, flush_ready_o, flush_voq_i, clk_i, rst_ni)
   `LFA_ASSERT(deq_nonempty, deq_valid_i |-> nonempty_q[deq_voq_i], clk_i, rst_ni)
@@ -643,5 +683,8 @@ module lfa_ibuf_voq
   `LFA_COVER(flush_after_enq, d1_flush_q && e_last_valid_q && e_last_voq_q == d1_voq_q, clk_i,
              rst_ni)
   `LFA_COVER(walk_step, walk_take_i && walk_wait_q, clk_i, rst_ni)
+  `LFA_COVER(c_sweep_sets_over, d1_sweep_q && !over_q[d1_voq_q] && over_d[d1_voq_q], clk_i, rst_ni)
+  `LFA_COVER(c_deq_clears_over, d1_deq && over_q[d1_voq_q] && !over_d[d1_voq_q], clk_i, rst_ni)
+  `LFA_ASSERT(a_over_needs_cell, (over_q & ~nonempty_q & ~$past(nonempty_q)) == '0, clk_i, rst_ni)
 
 endmodule

@@ -642,7 +642,7 @@ module lfa_icred
 
   // Fields of cfg_t used by other units
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.node_id, cfg_i.admit_thresh, cfg_i.ceiling, cfg_i.egress_weight,
+  assign unused_cfg = ^{cfg_i.node_id, cfg_i.reserve, cfg_i.class_shift, cfg_i.voq_shift, cfg_i.egress_weight,
       cfg_i.loss_timeout, cfg_i.drain_time, cfg_i.owner_idle_timeout, cfg_i.pacer_rate,
       cfg_i.source_cap, cfg_i.standing_credit, cfg_i.owner_reserve, cfg_i.class_pool,
       cfg_i.link_alloc, cfg_i.link_sync_period, cfg_i.link_init_timeout};

@@ -76,6 +76,8 @@ package lfa_pkg;
 
   // Timers and register fields
   localparam int unsigned TIMER_W = 20;
+  localparam int unsigned SHIFT_W = 4;
+  localparam int unsigned ADMIT_HEADROOM = IBUF_SLOTS / 16;
   localparam int unsigned QUANTUM_W = 16;
   localparam int unsigned RATE_W = 12;
   localparam int unsigned WEIGHT_W = 8;
@@ -348,8 +350,9 @@ package lfa_pkg;
     logic                                     enable;
     node_t                                    node_id;
     logic [NUM_NODES-1:0]                     peer_mask;
-    logic [NUM_CLASSES-1:0][IBUF_CNT_W-1:0]   admit_thresh;
-    logic [NUM_CLASSES-1:0][IBUF_CNT_W-1:0]   ceiling;
+    logic [NUM_CLASSES-1:0][IBUF_CNT_W-1:0]   reserve;
+    logic [NUM_CLASSES-1:0][SHIFT_W-1:0]      class_shift;
+    logic [NUM_CLASSES-1:0][SHIFT_W-1:0]      voq_shift;
     logic [2:0][QUANTUM_W-1:0]                dwrr_quantum;
     logic [2:0][WEIGHT_W-1:0]                 egress_weight;
     timer_t                                   resync_period;
@@ -381,8 +384,8 @@ package lfa_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_NODE_ID = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] REG_PEER_MASK_LO = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_PEER_MASK_HI = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] REG_ADMIT_THRESH0 = 12'h020;  // 4 registers
-  localparam logic [APB_ADDR_W-1:0] REG_CEILING0 = 12'h030;  // 4 registers
+  localparam logic [APB_ADDR_W-1:0] REG_RESERVE0 = 12'h020;  // 4 registers
+  localparam logic [APB_ADDR_W-1:0] REG_ADMIT_SHIFT0 = 12'h030;  // 4 registers
   localparam logic [APB_ADDR_W-1:0] REG_DWRR_QUANTUM0 = 12'h040;  // 3 registers
   localparam logic [APB_ADDR_W-1:0] REG_EGRESS_WEIGHT = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] REG_RESYNC_PERIOD = 12'h050;

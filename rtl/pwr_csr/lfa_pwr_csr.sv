@@ -62,14 +62,14 @@ module lfa_pwr_csr
   typedef logic [CNT_IDX_W-1:0] cnt_idx_t;
 
 `ifdef LFA_SMALL
-  localparam logic [IBUF_CNT_W-1:0] CEILING_RESET = 64;
-  localparam logic [IBUF_CNT_W-1:0] ADMIT_RESET = 48;
+  localparam logic [IBUF_CNT_W-1:0] RESERVE_LOW_RESET = 8;
+  localparam logic [IBUF_CNT_W-1:0] RESERVE_TOP_RESET = 16;
   localparam logic [RATE_W-1:0] PACER_RESET = 256;
   localparam logic [PCHUNK_CNT_W-1:0] RESERVE_RESET = 2;
   localparam logic [PCHUNK_CNT_W-1:0] POOL_RESET = 4;
 `else
-  localparam logic [IBUF_CNT_W-1:0] CEILING_RESET = 256;
-  localparam logic [IBUF_CNT_W-1:0] ADMIT_RESET = 192;
+  localparam logic [IBUF_CNT_W-1:0] RESERVE_LOW_RESET = 32;
+  localparam logic [IBUF_CNT_W-1:0] RESERVE_TOP_RESET = 64;
   localparam logic [RATE_W-1:0] PACER_RESET = 512;
   localparam logic [PCHUNK_CNT_W-1:0] RESERVE_RESET = 8;
   localparam logic [PCHUNK_CNT_W-1:0] POOL_RESET = 16;
@@ -79,8 +79,9 @@ module lfa_pwr_csr
       enable: 1'b0,
       node_id: '0,
       peer_mask: '0,
-      admit_thresh: {NUM_CLASSES{ADMIT_RESET}},
-      ceiling: {NUM_CLASSES{CEILING_RESET}},
+      reserve: {RESERVE_TOP_RESET, {(NUM_CLASSES - 1) {RESERVE_LOW_RESET}}},
+      class_shift: {NUM_CLASSES{SHIFT_W'(5)}},
+      voq_shift: {NUM_CLASSES{SHIFT_W'(4)}},
       dwrr_quantum: {3{QUANTUM_W'(2048)}},
       egress_weight: {3{WEIGHT_W'(1)}},
       resync_period: timer_t'(4096),
@@ -254,12 +255,12 @@ module lfa_pwr_csr
 
     // register arrays
     for (int idx = 0; idx < NUM_CLASSES; idx++) begin
-      if (paddr_i == REG_ADMIT_THRESH0 + APB_ADDR_W'(4 * idx)) begin
-        rdata  = 32'(cfg_q.admit_thresh[idx]);
+      if (paddr_i == REG_RESERVE0 + APB_ADDR_W'(4 * idx)) begin
+        rdata  = 32'(cfg_q.reserve[idx]);
         mapped = 1'b1;
       end
-      if (paddr_i == REG_CEILING0 + APB_ADDR_W'(4 * idx)) begin
-        rdata  = 32'(cfg_q.ceiling[idx]);
+      if (paddr_i == REG_ADMIT_SHIFT0 + APB_ADDR_W'(4 * idx)) begin
+        rdata  = {20'd0, cfg_q.voq_shift[idx], 4'd0, cfg_q.class_shift[idx]};
         mapped = 1'b1;
       end
       if (paddr_i == REG_CLASS_POOL0 + APB_ADDR_W'(4 * idx)) begin
@@ -371,11 +372,12 @@ module lfa_pwr_csr
         default: ;
       endcase
       for (int idx = 0; idx < NUM_CLASSES; idx++) begin
-        if (paddr_i == REG_ADMIT_THRESH0 + APB_ADDR_W'(4 * idx)) begin
-          cfg_q.admit_thresh[idx] <= IBUF_CNT_W'(wmerge);
+        if (paddr_i == REG_RESERVE0 + APB_ADDR_W'(4 * idx)) begin
+          cfg_q.reserve[idx] <= IBUF_CNT_W'(wmerge);
         end
-        if (paddr_i == REG_CEILING0 + APB_ADDR_W'(4 * idx)) begin
-          cfg_q.ceiling[idx] <= IBUF_CNT_W'(wmerge);
+        if (paddr_i == REG_ADMIT_SHIFT0 + APB_ADDR_W'(4 * idx)) begin
+          cfg_q.class_shift[idx] <= wmerge[SHIFT_W-1:0];
+          cfg_q.voq_shift[idx]   <= wmerge[8+:SHIFT_W];
         end
         if (paddr_i == REG_CLASS_POOL0 + APB_ADDR_W'(4 * idx)) begin
           cfg_q.class_pool[idx] <= PCHUNK_CNT_W'(wmerge);

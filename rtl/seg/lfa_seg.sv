@@ -2,7 +2,8 @@
 // beat. Each beat is checked, written into its slot the next cycle, and a
 // finished cell goes through a small FIFO to the VOQ enqueue. A full cell that
 // did not end its packet is held until the next beat of its class, so that a
-// ceiling or malformed beat can still close the packet on it with abort set.
+// malformed beat, or a class out of slots, can still close the packet on it
+// with abort set. Admission uses only flags that lfa_ibuf registers.
 
 `include "lfa_assert.svh"
 
@@ -12,34 +13,39 @@
 module lfa_seg
   import lfa_pkg::*;
 (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  cfg_t                                         cfg_i,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  cfg_t                         cfg_i,
     // host ingress
-    input  logic                                         s_axis_tvalid_i,
-    output logic                                         s_axis_tready_o,
-    input  logic       [     HOST_W-1:0]                 s_axis_tdata_i,
-    input  logic       [     KEEP_W-1:0]                 s_axis_tkeep_i,
-    input  logic                                         s_axis_tlast_i,
-    input  class_t                                       s_axis_tid_i,
-    input  node_t                                        s_axis_tdest_i,
-    input  class_t                                       s_axis_tuser_i,
+    input  logic                         s_axis_tvalid_i,
+    output logic                         s_axis_tready_o,
+    input  logic       [     HOST_W-1:0] s_axis_tdata_i,
+    input  logic       [     KEEP_W-1:0] s_axis_tkeep_i,
+    input  logic                         s_axis_tlast_i,
+    input  class_t                       s_axis_tid_i,
+    input  node_t                        s_axis_tdest_i,
+    input  class_t                       s_axis_tuser_i,
     // free slots
-    input  logic                                         free_valid_i,
-    input  islot_t                                       free_slot_i,
-    output logic                                         free_take_o,
-    output class_t                                       free_class_o,
-    input  logic       [NUM_CLASSES-1:0][IBUF_CNT_W-1:0] class_occ_i,
+    input  logic                         free_valid_i,
+    input  islot_t                       free_slot_i,
+    output logic                         free_take_o,
+    output class_t                       free_class_o,
+    // admission flags
+    input  logic       [NUM_CLASSES-1:0] reserve_room_i,
+    input  logic                         shared_room_i,
+    input  logic       [NUM_CLASSES-1:0] class_over_i,
+    input  logic       [NUM_CLASSES-1:0] class_full_i,
+    input  logic       [    NUM_VOQ-1:0] voq_over_i,
     // cell memory write
-    output logic                                         wr_valid_o,
-    output islot_t                                       wr_slot_o,
-    output logic       [ BEAT_IDX_W-1:0]                 wr_beat_o,
-    output logic       [     HOST_W-1:0]                 wr_data_o,
+    output logic                         wr_valid_o,
+    output islot_t                       wr_slot_o,
+    output logic       [ BEAT_IDX_W-1:0] wr_beat_o,
+    output logic       [     HOST_W-1:0] wr_data_o,
     // enqueue
-    output logic                                         enq_valid_o,
-    output voq_t                                         enq_voq_o,
-    output cell_desc_t                                   enq_desc_o,
-    output seg_evt_t                                     evt_o
+    output logic                         enq_valid_o,
+    output voq_t                         enq_voq_o,
+    output cell_desc_t                   enq_desc_o,
+    output seg_evt_t                     evt_o
 );
 
   localparam int unsigned BYTE_IDX_W = $clog2(BEAT_BYTES);
@@ -73,7 +79,6 @@ module lfa_seg
   islot_t                       ctx_slot;
   beat_idx_t                    ctx_beat;
   pkt_beats_t                   ctx_pkt_beats;
-  logic       [ IBUF_CNT_W-1:0] occ;
   logic       [ BYTE_IDX_W-1:0] keep_bytes_m1;
   logic                         keep_contiguous;
   logic                         bad_keep;
@@ -82,8 +87,8 @@ module lfa_seg
   logic                         too_long;
   logic                         bad_dest;
   logic                         malformed;
-  logic                         over_ceiling;
-  logic                         over_admit;
+  logic                         admit_ok;
+  logic                         more_ok;
 
   // Decisions
   logic                         take;
@@ -119,7 +124,7 @@ module lfa_seg
   logic                         fifo_pop;
   logic       [            1:0] fifo_push_count;
 
-  // Only the enable, peer mask and class limits are used here
+  // Only the enable and the peer mask are used here
   logic                         unused_cfg;
   assign unused_cfg = ^cfg_i;
 
@@ -136,7 +141,6 @@ module lfa_seg
   assign ctx_slot = slot_q[cls];
   assign ctx_beat = beat_q[cls];
   assign ctx_pkt_beats = pkt_beats_q[cls];
-  assign occ = class_occ_i[cls];
 
   // Beat checks
   always_comb begin
@@ -162,8 +166,12 @@ module lfa_seg
     malformed = field_change || bad_keep || short_beat || too_long || bad_dest;
   end
 
-  assign over_ceiling = occ >= cfg_i.ceiling[cls];
-  assign over_admit   = occ >= cfg_i.admit_thresh[cls];
+  // A packet in its class reserve skips both dynamic limits
+  assign admit_ok = reserve_room_i[cls] ||
+      (shared_room_i && !class_over_i[cls] && !voq_over_i[voq_of(
+      s_axis_tdest_i, cls
+  )]);
+  assign more_ok = reserve_room_i[cls] || (shared_room_i && !class_full_i[cls]);
 
   // Context step
   always_comb begin
@@ -190,7 +198,7 @@ module lfa_seg
 
       end else if (!ctx_open) begin
         // first beat of a packet
-        if (malformed || over_admit || over_ceiling) begin
+        if (malformed || !admit_ok) begin
           discard_d = !s_axis_tlast_i;
           evt_d.admit_drop = !malformed;
         end else begin
@@ -236,11 +244,11 @@ module lfa_seg
             slot: ctx_slot,
             len_m1: '1,
             first: ctx_first_cell,
-            last: over_ceiling,
-            aborted: over_ceiling
+            last: !more_ok,
+            aborted: !more_ok
         };
         held_d = 1'b0;
-        if (over_ceiling) begin
+        if (!more_ok) begin
           evt_d.ceiling_abort = 1'b1;
           open_d = 1'b0;
           discard_d = !s_axis_tlast_i;
@@ -458,6 +466,11 @@ module lfa_seg
                         s_axis_tdest_i, s_axis_tuser_i}, clk_i, rst_ni)
   `LFA_ASSERT(take_offered, free_take_o |-> free_valid_i, clk_i, rst_ni)
   `LFA_ASSERT(ready_needs_enable, s_axis_tready_o |-> cfg_i.enable, clk_i, rst_ni)
+  `LFA_ASSERT(
+      a_class3_reserve,
+      fire && !ctx_open && !ctx_discard && !malformed && (cls == class_t'(NUM_CLASSES - 1)) && reserve_room_i[cls] |-> take,
+      clk_i, rst_ni)
+  `LFA_ASSERT(a_take_allowed, take |-> reserve_room_i[cls] || shared_room_i, clk_i, rst_ni)
   `LFA_ASSERT(fifo_no_overflow, fifo_count_d <= (ENQ_PTR_W + 1)'(ENQ_DEPTH), clk_i, rst_ni)
   `LFA_ASSERT(abort_is_last, enq_valid_o && enq_desc_o.aborted |-> enq_desc_o.last, clk_i, rst_ni)
   `LFA_ASSERT(context_exclusive, (open_q & discard_q) == '0, clk_i, rst_ni)
@@ -469,6 +482,10 @@ module lfa_seg
   `LFA_COVER(held_and_done, close_valid && done_valid, clk_i, rst_ni)
   `LFA_COVER(ceiling_abort, evt_q.ceiling_abort, clk_i, rst_ni)
   `LFA_COVER(admit_drop, evt_q.admit_drop, clk_i, rst_ni)
+  `LFA_COVER(
+      c_voq_refused,
+      fire && !ctx_open && !ctx_discard && !malformed && !reserve_room_i[cls] && shared_room_i && !class_over_i[cls] && !admit_ok,
+      clk_i, rst_ni)
   `LFA_COVER(fifo_three, fifo_count_q >= 3, clk_i, rst_ni)
 
   `LFA_ASSERT(a_data_gate, !data_en |-> wr_data_d == wr_data_o, clk_i, rst_ni)

@@ -53,7 +53,11 @@ module lfa_top
   islot_t free_slot;
   logic free_take;
   class_t free_class;
-  logic [NUM_CLASSES-1:0][IBUF_CNT_W-1:0] class_occ;
+  logic [NUM_CLASSES-1:0] reserve_room;
+  logic shared_room;
+  logic [NUM_CLASSES-1:0] class_over;
+  logic [NUM_CLASSES-1:0] class_full;
+  logic [NUM_VOQ-1:0] voq_over;
   logic wr_valid;
   islot_t wr_slot;
   logic [BEAT_IDX_W-1:0] wr_beat;
@@ -173,7 +177,11 @@ module lfa_top
       .free_slot_i    (free_slot),
       .free_take_o    (free_take),
       .free_class_o   (free_class),
-      .class_occ_i    (class_occ),
+      .reserve_room_i (reserve_room),
+      .shared_room_i  (shared_room),
+      .class_over_i   (class_over),
+      .class_full_i   (class_full),
+      .voq_over_i     (voq_over),
       .wr_valid_o     (wr_valid),
       .wr_slot_o      (wr_slot),
       .wr_beat_o      (wr_beat),
@@ -191,7 +199,14 @@ module lfa_top
       .free_slot_o    (free_slot),
       .free_take_i    (free_take),
       .free_class_i   (free_class),
-      .class_occ_o    (class_occ),
+      .reserve_i      (cfg.reserve),
+      .class_shift_i  (cfg.class_shift),
+      .voq_shift_i    (cfg.voq_shift),
+      .reserve_room_o (reserve_room),
+      .shared_room_o  (shared_room),
+      .class_over_o   (class_over),
+      .class_full_o   (class_full),
+      .voq_over_o     (voq_over),
       .wr_valid_i     (wr_valid),
       .wr_slot_i      (wr_slot),
       .wr_beat_i      (wr_beat),

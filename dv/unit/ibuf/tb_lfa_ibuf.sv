@@ -82,6 +82,14 @@ module tb_lfa_ibuf;
   logic free_take;
   class_t free_class;
   logic [NUM_CLASSES-1:0][IBUF_CNT_W-1:0] class_occ;
+  logic [NUM_CLASSES-1:0][IBUF_CNT_W-1:0] reserve;
+  logic [NUM_CLASSES-1:0][SHIFT_W-1:0] class_shift;
+  logic [NUM_CLASSES-1:0][SHIFT_W-1:0] voq_shift;
+  logic [NUM_CLASSES-1:0] reserve_room;
+  logic shared_room;
+  logic [NUM_CLASSES-1:0] class_over;
+  logic [NUM_CLASSES-1:0] class_full;
+  logic [NUM_VOQ-1:0] voq_over;
   logic wr_valid;
   islot_t wr_slot;
   logic [BEAT_IDX_W-1:0] wr_beat;
@@ -117,7 +125,14 @@ module tb_lfa_ibuf;
       .free_slot_o    (free_slot),
       .free_take_i    (free_take),
       .free_class_i   (free_class),
-      .class_occ_o    (class_occ),
+      .reserve_i      (reserve),
+      .class_shift_i  (class_shift),
+      .voq_shift_i    (voq_shift),
+      .reserve_room_o (reserve_room),
+      .shared_room_o  (shared_room),
+      .class_over_o   (class_over),
+      .class_full_o   (class_full),
+      .voq_over_o     (voq_over),
       .wr_valid_i     (wr_valid),
       .wr_slot_i      (wr_slot),
       .wr_beat_i      (wr_beat),
@@ -153,6 +168,9 @@ module tb_lfa_ibuf;
     clk = 1'b0;
     forever #1 clk = ~clk;
   end
+
+  // The class occupancy is no port of its own any more
+  assign class_occ = u_dut.occ_q;
 
   // ---------------------------------------------------------------------------
   // Reference model of the queues, from the unit interfaces
@@ -218,6 +236,122 @@ module tb_lfa_ibuf;
     slot_state[slot] = SLOT_FREE;
     held[cls]--;
     last_free_cycle = cyc;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Admission reference, from the Admission rules of the interface specification.
+  // It follows the occupancy of the queue model, so it is exact only while no
+  // flushed slot is on its way back (adm_check is then off).
+  // ---------------------------------------------------------------------------
+
+  localparam int HIST = 8;
+  localparam int HEADROOM = IBUF_SLOTS / 16;
+  localparam int COUNT_MAX = (1 << IBUF_CNT_W) - 1;
+
+  int adm_occ[HIST][NUM_CLASSES];
+  int adm_res[HIST][NUM_CLASSES];
+  int adm_fval[HIST];
+  bit adm_shared_take[HIST];
+  int climb_model[NUM_CLASSES];
+  int res_now[NUM_CLASSES];
+  bit exp_shared_room;
+  bit adm_check;
+  longint adm_valid_from;
+  int adm_checked;
+  int adm_climbs;
+
+  function automatic int scale_ref(int k, int x);
+    longint wide = longint'(x) * (longint'(1) << k) / 16;
+    return (wide > COUNT_MAX) ? COUNT_MAX : int'(wide);
+  endfunction
+
+  function automatic int max2(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic void adm_reset();
+    for (int c = 0; c < NUM_CLASSES; c++) climb_model[c] = COUNT_MAX;
+    for (int h = 0; h < HIST; h++) begin
+      adm_shared_take[h] = 0;
+      adm_fval[h] = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        adm_occ[h][c] = 0;
+        adm_res[h][c] = 0;
+      end
+    end
+    adm_valid_from = cyc + 4;
+  endfunction
+
+  // F of cycle t, from the values of cycle t-2
+  function automatic int adm_f(longint t);
+    int held_sum = 0;
+    int idx = int'((t - 2) % HIST);
+    for (int c = 0; c < NUM_CLASSES; c++) held_sum += max2(adm_occ[idx][c], adm_res[idx][c]);
+    return max2(0, IBUF_SLOTS - held_sum);
+  endfunction
+
+  // Snapshot of this cycle and comparison of the flags, with the stimulus applied
+  function automatic void adm_begin();
+    int idx = int'(cyc % HIST);
+    int idx2 = int'((cyc + HIST - 2) % HIST);
+    int f;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      res_now[c] = (int'(reserve[c]) < climb_model[c]) ? int'(reserve[c]) : climb_model[c];
+      adm_occ[idx][c] = held[c];
+      adm_res[idx][c] = res_now[c];
+    end
+    f = adm_f(cyc);
+    adm_fval[idx] = f;
+    exp_shared_room = f > int'(adm_shared_take[(cyc+HIST-1)%HIST]) +
+        int'(adm_shared_take[(cyc+HIST-2)%HIST]);
+    if (!adm_check || cyc < adm_valid_from) return;
+    adm_checked++;
+    if (shared_room !== exp_shared_room) begin
+      fail($sformatf("shared_room %0b, expected %0b (F %0d)", shared_room, exp_shared_room, f));
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      int use2 = max2(0, adm_occ[idx2][c] - adm_res[idx2][c]);
+      int limit = scale_ref(int'(class_shift[c]), f);
+      if (reserve_room[c] !== (held[c] < res_now[c])) begin
+        fail($sformatf(
+             "reserve_room[%0d] %0b with %0d held and reserve %0d in force",
+             c,
+             reserve_room[c],
+             held[c],
+             res_now[c]
+             ));
+      end
+      if (class_over[c] !== (use2 >= limit)) begin
+        fail($sformatf(
+             "class_over[%0d] %0b, use %0d against limit %0d", c, class_over[c], use2, limit));
+      end
+      if (class_full[c] !== (use2 >= limit + HEADROOM)) begin
+        fail($sformatf(
+             "class_full[%0d] %0b, use %0d against limit %0d",
+             c,
+             class_full[c],
+             use2,
+             limit + HEADROOM
+             ));
+      end
+    end
+  endfunction
+
+  // Shared take and reserve climb of this cycle
+  function automatic void adm_end(bit take, class_t cls);
+    int idx = int'(cyc % HIST);
+    bit shared = take && adm_occ[idx][cls] >= adm_res[idx][cls];
+    bit climb = 0;
+    int climber = -1;
+    for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+      if (int'(reserve[c]) > climb_model[c]) climber = c;
+    end
+    climb = exp_shared_room && !shared && climber >= 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      climb_model[c] = (climb && c == climber) ? climb_model[c] + 1 : res_now[c];
+    end
+    adm_climbs += climb;
+    adm_shared_take[idx] = shared || climb;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -338,6 +472,7 @@ module tb_lfa_ibuf;
       rd_class[s] = op.rd_cls[s];
     end
     #0.2;
+    adm_begin();
 
     // Read grants against the macro map: the seg write wins, two streams never share a macro
     for (int s = 0; s < RD_STREAMS; s++) begin
@@ -365,6 +500,7 @@ module tb_lfa_ibuf;
 
     res.flushed = op.flush && flush_ready === 1'b1;
     if (op.flush && op.deq && op.flush_voq == op.deq_voq) fail("testbench: flush with dequeue");
+    adm_end(op.take, op.take_cls);
 
     // Model, in request order: take, write, dequeue, flush, enqueue, returns
     if (op.take) begin
@@ -1073,6 +1209,365 @@ module tb_lfa_ibuf;
   // Reset and sequence
   // ---------------------------------------------------------------------------
 
+  // ---------------------------------------------------------------------------
+  // Admission cases: the testbench plays seg and takes a slot only where the
+  // flags allow it (the reserve has room, or a shared slot is free)
+  // ---------------------------------------------------------------------------
+
+  localparam int RES_LOW = IBUF_SLOTS / 32;
+  localparam int RES_TOP = IBUF_SLOTS / 16;
+
+  // Cells written and waiting for their enqueue, one a cycle behind the take
+  cell_t adm_pending[$];
+
+  function automatic bit adm_allowed(class_t cls);
+    return reserve_room[cls] === 1'b1 || shared_room === 1'b1;
+  endfunction
+
+  // One cycle: enqueue the oldest written cell, and take and write a new one for voq if asked
+  // and allowed. Returns whether a cell was taken.
+  task automatic adm_step(bit want, voq_t voq, output bit took);
+    op_t  op;
+    res_t res;
+    op   = '{default: '0};
+    took = 0;
+    begin_cycle();
+    if (adm_pending.size() != 0) begin
+      cell_t item = adm_pending.pop_front();
+      op.enq = 1;
+      op.enq_voq = item.voq;
+      op.enq_desc = item.desc;
+    end
+    if (want && free_valid === 1'b1 && adm_allowed(voq_class(voq))) begin
+      cell_t item;
+      op.take = 1;
+      op.take_cls = voq_class(voq);
+      op.wr = 1;
+      op.wr_slot = free_slot;
+      op.wr_beat = 0;
+      op.wr_data = random_beat();
+      item.slot = free_slot;
+      item.voq = voq;
+      item.beats = 1;
+      item.desc = random_desc(free_slot, 1);
+      out_beats[free_slot] = 1;
+      adm_pending.push_back(item);
+      took = 1;
+    end
+    finish_cycle(op, res);
+  endtask
+
+  // Take up to count cells for voq, stopping at the first refusal
+  task automatic adm_fill(voq_t voq, int count, output int taken);
+    bit took;
+    taken = 0;
+    for (int n = 0; n < count; n++) begin
+      adm_step(1, voq, took);
+      if (!took) break;
+      taken++;
+    end
+    adm_step(0, voq, took);
+  endtask
+
+  // Dequeue count cells of voq and release them
+  task automatic adm_free(voq_t voq, int count);
+    op_t  op;
+    res_t res;
+    for (int n = 0; n < count && queue[voq].size() != 0; n++) begin
+      op = '{default: '0};
+      deq_voq(voq, op);
+      cycle(op, res);
+    end
+    release_all_out();
+  endtask
+
+  task automatic adm_free_all();
+    for (int v = 0; v < NUM_VOQ; v++) adm_free(voq_t'(v), queue[v].size());
+    idle_cycles(16);
+  endtask
+
+  task automatic adm_setup(int res0, int res1, int res2, int res3);
+    reserve[0] = IBUF_CNT_W'(res0);
+    reserve[1] = IBUF_CNT_W'(res1);
+    reserve[2] = IBUF_CNT_W'(res2);
+    reserve[3] = IBUF_CNT_W'(res3);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_shift[c] = SHIFT_W'(5);
+      voq_shift[c]   = SHIFT_W'(4);
+    end
+    // A raised reserve climbs one slot a cycle through the empty buffer
+    idle_cycles(IBUF_SLOTS + 8);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (res_now[c] != int'(reserve[c])) fail($sformatf("reserve %0d never climbed", c));
+    end
+    adm_check = 1;
+  endtask
+
+  // Classes 0 to 2 take every shared slot, class 0 only its reserve when asked
+  task automatic adm_fill_shared(bit class0_shared, output int filled);
+    int taken;
+    filled = 0;
+    adm_fill(voq_of(node_t'(1), class_t'(0)), class0_shared ? IBUF_SLOTS : int'(reserve[0]), taken);
+    filled += taken;
+    adm_fill(voq_of(node_t'(2), class_t'(1)), IBUF_SLOTS, taken);
+    filled += taken;
+    adm_fill(voq_of(node_t'(3), class_t'(2)), IBUF_SLOTS, taken);
+    filled += taken;
+    idle_cycles(4);
+    if (shared_room !== 1'b0) fail("shared room left after classes 0 to 2 filled the buffer");
+  endtask
+
+  // Class 3 gets its whole reserve with every shared slot taken, and a slot it gives back to a
+  // full buffer is offered again within four cycles
+  task automatic case_adm_class3_reserve();
+    int   filled;
+    int   taken;
+    int   waited;
+    voq_t cmd = voq_of(node_t'(4), class_t'(3));
+    adm_setup(RES_LOW, RES_LOW, RES_LOW, RES_TOP);
+    adm_fill_shared(1, filled);
+    if (filled != IBUF_SLOTS - RES_TOP) begin
+      fail($sformatf(
+           "class-3 reserve: classes 0 to 2 took %0d slots, expected %0d",
+           filled,
+           IBUF_SLOTS - RES_TOP
+           ));
+    end
+    for (int n = 0; n < RES_TOP; n++) begin
+      bit took;
+      adm_step(1, cmd, took);
+      if (!took) fail($sformatf("class-3 reserve: command %0d refused", n));
+    end
+    adm_fill(cmd, 1, taken);
+    if (taken != 0) fail("class-3 reserve: class 3 took a slot beyond its reserve");
+    idle_cycles(4);
+    if (free_valid !== 1'b0) fail("class-3 reserve: a slot is offered with the buffer full");
+
+    // One class-3 cell leaves
+    adm_free(cmd, 1);
+    waited = 0;
+    while (free_valid !== 1'b1 && waited < 8) begin
+      idle_cycles(1);
+      waited++;
+    end
+    if (waited > 4)
+      fail($sformatf("class-3 reserve: given-back slot offered after %0d cycles", waited));
+    if (reserve_room[3] !== 1'b1)
+      fail("class-3 reserve: no reserve room after a class-3 cell left");
+    adm_fill(cmd, 1, taken);
+    if (taken != 1) fail("class-3 reserve: the given-back slot was not taken");
+    adm_free_all();
+    $display(
+        "admission class-3 reserve: %0d shared slots held, %0d commands, slot back after %0d cycles",
+        filled, RES_TOP, waited);
+  endtask
+
+  // The class limit follows F: it closes as class 0 grows, opens as class 0 drains, and closes
+  // again when another class takes the free shared slots
+  task automatic case_adm_dynamic_limit();
+    int   taken;
+    int   toggles_up = 0;
+    int   toggles_down = 0;
+    int   other = 0;
+    bit   last;
+    voq_t hot = voq_of(node_t'(5), class_t'(0));
+    voq_t side = voq_of(node_t'(6), class_t'(1));
+    adm_setup(RES_LOW, RES_LOW, RES_LOW, RES_TOP);
+    last = class_over[0];
+    while (class_over[0] !== 1'b1 && taken < IBUF_SLOTS) begin
+      adm_fill(hot, 1, taken);
+      if (taken == 0) break;
+    end
+    idle_cycles(4);
+    if (class_over[0] !== 1'b1) fail("dynamic limit: class 0 never reached its limit");
+    toggles_up += class_over[0] && !last;
+    while (class_over[0] === 1'b1 && queue[hot].size() != 0) adm_free(hot, 8);
+    idle_cycles(4);
+    if (class_over[0] !== 1'b0) fail("dynamic limit: the limit did not open as class 0 drained");
+    toggles_down++;
+    while (class_over[0] === 1'b0 && other < IBUF_SLOTS) begin
+      adm_fill(side, 1, taken);
+      if (taken == 0) break;
+      other++;
+    end
+    idle_cycles(4);
+    if (class_over[0] !== 1'b1) begin
+      fail("dynamic limit: class 1 filled the buffer without closing the class 0 limit");
+    end
+    toggles_up++;
+    adm_free_all();
+    $display(
+        "admission dynamic limit: %0d closings, %0d openings, class 1 closed it with %0d cells",
+        toggles_up, toggles_down, other);
+  endtask
+
+  // One hot destination: its bit follows its count against the VOQ limit at every enqueue and
+  // dequeue, the sweep follows a new factor, and no other VOQ is ever marked
+  task automatic case_adm_hot_voq();
+    int   count = 0;
+    int   f;
+    int   swept;
+    bit   took;
+    voq_t hot = voq_of(node_t'(7), class_t'(0));
+    voq_t idle = voq_of(node_t'(8), class_t'(0));
+    adm_setup(RES_LOW, RES_LOW, RES_LOW, RES_TOP);
+    forever begin
+      bit expect_over;
+      adm_step(1, hot, took);
+      if (!took) break;
+      // enqueue in the next cycle, E1 one cycle later, the bit the cycle after that
+      adm_step(0, hot, took);
+      // E1 runs in the next cycle with F of that cycle, and the bit shows the cycle after
+      idle_cycles(1);
+      count++;
+      f = adm_fval[int'(cyc%HIST)];
+      expect_over = count >= scale_ref(int'(voq_shift[0]), f);
+      idle_cycles(1);
+      if (voq_over[hot] !== expect_over) begin
+        fail($sformatf("hot VOQ: over %0b with %0d cells and F %0d", voq_over[hot], count, f));
+      end
+      if ((voq_over & ~(NUM_VOQ'(1) << hot)) != '0) fail("hot VOQ: another VOQ marked over");
+      if (expect_over) break;
+    end
+    if (voq_over[hot] !== 1'b1) fail($sformatf("hot VOQ: never over, %0d cells", count));
+    if (voq_over[idle] !== 1'b0 || shared_room !== 1'b1 || class_over[0] !== 1'b0) begin
+      fail("hot VOQ: a packet to an idle destination of the class would be refused");
+    end
+
+    // A larger factor clears the bit on the next sweep visit, a smaller one sets it again
+    voq_shift[0] = SHIFT_W'(5);
+    swept = 0;
+    while (voq_over[hot] === 1'b1 && swept < NUM_VOQ + 8) begin
+      idle_cycles(1);
+      swept++;
+    end
+    if (voq_over[hot] !== 1'b0) fail("hot VOQ: the sweep did not clear the bit");
+    voq_shift[0] = SHIFT_W'(4);
+    while (voq_over[hot] === 1'b0 && swept < 2 * NUM_VOQ + 16) begin
+      idle_cycles(1);
+      swept++;
+    end
+    if (voq_over[hot] !== 1'b1) fail("hot VOQ: the sweep did not set the bit again");
+
+    // Dequeues re-evaluate the bit at once
+    while (queue[hot].size() != 0) begin
+      op_t  op;
+      res_t res;
+      bit   expect_over;
+      op = '{default: '0};
+      deq_voq(hot, op);
+      cycle(op, res);
+      // D1 runs in the next cycle, and the bit shows the cycle after
+      idle_cycles(1);
+      count = queue[hot].size();
+      f = adm_fval[int'(cyc%HIST)];
+      expect_over = count >= 1 && count >= scale_ref(int'(voq_shift[0]), f);
+      idle_cycles(1);
+      if (voq_over[hot] !== expect_over) begin
+        fail($sformatf(
+             "hot VOQ: over %0b after a dequeue, %0d cells and F %0d", voq_over[hot], count, f));
+      end
+    end
+    release_all_out();
+    adm_free_all();
+    if (voq_over != '0) fail("hot VOQ: bits left with nothing queued");
+    $display("admission hot VOQ: over at %0d cells, sweep followed the factor in %0d cycles",
+             scale_ref(4, adm_fval[int'(cyc%HIST)]), swept);
+  endtask
+
+  // A reserve raised with no free shared slot waits, and climbs one slot a cycle once
+  // slots come back; class 3 keeps its reserve meanwhile
+  task automatic case_adm_reserve_raised();
+    int   filled;
+    int   taken;
+    int   climbs;
+    voq_t cmd = voq_of(node_t'(9), class_t'(3));
+    adm_setup(RES_LOW, RES_LOW, RES_LOW, RES_TOP);
+    adm_fill_shared(0, filled);
+    reserve[0] = IBUF_CNT_W'(3 * RES_LOW);
+    climbs = adm_climbs;
+    idle_cycles(16);
+    if (adm_climbs != climbs || reserve_room[0] !== 1'b0) begin
+      fail("reserve raised: class 0 gained reserve with no free shared slot");
+    end
+    adm_fill(cmd, RES_TOP, taken);
+    if (taken != RES_TOP) begin
+      fail($sformatf("reserve raised: class 3 got %0d of its %0d slots", taken, RES_TOP));
+    end
+    adm_free(voq_of(node_t'(2), class_t'(1)), 4);
+    idle_cycles(8);
+    if (adm_climbs - climbs != 4 || reserve_room[0] !== 1'b1) begin
+      fail($sformatf(
+           "reserve raised: %0d climbs after 4 shared slots came back", adm_climbs - climbs));
+    end
+    reserve[0] = IBUF_CNT_W'(RES_LOW);
+    idle_cycles(4);
+    adm_free_all();
+    $display("admission reserve raised: %0d climbs", adm_climbs - climbs);
+  endtask
+
+  // A flush of a class below its reserve keeps the slots in the class until the walker frees
+  // them, so class 0 cannot take its reserve back from class 3's slots in the meantime
+  task automatic case_adm_flush_below_reserve();
+    int   filled;
+    int   taken;
+    int   longest = 0;
+    int   low = 0;
+    voq_t flushed = voq_of(node_t'(1), class_t'(0));
+    voq_t cmd = voq_of(node_t'(10), class_t'(3));
+    op_t  op;
+    res_t res;
+    adm_setup(RES_LOW, RES_LOW, RES_LOW, RES_TOP);
+    adm_fill(flushed, 3 * RES_LOW, taken);
+    adm_fill(voq_of(node_t'(2), class_t'(1)), IBUF_SLOTS, taken);
+    adm_fill(voq_of(node_t'(3), class_t'(2)), IBUF_SLOTS, taken);
+    idle_cycles(4);
+    adm_check = 0;
+    op = '{default: '0};
+    op.flush = 1;
+    op.flush_voq = flushed;
+    begin_cycle();
+    while (1) begin
+      finish_cycle(op, res);
+      if (res.flushed) break;
+      begin_cycle();
+    end
+    // Class 0 asks for its reserve and class 3 for its own, one slot a cycle each
+    for (int n = 0; n < 2 * RES_TOP; n++) begin
+      bit took;
+      adm_step(1, (n % 2 != 0) ? cmd : voq_of(node_t'(11), class_t'(0)), took);
+      low = (free_valid === 1'b1 || reserve_room[3] !== 1'b1) ? 0 : low + 1;
+      longest = (low > longest) ? low : longest;
+    end
+    adm_fill(cmd, RES_TOP, taken);
+    idle_cycles(2 * IBUF_SLOTS / 8);
+    if (queue[cmd].size() < RES_TOP) begin
+      fail($sformatf(
+           "flush below reserve: class 3 holds %0d of its %0d slots", queue[cmd].size(), RES_TOP));
+    end
+    if (longest > 4)
+      fail($sformatf("flush below reserve: no slot offered for %0d cycles", longest));
+    adm_free_all();
+    adm_valid_from = cyc + 4;
+    adm_check = 1;
+    idle_cycles(8);
+    $display("admission flush below reserve: class 3 got its %0d slots", RES_TOP);
+  endtask
+
+  task automatic admission_cases();
+    case_adm_class3_reserve();
+    case_adm_dynamic_limit();
+    case_adm_hot_voq();
+    case_adm_reserve_raised();
+    case_adm_flush_below_reserve();
+    adm_check = 0;
+    reserve   = '0;
+    idle_cycles(8);
+    $display("admission cases: done at cycle %0d, %0d cycles checked against the reference", cyc,
+             adm_checked);
+    if (adm_checked == 0) fail("admission flags were never checked");
+  endtask
+
   task automatic apply_reset(int cycles);
     int waited = 0;
     rst_n = 1'b0;
@@ -1086,6 +1581,7 @@ module tb_lfa_ibuf;
     repeat (cycles) @(negedge clk);
     model_reset();
     agent_reset();
+    adm_reset();
     rst_n = 1'b1;
     while (free_valid !== 1'b1 && waited < OFFER_LIMIT) begin
       idle_cycles(1);
@@ -1110,6 +1606,15 @@ module tb_lfa_ibuf;
     rst_n = 1'b0;
     free_take = 0;
     free_class = '0;
+    // Reserves stay 0 while the random agent takes slots without asking admission
+    reserve = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_shift[c] = SHIFT_W'(5);
+      voq_shift[c]   = SHIFT_W'(4);
+    end
+    adm_check = 0;
+    adm_checked = 0;
+    adm_climbs = 0;
     wr_valid = 0;
     wr_slot = '0;
     wr_beat = '0;
@@ -1148,6 +1653,7 @@ module tb_lfa_ibuf;
     case_flush_chain_full();
     case_column_meeting();
     $display("directed cases: done at cycle %0d", cyc);
+    admission_cases();
 
     exhaust_and_refill("exhaust 1");
     exhaust_and_refill("exhaust 2");

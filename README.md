@@ -34,8 +34,9 @@ AXIS out <--| lfa_rob |<-----------------| lfa_lrx   |<--| links in   |
   cut short.
 - Cells with a 12-byte header, a header check and a CRC-32 bit-exact with zlib
   crc32, payload in 16-byte granules.
-- Segmentation with per-class admission thresholds and hard ceilings, and an
-  abort for every malformed-packet cause.
+- Segmentation with admission into a shared ingress buffer: a reserve per
+  class, a dynamic limit per class and per VOQ against the free shared slots,
+  and an abort for every malformed-packet cause.
 - Ingress buffer on single-port macros, lazy free list, linked-list VOQs whose
   tables sit in register files, and a non-empty bitmap. One write and two reads
   per cycle in both builds.
@@ -140,10 +141,11 @@ Each line names the issue and its reason.
   each link's next cell at the cell boundary; 73.0% and 77.2% with the
   earlier model, which committed a whole cell ahead). The loss comes from the test traffic
   rather than the grant path. Each host sends all packets of one class before
-  the next class, so its burst has only that class's ceiling of 335 slots
-  (about 84 KB). While two or three hosts send 64 KB packets to the same
-  destination, their ceilings fill and the following packets are dropped at
-  admission, whatever their destination. Egress delivers what was admitted
+  the next class, and the figures were measured with static class ceilings of
+  335 slots (about 84 KB). While two or three hosts sent 64 KB packets to the
+  same destination, their ceilings filled and the following packets were
+  dropped at admission, whatever their destination. The shared buffer with
+  per-VOQ limits has not been measured in this test yet. Egress delivers what was admitted
   for it, and in the measured window node 9 is offered only 93.3% of line
   rate by the hosts, so no design can deliver 97% there. This is the second
   attempt at the figure, and the miss stands.
