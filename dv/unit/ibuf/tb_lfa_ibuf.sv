@@ -307,7 +307,16 @@ module tb_lfa_ibuf;
     if (!adm_check || cyc < adm_valid_from) return;
     adm_checked++;
     if (shared_room !== exp_shared_room) begin
-      fail($sformatf("shared_room %0b, expected %0b (F %0d)", shared_room, exp_shared_room, f));
+      fail($sformatf(
+           "shared_room %0b, expected %0b (F %0d, takes %0b %0b), occ of t-2 %p, reserves of t-2 %p",
+           shared_room,
+           exp_shared_room,
+           f,
+           adm_shared_take[(cyc+HIST-1)%HIST],
+           adm_shared_take[(cyc+HIST-2)%HIST],
+           adm_occ[idx2],
+           adm_res[idx2]
+           ));
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       int use2 = max2(0, adm_occ[idx2][c] - adm_res[idx2][c]);
@@ -1286,11 +1295,21 @@ module tb_lfa_ibuf;
     idle_cycles(16);
   endtask
 
+  // A register write lands with the stimulus of a cycle, where the reference sees it too
+  task automatic set_reserve(int cls, int value);
+    op_t  op;
+    res_t res;
+    op = '{default: '0};
+    begin_cycle();
+    reserve[cls] = IBUF_CNT_W'(value);
+    finish_cycle(op, res);
+  endtask
+
   task automatic adm_setup(int res0, int res1, int res2, int res3);
-    reserve[0] = IBUF_CNT_W'(res0);
-    reserve[1] = IBUF_CNT_W'(res1);
-    reserve[2] = IBUF_CNT_W'(res2);
-    reserve[3] = IBUF_CNT_W'(res3);
+    set_reserve(0, res0);
+    set_reserve(1, res1);
+    set_reserve(2, res2);
+    set_reserve(3, res3);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       class_shift[c] = SHIFT_W'(5);
       voq_shift[c]   = SHIFT_W'(4);
@@ -1484,7 +1503,7 @@ module tb_lfa_ibuf;
     voq_t cmd = voq_of(node_t'(9), class_t'(3));
     adm_setup(RES_LOW, RES_LOW, RES_LOW, RES_TOP);
     adm_fill_shared(0, filled);
-    reserve[0] = IBUF_CNT_W'(3 * RES_LOW);
+    set_reserve(0, 3 * RES_LOW);
     climbs = adm_climbs;
     idle_cycles(16);
     if (adm_climbs != climbs || reserve_room[0] !== 1'b0) begin
@@ -1500,7 +1519,7 @@ module tb_lfa_ibuf;
       fail($sformatf(
            "reserve raised: %0d climbs after 4 shared slots came back", adm_climbs - climbs));
     end
-    reserve[0] = IBUF_CNT_W'(RES_LOW);
+    set_reserve(0, RES_LOW);
     idle_cycles(4);
     adm_free_all();
     $display("admission reserve raised: %0d climbs", adm_climbs - climbs);
