@@ -32,9 +32,20 @@ Segmentation and ingress buffer
        to take it for a cell of class ``free_class``; the next slot is offered
        the following cycle, so seg can take one slot every cycle. ibuf counts
        the slot into the class occupancy in the same cycle.
-   * - ``class_occ[c]``
-     - registered count of slots held by class ``c``: taken and not yet freed.
-       A take is visible the cycle after it; a free may be seen later.
+   * - ``reserve_room[c]``
+     - class ``c`` holds fewer slots than ``RESERVE[c]``. Compared from the
+       occupancy register and the configuration, so a take is seen the cycle
+       after it.
+   * - ``shared_room``
+     - a take outside a reserve is allowed in this cycle.
+   * - ``class_over[c]``
+     - class ``c`` is at or above its dynamic limit. Registered.
+   * - ``class_full[c]``
+     - class ``c`` is at or above its dynamic limit plus the headroom ``H``,
+       which stops the later cells of its packets. Registered.
+   * - ``voq_over[v]``
+     - VOQ ``v`` is at or above its dynamic limit, from its last evaluation.
+       Registered, one bit per VOQ.
    * - ``wr_valid``, ``wr_slot``, ``wr_beat``, ``wr_data``
      - one host beat written into beat ``wr_beat`` of the slot. Always
        accepted, one per cycle.
@@ -49,6 +60,142 @@ An ``aborted`` cell always carries at least one byte. seg enqueues a full
 cell whose beat had no ``tlast`` only when the packet's next beat arrives, so
 that a ceiling or malformed beat at a cell boundary can still end the packet
 on the held cell.
+
+Admission
+---------
+
+The ingress buffer is shared by the four classes as the interface
+specification describes under Admission. lfa_ibuf keeps the accounting and
+lfa_seg makes one decision per cycle from registered values only, so the
+decision is a few gates deep and a packet is still decided in the cycle its
+first beat is accepted.
+
+Accounting
+~~~~~~~~~~
+
+lfa_ibuf counts the slots of each class in ``occ_q[c]``: a take adds one in
+the cycle of ``free_take``, and each slot given back removes one in its
+cycle. Slots come back from the last beat of a read stream, from the release
+port, and from the flush walker, which now carries the class of its chain.
+The slots of a flushed VOQ therefore stay in their class until they are on
+the free list, so a flush never moves a slot out of the sums below, and every
+slot is in exactly one of ``occ_q`` and the free list.
+
+The reserve in force is ``res[c] = min(RESERVE[c], climb_q[c])``. A lower
+``RESERVE`` is in force at once, and ``climb_q`` follows it down. A higher one
+is reached by ``climb_q`` one slot a cycle: in a cycle with ``shared_room``
+and no shared take, the lowest class with ``climb_q`` below ``RESERVE`` steps
+up by one, and the step goes into ``shared_take_q`` like a take, so ``F``
+drops by one for it before the climbed slot can be lent out.
+
+The free shared count is built by a two-stage pipeline in
+``lfa_ibuf_admit``, so no adder chain sits between a take and the next
+decision:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - registers, written at the end of cycle ``s``
+     - seen in
+   * - A
+     - ``use_q[c] = max(0, occ_q[c] - res[c])``, ``held_q = sum of
+       max(occ_q[c], res[c])``, from the values of cycle ``s``
+     - ``s + 1``
+   * - B
+     - ``free_q = max(0, IBUF_SLOTS - held_q)`` (that is ``F``),
+       ``class_over_q[c] = use_q[c] >= scale(CLASS[c], F)``,
+       ``class_full_q[c] = use_q[c] >= scale(CLASS[c], F) + H``,
+       ``voq_limit_q[c] = scale(VOQ[c], F)``
+     - ``s + 2``
+
+``scale`` shifts ``F`` left by ``k`` and drops four bits, and saturates at
+``2^IBUF_CNT_W - 1``, which is above every count. ``F`` is exact for the
+values of cycle ``s``, but the decision in cycle ``s + 2`` must also not lend
+out the slots taken in the two cycles between. A shift register
+``shared_take_q[1:0]`` keeps one bit per cycle: a take of that cycle was
+outside its class reserve (``free_take`` and not ``reserve_room`` of its
+class), or a reserve climbed. Then
+
+``shared_room = free_q > shared_take_q[0] + shared_take_q[1]``.
+
+A slot given back in those two cycles is not added, so ``shared_room`` can
+only be too cautious, for at most two cycles. Both stages sit behind one clock
+gate that opens for two cycles after a take, a return, a climb or a change of
+the admission fields, so the pipeline is still at idle. No class ever takes a
+slot that another class's reserve needs. ``a_reserves_kept`` checks the exact
+sum ``sum of max(occ_q[c], res[c]) <= IBUF_SLOTS`` in every cycle (while the
+reserves add up to no more than ``IBUF_SLOTS``), and ``a_shared_room_safe``
+checks that ``shared_room`` never passes with that sum at ``IBUF_SLOTS``.
+
+VOQ limit
+~~~~~~~~~
+
+A VOQ's count ``et - dt`` lives in the ``ER`` and ``dt`` register files, and
+reading it for a first beat would put a RAM read between the beat and its
+decision. Instead lfa_ibuf_voq keeps a flop bitmap ``over`` of ``NUM_VOQ``
+bits next to ``nonempty`` and ``multi``, and sets each bit where the exact
+count is already at hand. With ``L = voq_limit_q[class(v)]``:
+
+* E1 of an enqueue sets ``over[v]`` to ``c + 1 >= L``, where ``c`` is the
+  count E1 computes.
+* D1 of a dequeue sets it to ``c > 1`` and ``c > L`` (the count after the
+  dequeue is ``c - 1``).
+* D1 of a flush clears it.
+* D1 of a sweep visit sets it to ``c >= 1`` and ``c >= L``.
+
+An empty VOQ never keeps its bit, so a VOQ cannot stay over with nothing
+queued. When E1 and D1 meet on one VOQ, E1's value is taken, because E1
+already counts the dequeue (see Ordering in one cycle). The sweep is a third
+kind of D0 operation. It starts in every cycle in which some ``nonempty`` bit
+is set and no dequeue and no flush enters D0, at the VOQ of a ``VOQ_W``-bit
+pointer that then steps by one. It reads ``ER`` copy B and ``dt`` copy A like
+a dequeue, with the same forwarding, and writes no table, reads no descriptor
+or link, leaves the link port to the walker, and does nothing in D2.
+
+Without the sweep, a VOQ whose destination grants nothing would keep the
+bit it got when ``F`` was low, however much space came back later. Equally,
+a VOQ that got its last cell while ``F`` was high would stay clear while the
+other classes fill the buffer. The sweep bounds both to one lap of
+``NUM_VOQ`` free D0 cycles, and a dequeue refreshes the bit of a draining VOQ
+at once. With nothing queued, the sweep stops and the bitmap is all clear.
+
+Decision in lfa_seg
+~~~~~~~~~~~~~~~~~~~
+
+For a well-formed first beat of class ``c`` to VOQ ``v``:
+
+``admit = reserve_room[c] || (!class_over[c] && !voq_over[v] && shared_room)``
+
+and for a beat that needs the slot of a later cell (the held-cell case):
+
+``more = reserve_room[c] || (!class_full[c] && shared_room)``
+
+A refused first beat starts discarding and raises ``admit_drop``. A held
+cell that finds ``more`` low is closed with ``last`` and ``aborted`` and
+raises ``ceiling_abort``, as the ceiling did before. Every input is a flop or
+a compare of flops (``reserve_room``), and ``voq_over[v]`` is a
+``NUM_VOQ``-to-1 multiplexer addressed by ``{tdest, tid}`` straight from the
+port, so the decision fits the cycle in which the beat is accepted, and
+takes, writes and events keep their old timing. A packet admitted through
+its reserve is not checked against either dynamic limit, so class 3 is
+admitted whenever ``occ[3]`` is below ``res[3]``, which ``a_class3_reserve``
+checks.
+
+Because the reserves cover the slots they promise, the free list can be
+empty only while every class is at or above its reserve and ``F`` is 0, or
+for the cycles in which given-back slots move through the free-list staging,
+ring and prefetch (at most four). ``tready`` still follows ``free_valid``.
+
+Configuration
+~~~~~~~~~~~~~
+
+``RESERVE`` is read by ``reserve_room`` and the climb in the same cycle and by
+stage A, and the factors by stage B, so a lowered reserve reaches the reserve
+check in the next cycle and ``F`` in the third, and new factors reach the
+dynamic limits in the second. The ``over`` bits follow at their next
+evaluation. Stage A recomputes ``held_q`` from ``occ_q`` and ``res`` whenever
+either changes, so no stored sum can go stale.
 
 Ingress buffer and credit
 -------------------------
@@ -70,8 +217,9 @@ Ingress buffer and credit
    * - ``rel_valid``, ``rel_slot``, ``rel_class``
      - icred drops a dequeued cell (restart) and returns its slot.
    * - ``flush_valid``, ``flush_voq``, ``flush_ready``
-     - splice the whole VOQ onto the free list in one operation and reduce
-       the class occupancy by its cell count. icred issues it when a peer is
+     - splice the whole VOQ onto the flush walker in one operation. Its cells
+       leave the class occupancy one a cycle as the walker frees their
+       slots. icred issues it when a peer is
        disabled, and never dequeues that VOQ in the same cycle. No cell is
        enqueued to a disabled peer.
 
@@ -492,11 +640,12 @@ Flush
 
 A flush is accepted in a cycle without ``deq_valid`` and runs through the
 dequeue pipeline. D1 finds the head and the count as for a dequeue, writes
-``dt = et`` into both copies, lowers the class occupancy by the count and
-pushes ``(head, count)`` onto the chain FIFO when the count is not zero. D2
-writes ``HR`` with ``use_first`` set. The cells are counted in the class
-occupancy until the chain is pushed and on the flush path afterwards, so the
-slot conservation check holds in every cycle.
+``dt = et`` into both copies, clears the VOQ's ``over`` bit and pushes
+``(head, count, class)`` onto the chain FIFO when the count is not zero. D2
+writes ``HR`` with ``use_first`` set. The cells stay in the class occupancy
+until the walker hands each slot to the free list, so the slot conservation
+check (free slots plus class occupancy) holds in every cycle, and admission
+never counts a slot as free before it is.
 
 An enqueue of the flushed VOQ in an earlier cycle is flushed, and one in a
 later cycle is kept. The walker feeds the chain to the free list one slot a
@@ -699,9 +848,11 @@ Flops
 ~~~~~
 
 By a count from the RTL (not a synthesis result), the large build keeps about
-2,200 flop bits: 1,024 in the four bitmaps, about 170 in the two pipelines and their forwarding registers, 110
-in the chain FIFO and walker, about 330 in the free list staging and
-prefetch, 540 in the read data path and 44 in the class occupancy.
+2,750 flop bits: 1,280 in the five bitmaps, about 180 in the two pipelines
+and their forwarding registers and the sweep pointer, 120 in the chain FIFO
+and walker, about 330 in the free list staging and prefetch, 540 in the read
+data path, 44 in the class occupancy and about 250 in the admission
+accounting (reserves in force, the two stages and the fields they last saw).
    * - reader
      - value
      - same-cycle write taken
