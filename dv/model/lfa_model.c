@@ -305,6 +305,27 @@ static int ghost_occupancy[MAX_PORTS][NUM_CLASSES];
 static int admit_thresh[MAX_PORTS][NUM_CLASSES];
 static int ceiling[MAX_PORTS][NUM_CLASSES];
 
+// Shared-buffer admission: per-class reserves, a class limit and a VOQ limit against the free
+// shared slots. Ghost traffic never leaves, so its decisions follow from the host beats alone,
+// provided the other traffic of the port stays within its class reserves.
+typedef struct {
+  long cycle;
+  int cls;
+  int shared;
+} take_t;
+
+static int shared_admission[MAX_PORTS];
+static int reserve_slots[MAX_PORTS][NUM_CLASSES];
+static int class_shift[MAX_PORTS][NUM_CLASSES];
+static int voq_shift[MAX_PORTS][NUM_CLASSES];
+static take_t recent_takes[MAX_PORTS][4];
+static int ghost_voq_cells[MAX_PORTS][MAX_NODES][NUM_CLASSES];
+// First cycle in which the queued cells of a ghost VOQ reached its limit, or -1
+static long ghost_voq_over[MAX_PORTS][MAX_NODES][NUM_CLASSES];
+static long voq_evaluated[MAX_PORTS];
+// Decisions that fell inside the window in which the VOQ check may go either way
+static long ambiguous_decisions[MAX_PORTS];
+
 // A clear of one of the source's links discards the cells committed to it uncounted, so a
 // packet admitted before a clear may vanish whole without reaching the fabric
 static int admit_optional(const port_t *self, const packet_t *packet) {
@@ -386,6 +407,20 @@ void m_init(int small, int strict, int port_count) {
   memset(holdoff_until, 0, sizeof(holdoff_until));
   memset(holdoff_breaches, 0, sizeof(holdoff_breaches));
   memset(ghost_occupancy, 0, sizeof(ghost_occupancy));
+  memset(shared_admission, 0, sizeof(shared_admission));
+  memset(recent_takes, 0, sizeof(recent_takes));
+  memset(ghost_voq_cells, 0, sizeof(ghost_voq_cells));
+  memset(ghost_voq_over, 0xff, sizeof(ghost_voq_over));
+  memset(voq_evaluated, 0, sizeof(voq_evaluated));
+  memset(ambiguous_decisions, 0, sizeof(ambiguous_decisions));
+  for (int port = 0; port < MAX_PORTS; port++) {
+    for (int cls = 0; cls < NUM_CLASSES; cls++) {
+      reserve_slots[port][cls] = cls == 3 ? (small ? 16 : 64) : (small ? 8 : 32);
+      class_shift[port][cls] = 5;
+      voq_shift[port][cls] = 4;
+    }
+    for (int index = 0; index < 4; index++) recent_takes[port][index].cycle = -100;
+  }
   error_text[0] = 0;
 }
 
@@ -422,6 +457,106 @@ void m_set_limits(int port, int cls, int thresh, int limit) {
 }
 
 void m_set_cycle(long long cycle) { model_cycle = (long)cycle; }
+
+// The shared-buffer rule replaces the static ceilings: RESERVE[c] and ADMIT_SHIFT[c] as programmed
+void m_set_admission(int port, int cls, int reserve, int shift) {
+  shared_admission[port] = 1;
+  reserve_slots[port][cls] = reserve;
+  class_shift[port][cls] = shift & 0xf;
+  voq_shift[port][cls] = (shift >> 8) & 0xf;
+}
+
+static int ibuf_slots(void) { return small_build ? 256 : 1024; }
+
+static int voq_count(void) { return (small_build ? 16 : 64) * NUM_CLASSES; }
+
+static long scale(int shift, long value) { return (value << shift) >> 4; }
+
+// Ghost slots held per class at the start of a cycle
+static void occupancy_at(int port, long cycle, int occupancy[NUM_CLASSES]) {
+  for (int cls = 0; cls < NUM_CLASSES; cls++) occupancy[cls] = ghost_occupancy[port][cls];
+  for (int index = 0; index < 4; index++) {
+    if (recent_takes[port][index].cycle >= cycle) occupancy[recent_takes[port][index].cls]--;
+  }
+}
+
+// Free shared slots at the start of a cycle
+static long shared_free_at(int port, long cycle) {
+  int occupancy[NUM_CLASSES];
+  long held = 0;
+  occupancy_at(port, cycle, occupancy);
+  for (int cls = 0; cls < NUM_CLASSES; cls++)
+    held += occupancy[cls] > reserve_slots[port][cls] ? occupancy[cls] : reserve_slots[port][cls];
+  return held >= ibuf_slots() ? 0 : ibuf_slots() - held;
+}
+
+// A later cell finds a slot: the class reserve has room, or F of two cycles ago is above the shared
+// takes since and the class is within its limit plus the headroom of IBUF_SLOTS / 16
+static int slot_room(int port, int cls) {
+  int occupancy[NUM_CLASSES];
+  int shared_takes = 0;
+  if (ghost_occupancy[port][cls] < reserve_slots[port][cls]) return 1;
+  for (int index = 0; index < 4; index++) {
+    take_t *take = &recent_takes[port][index];
+    if (take->shared && take->cycle >= model_cycle - 2 && take->cycle < model_cycle) shared_takes++;
+  }
+  occupancy_at(port, model_cycle - 2, occupancy);
+  long free_slots = shared_free_at(port, model_cycle - 2);
+  long use = occupancy[cls] - reserve_slots[port][cls];
+  if (use < 0) use = 0;
+  return free_slots > shared_takes && use < scale(class_shift[port][cls], free_slots) + ibuf_slots() / 16;
+}
+
+static void take_slot(int port, int cls) {
+  for (int index = 0; index < 3; index++) recent_takes[port][index] = recent_takes[port][index + 1];
+  recent_takes[port][3].cycle = model_cycle;
+  recent_takes[port][3].cls = cls;
+  recent_takes[port][3].shared = ghost_occupancy[port][cls] >= reserve_slots[port][cls];
+  ghost_occupancy[port][cls]++;
+}
+
+// First cycle in which each ghost VOQ holds at least its limit, evaluated up to a cycle. Between
+// host beats nothing changes but F, which settles three cycles after the last take.
+static void voq_limits_until(int port, long cycle) {
+  long first = voq_evaluated[port] + 1;
+  if (first < cycle - 3) first = cycle - 3;
+  for (long at = first; at <= cycle; at++) {
+    long free_slots = shared_free_at(port, at - 2);
+    for (int node = 0; node < MAX_NODES; node++) {
+      if (!ghost[node]) continue;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) {
+        if (ghost_voq_over[port][node][cls] >= 0 || ghost_voq_cells[port][node][cls] == 0) continue;
+        if (ghost_voq_cells[port][node][cls] >= scale(voq_shift[port][cls], free_slots))
+          ghost_voq_over[port][node][cls] = at;
+      }
+    }
+  }
+  voq_evaluated[port] = cycle;
+}
+
+// Decision for the first beat of a ghost packet under the shared-buffer rule
+static int shared_admit(int port, int node, int cls) {
+  int occupancy[NUM_CLASSES];
+  int shared_takes = 0;
+  voq_limits_until(port, model_cycle - 1);
+  if (ghost_occupancy[port][cls] < reserve_slots[port][cls]) return 1;
+  occupancy_at(port, model_cycle - 2, occupancy);
+  long free_slots = shared_free_at(port, model_cycle - 2);
+  long use = occupancy[cls] - reserve_slots[port][cls];
+  if (use < 0) use = 0;
+  for (int index = 0; index < 4; index++) {
+    take_t *take = &recent_takes[port][index];
+    if (take->shared && take->cycle >= model_cycle - 2 && take->cycle < model_cycle) shared_takes++;
+  }
+  if (use >= scale(class_shift[port][cls], free_slots) || free_slots <= shared_takes) return 0;
+  long over = ghost_voq_over[port][node][cls];
+  if (over < 0 || model_cycle <= over) return 1;
+  if (model_cycle >= over + voq_count() + 16) return 0;
+  ambiguous_decisions[port]++;
+  printf("model: node %d class %d to ghost %d decided at cycle %ld, %ld cycles after its VOQ reached the limit\n",
+         ports[port].node, cls, node, model_cycle, model_cycle - over);
+  return 1;
+}
 
 void m_adapter_reset(int port) {
   port_t *self = &ports[port];
@@ -561,7 +696,22 @@ int m_ingress_beat(int port, const svBitVecVal *data, int keep, int last, int ti
     }
     if (ghost[tdest & (MAX_NODES - 1)]) {
       int *occupancy = &ghost_occupancy[port][tid & 3];
+      int node = tdest & (MAX_NODES - 1);
       ctx->ghost = 1;
+      if (shared_admission[port]) {
+        if (!shared_admit(port, node, tid & 3)) {
+          self->inferred_admit_drop++;
+          ctx->dead = 1;
+          return 0;
+        }
+        take_slot(port, tid & 3);
+        if (last) ghost_voq_cells[port][node][tid & 3]++;
+        voq_limits_until(port, model_cycle);
+        self->predicted[CNT_PKT_IN0 + (tid & 3)]++;
+        self->predicted[CNT_CELL_IN0 + (tid & 3)]++;
+        ctx->ghost_bytes = count;
+        return 0;
+      }
       if (*occupancy >= admit_thresh[port][tid & 3] || *occupancy >= ceiling[port][tid & 3]) {
         self->inferred_admit_drop++;
         ctx->dead = 1;
@@ -593,6 +743,27 @@ int m_ingress_beat(int port, const svBitVecVal *data, int keep, int last, int ti
   // Later beats
   if (last) ctx->open = 0;
   if (ctx->dead) return 0;
+  if (ctx->ghost && shared_admission[port]) {
+    int cls = tid & 3;
+    int node = ctx->dest & (MAX_NODES - 1);
+    voq_limits_until(port, model_cycle - 1);
+    if (ctx->ghost_bytes % CELL_BYTES == 0) {
+      // The held cell joins its queue, aborted when the next cell finds no slot
+      ghost_voq_cells[port][node][cls]++;
+      if (!slot_room(port, cls)) {
+        self->inferred_ceiling_abort++;
+        ctx->dead = 1;
+        voq_limits_until(port, model_cycle);
+        return 0;
+      }
+      take_slot(port, cls);
+      self->predicted[CNT_CELL_IN0 + cls]++;
+    }
+    if (last) ghost_voq_cells[port][node][cls]++;
+    voq_limits_until(port, model_cycle);
+    ctx->ghost_bytes += count;
+    return 0;
+  }
   if (ctx->ghost) {
     int cls = tid & 3;
     if (ctx->ghost_bytes % CELL_BYTES == 0) {
@@ -1688,6 +1859,16 @@ void m_dump(void) {
 // packets become optional, and both directions of the pair are unsynchronised.
 void m_peer_disabled(int port, int node) {
   port_t *self = &ports[port];
+  if (ghost[node & (MAX_NODES - 1)] && shared_admission[port]) {
+    // Only the cells queued for this ghost go, and their slots leave their class as they are freed
+    for (int cls = 0; cls < NUM_CLASSES; cls++) {
+      self->predicted[CNT_TX_RESTART_DROP] += ghost_voq_cells[port][node & (MAX_NODES - 1)][cls];
+      ghost_occupancy[port][cls] -= ghost_voq_cells[port][node & (MAX_NODES - 1)][cls];
+      ghost_voq_cells[port][node & (MAX_NODES - 1)][cls] = 0;
+      ghost_voq_over[port][node & (MAX_NODES - 1)][cls] = -1;
+    }
+    return;
+  }
   if (ghost[node & (MAX_NODES - 1)]) {
     for (int cls = 0; cls < NUM_CLASSES; cls++) {
       self->predicted[CNT_TX_RESTART_DROP] += ghost_occupancy[port][cls];
@@ -1944,6 +2125,7 @@ int m_check_settled(int port, int standing) {
 }
 
 long long m_inferred(int port, int kind) {
+  if (kind == 3) return ambiguous_decisions[port];
   return kind == 0 ? ports[port].inferred_admit_drop : kind == 1 ? ports[port].inferred_ceiling_abort : ports[port].loss_cut;
 }
 

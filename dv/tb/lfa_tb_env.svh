@@ -200,6 +200,10 @@ class lfa_env;
           sink.done_cut
       );
     if (!sink.done_cut) ingress[source].accepted[cls][found].delivered = 1'b1;
+    if (sink.done_cut) begin
+      ingress[source].accepted[cls][found].cut = 1'b1;
+      ingress[source].accepted[cls][found].cut_length = length;
+    end
     if (!sink.done_cut) delivered_from[source] += length;
     if (!sink.done_cut) begin
       latencies[port][cls].push_back(

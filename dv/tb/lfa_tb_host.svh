@@ -15,6 +15,16 @@ class lfa_ingress_driver;
   longint bytes_to[int];
   longint first_beat_cycle;
   longint last_beat_cycle;
+  lfa_packet order[$];
+
+  // Cell starts and ends of every packet, for the buffer and idle-egress reports
+  bit log_cells;
+  longint cell_start_cycle[$];
+  lfa_packet cell_start_packet[$];
+  int cell_start_index[$];
+  longint cell_end_cycle[$];
+  lfa_packet cell_end_packet[$];
+  int cell_end_index[$];
 
   function new(virtual lfa_host_if vif, lfa_tb_knobs knobs);
     this.vif   = vif;
@@ -24,6 +34,7 @@ class lfa_ingress_driver;
 
   function void push(lfa_packet packet);
     pending[packet.cls].push_back(packet);
+    if (knobs.in_order) order.push_back(packet);
   endfunction
 
   function bit idle();
@@ -33,6 +44,7 @@ class lfa_ingress_driver;
 
   function void clear();
     foreach (pending[cls]) pending[cls].delete();
+    order.delete();
     foreach (beat_index[cls]) beat_index[cls] = 0;
     holding = 1'b0;
     current_class = -1;
@@ -82,6 +94,18 @@ class lfa_ingress_driver;
     if (pending[index].size() != 0 && !class_paused[index]) candidates.push_back(index);
     if (candidates.size() == 0 || $urandom_range(99) >= knobs.in_valid_pct) return;
 
+    // Oldest packet first in order mode
+    if (knobs.in_order) begin
+      if (order.size() == 0) return;
+      cls = order[0].cls;
+      if (class_paused[cls] || pending[cls].size() == 0 || pending[cls][0] != order[0]) return;
+      current_class = cls;
+      present(pending[cls][0], beat_index[cls]);
+      vif.in_tvalid = 1'b1;
+      holding = 1'b1;
+      return;
+    end
+
     // Stay on the open class unless the test asks for interleaving
     cls = candidates[$urandom_range(candidates.size()-1)];
     if (current_class >= 0 && pending[current_class].size() != 0 && !class_paused[current_class] &&
@@ -110,8 +134,20 @@ class lfa_ingress_driver;
       pending[cls][0].first_cycle = cycle;
       accepted[cls].push_back(pending[cls][0]);
     end
+    if (log_cells && beat_index[cls] % BEATS_PER_CELL == 0) begin
+      cell_start_cycle.push_back(cycle);
+      cell_start_packet.push_back(pending[cls][0]);
+      cell_start_index.push_back(beat_index[cls] / BEATS_PER_CELL);
+    end
+    if (log_cells && ((beat_index[cls] + 1) % BEATS_PER_CELL == 0 ||
+                      beat_index[cls] + 1 == pending[cls][0].beats())) begin
+      cell_end_cycle.push_back(cycle);
+      cell_end_packet.push_back(pending[cls][0]);
+      cell_end_index.push_back(beat_index[cls] / BEATS_PER_CELL);
+    end
     if (++beat_index[cls] == pending[cls][0].beats()) begin
       pending[cls][0].done_cycle = cycle;
+      if (knobs.in_order) void'(order.pop_front());
       void'(pending[cls].pop_front());
       beat_index[cls] = 0;
     end

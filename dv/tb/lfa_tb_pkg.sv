@@ -123,6 +123,12 @@ package lfa_tb_pkg;
     int admit_thresh,
     int ceiling
   );
+  import "DPI-C" function void m_set_admission(
+    int port,
+    int cls,
+    int reserve,
+    int shift
+  );
   import "DPI-C" function longint m_inferred(
     int port,
     int kind
@@ -185,6 +191,8 @@ package lfa_tb_pkg;
     int error_one_in = 0;
     bit error_header_only = 1'b0;
     bit class3_first = 1'b0;
+    // Packets go out in the order they were queued, whatever their class
+    bit in_order = 1'b0;
   endclass
 
   typedef enum int {
@@ -206,6 +214,8 @@ package lfa_tb_pkg;
     longint first_cycle;
     longint done_cycle;
     bit delivered;
+    bit cut;
+    int cut_length;
 
     function new(int dst, int cls, int length);
       this.dst = dst;

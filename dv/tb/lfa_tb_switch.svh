@@ -56,6 +56,12 @@ class lfa_switch;
   longint unsigned tx_held_word[PORTS][NUM_LINKS];
   longint tx_words[PORTS][NUM_LINKS];
 
+  // Data cells as they leave each adapter, for the throughput reports
+  bit log_data;
+  longint departure_cycle[PORTS][$];
+  int departure_dest[PORTS][$];
+  int departure_class[PORTS][$];
+
   // Transmit side, switch to adapter
   bit [15:0] sent[PORTS][NUM_LINKS][NUM_CLASSES];
   bit [15:0] committed[PORTS][NUM_LINKS][NUM_CLASSES];
@@ -361,6 +367,11 @@ class lfa_switch;
 
     // Directed faults: one chosen cell is dropped, or held back for a set time
     entry.dest_port = node_port[int'(header[15:8])];
+    if (log_data && ctype == CT_DATA) begin
+      departure_cycle[port].push_back(entry.first_cycle);
+      departure_dest[port].push_back(entry.dest_port);
+      departure_class[port].push_back(cls);
+    end
     if (pick_match(port, header, cycle)) entry.dropped = 1'b1;
     if (ctype == drop_type && (drop_source < 0 || drop_source == port) && drop_count > 0 &&
         (drop_class < 0 || drop_class == int'(header[5:4])) &&

@@ -223,6 +223,7 @@ class lfa_test;
   `include "lfa_tb_extra_tests.svh"
   `include "lfa_tb_loss_tests.svh"
   `include "lfa_tb_csr_tests.svh"
+  `include "lfa_tb_admit_tests.svh"
 
   task run();
     case (name)
@@ -1164,68 +1165,9 @@ class lfa_test;
         end
       end
 
-      "throughput4", "throughput4_long": begin
-        // Each adapter offers back-to-back packets of 64 B to 64 KB in classes 0 to 2 to random
-        // destinations. The ingress rate counts only the bytes admitted, the egress rate is taken
-        // while every host is still sending. Classes 0 to 2 share nearly the whole ingress buffer.
-        int packets = name == "throughput4" ? 20 : 150;
-        int slots = NUM_LINKS == 4 ? 256 : 1024;
-        int classes = 'h7;
-        int ceiling;
-        longint window_start;
-        longint window_end;
-        longint egress_start[PORTS];
-        longint egress_end[PORTS];
-        longint offered_start[PORTS];
-        longint offered_end[PORTS];
-        real worst = 1.0;
-        all_links();
-        void'($value$plusargs("classes=%d", classes));
-        ceiling = (slots - slots / 64) / $countones(classes);
-        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          env.extra_addr.push_back(REG_CEILING0 + 4 * cls);
-          env.extra_data.push_back(classes[cls] ? ceiling : slots / 64);
-          env.extra_addr.push_back(REG_ADMIT_THRESH0 + 4 * cls);
-          env.extra_data.push_back(classes[cls] ? ceiling * 3 / 4 : slots / 128);
-        end
-        env.start();
-        uniform_traffic(packets, 64, MAX_PKT_BYTES, classes);
-        wait_cycles(4000);
-        window_start = env.cycle;
-        for (int port = 0; port < PORTS; port++) begin
-          egress_start[port]  = total_egress_bytes(port);
-          offered_start[port] = offered_to(port);
-        end
-        while (env.hosts_idle() == 0 && all_hosts_busy()) @(negedge env.apb_vif[0].clk);
-        window_end = env.cycle;
-        for (int port = 0; port < PORTS; port++) begin
-          egress_end[port]  = total_egress_bytes(port);
-          offered_end[port] = offered_to(port);
-        end
-        env.wait_drained();
-        for (int port = 0; port < PORTS; port++) begin
-          real ingress_rate = line_share(
-              env.delivered_from[port],
-              env.ingress[port].first_beat_cycle,
-              env.ingress[port].last_beat_cycle
-          );
-          real egress_rate = line_share(
-              egress_end[port] - egress_start[port], window_start, window_end
-          );
-          $display("%s: node %0d ingress %.1f%%, egress %.1f%% of line rate (window %0d cycles)",
-                   name, env.node[port], 100.0 * ingress_rate, 100.0 * egress_rate,
-                   window_end - window_start);
-          $display("%s: node %0d was offered %.1f%% of line rate in the window", name,
-                   env.node[port], 100.0 * line_share(offered_end[port] - offered_start[port],
-                                                      window_start, window_end));
-          if (ingress_rate < worst) worst = ingress_rate;
-          if (egress_rate < worst) worst = egress_rate;
-        end
-        if (worst < 0.97)
-          $fatal(
-              1, "%s: lowest rate %.1f%% of line rate, target at least 97%%", name, 100.0 * worst
-          );
-      end
+      "throughput4", "throughput4_long", "admit_class3_reserve", "admit_dynamic_limit",
+          "admit_voq_limit", "admit_headroom", "admit_flush_reserve", "admit_reserve_raise":
+      run_admit();
 
       "park_class3": begin
         // Software parks one link while class-3 cells are on it in both directions
