@@ -458,12 +458,15 @@ void m_set_limits(int port, int cls, int thresh, int limit) {
 
 void m_set_cycle(long long cycle) { model_cycle = (long)cycle; }
 
-// The shared-buffer rule replaces the static ceilings: RESERVE[c] and ADMIT_SHIFT[c] as programmed
+// The shared-buffer rule replaces the static ceilings: RESERVE[c] and ADMIT_SHIFT[c] as programmed,
+// a negative value keeping the one before
 void m_set_admission(int port, int cls, int reserve, int shift) {
   shared_admission[port] = 1;
-  reserve_slots[port][cls] = reserve;
-  class_shift[port][cls] = shift & 0xf;
-  voq_shift[port][cls] = (shift >> 8) & 0xf;
+  if (reserve >= 0) reserve_slots[port][cls] = reserve;
+  if (shift >= 0) {
+    class_shift[port][cls] = shift & 0xf;
+    voq_shift[port][cls] = (shift >> 8) & 0xf;
+  }
 }
 
 static int ibuf_slots(void) { return small_build ? 256 : 1024; }

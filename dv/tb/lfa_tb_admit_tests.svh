@@ -151,6 +151,7 @@ task automatic run_throughput(int packets);
   real worst = 1.0;
   all_links();
   void'($value$plusargs("classes=%d", classes));
+  void'($value$plusargs("packets=%d", packets));
   env.knobs.in_order  = 1'b1;
   env.fabric.log_data = 1'b1;
   for (int port = 0; port < PORTS; port++) env.ingress[port].log_cells = 1'b1;

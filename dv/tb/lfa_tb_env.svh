@@ -255,7 +255,13 @@ class lfa_env;
     apb[port].write(REG_DRAIN_TIME, drain_time);
     apb[port].write(REG_LINK_SYNC_PERIOD, link_sync_period);
     apb[port].write(REG_LINK_ALLOC, {4{8'(link_alloc)}});
-    foreach (extra_addr[index]) apb[port].write(extra_addr[index], extra_data[index]);
+    foreach (extra_addr[index]) begin
+      apb[port].write(extra_addr[index], extra_data[index]);
+      if (extra_addr[index] >= 'h020 && extra_addr[index] < 'h030)
+        m_set_admission(port, (extra_addr[index] - 'h020) / 4, extra_data[index], -1);
+      if (extra_addr[index] >= 'h030 && extra_addr[index] < 'h040)
+        m_set_admission(port, (extra_addr[index] - 'h030) / 4, -1, extra_data[index]);
+    end
     for (int cls = 0; cls < NUM_CLASSES; cls++) m_set_alloc(port, cls, link_alloc);
     fabric.adapter_alloc = link_alloc;
     m_set_guard(port, guard_time);
