@@ -302,8 +302,6 @@ static long stash_rx_cycle = -1;
 // admission, ceilings and cell counts for it follow from the host beats alone.
 static int ghost[MAX_NODES];
 static int ghost_occupancy[MAX_PORTS][NUM_CLASSES];
-static int admit_thresh[MAX_PORTS][NUM_CLASSES];
-static int ceiling[MAX_PORTS][NUM_CLASSES];
 
 // Shared-buffer admission: per-class reserves, a class limit and a VOQ limit against the free
 // shared slots. Ghost traffic never leaves, so its decisions follow from the host beats alone,
@@ -314,7 +312,6 @@ typedef struct {
   int shared;
 } take_t;
 
-static int shared_admission[MAX_PORTS];
 static int reserve_slots[MAX_PORTS][NUM_CLASSES];
 static int class_shift[MAX_PORTS][NUM_CLASSES];
 static int voq_shift[MAX_PORTS][NUM_CLASSES];
@@ -395,8 +392,6 @@ void m_init(int small, int strict, int port_count) {
     ports[port].last_egress_class = -1;
     for (int cls = 0; cls < NUM_CLASSES; cls++) {
       ports[port].alloc[cls] = 32;
-      admit_thresh[port][cls] = small ? 48 : 192;
-      ceiling[port][cls] = small ? 64 : 256;
     }
   }
   memset(ghost, 0, sizeof(ghost));
@@ -407,7 +402,6 @@ void m_init(int small, int strict, int port_count) {
   memset(holdoff_until, 0, sizeof(holdoff_until));
   memset(holdoff_breaches, 0, sizeof(holdoff_breaches));
   memset(ghost_occupancy, 0, sizeof(ghost_occupancy));
-  memset(shared_admission, 0, sizeof(shared_admission));
   memset(recent_takes, 0, sizeof(recent_takes));
   memset(ghost_voq_cells, 0, sizeof(ghost_voq_cells));
   memset(ghost_voq_over, 0xff, sizeof(ghost_voq_over));
@@ -451,17 +445,10 @@ static int holdoff_check(int port, const char *what, int peer) {
 
 void m_set_ghost(int node) { ghost[node & (MAX_NODES - 1)] = 1; }
 
-void m_set_limits(int port, int cls, int thresh, int limit) {
-  admit_thresh[port][cls] = thresh;
-  ceiling[port][cls] = limit;
-}
-
 void m_set_cycle(long long cycle) { model_cycle = (long)cycle; }
 
-// The shared-buffer rule replaces the static ceilings: RESERVE[c] and ADMIT_SHIFT[c] as programmed,
-// a negative value keeping the one before
+// RESERVE[c] and ADMIT_SHIFT[c] as programmed, a negative value keeping the one before
 void m_set_admission(int port, int cls, int reserve, int shift) {
-  shared_admission[port] = 1;
   if (reserve >= 0) reserve_slots[port][cls] = reserve;
   if (shift >= 0) {
     class_shift[port][cls] = shift & 0xf;
@@ -698,29 +685,16 @@ int m_ingress_beat(int port, const svBitVecVal *data, int keep, int last, int ti
       return 0;
     }
     if (ghost[tdest & (MAX_NODES - 1)]) {
-      int *occupancy = &ghost_occupancy[port][tid & 3];
       int node = tdest & (MAX_NODES - 1);
       ctx->ghost = 1;
-      if (shared_admission[port]) {
-        if (!shared_admit(port, node, tid & 3)) {
-          self->inferred_admit_drop++;
-          ctx->dead = 1;
-          return 0;
-        }
-        take_slot(port, tid & 3);
-        if (last) ghost_voq_cells[port][node][tid & 3]++;
-        voq_limits_until(port, model_cycle);
-        self->predicted[CNT_PKT_IN0 + (tid & 3)]++;
-        self->predicted[CNT_CELL_IN0 + (tid & 3)]++;
-        ctx->ghost_bytes = count;
-        return 0;
-      }
-      if (*occupancy >= admit_thresh[port][tid & 3] || *occupancy >= ceiling[port][tid & 3]) {
+      if (!shared_admit(port, node, tid & 3)) {
         self->inferred_admit_drop++;
         ctx->dead = 1;
         return 0;
       }
-      (*occupancy)++;
+      take_slot(port, tid & 3);
+      if (last) ghost_voq_cells[port][node][tid & 3]++;
+      voq_limits_until(port, model_cycle);
       self->predicted[CNT_PKT_IN0 + (tid & 3)]++;
       self->predicted[CNT_CELL_IN0 + (tid & 3)]++;
       ctx->ghost_bytes = count;
@@ -746,7 +720,7 @@ int m_ingress_beat(int port, const svBitVecVal *data, int keep, int last, int ti
   // Later beats
   if (last) ctx->open = 0;
   if (ctx->dead) return 0;
-  if (ctx->ghost && shared_admission[port]) {
+  if (ctx->ghost) {
     int cls = tid & 3;
     int node = ctx->dest & (MAX_NODES - 1);
     voq_limits_until(port, model_cycle - 1);
@@ -764,21 +738,6 @@ int m_ingress_beat(int port, const svBitVecVal *data, int keep, int last, int ti
     }
     if (last) ghost_voq_cells[port][node][cls]++;
     voq_limits_until(port, model_cycle);
-    ctx->ghost_bytes += count;
-    return 0;
-  }
-  if (ctx->ghost) {
-    int cls = tid & 3;
-    if (ctx->ghost_bytes % CELL_BYTES == 0) {
-      // A new cell needs a slot; at the ceiling the held cell ends the packet aborted
-      if (ghost_occupancy[port][cls] >= ceiling[port][cls]) {
-        self->inferred_ceiling_abort++;
-        ctx->dead = 1;
-        return 0;
-      }
-      ghost_occupancy[port][cls]++;
-      self->predicted[CNT_CELL_IN0 + cls]++;
-    }
     ctx->ghost_bytes += count;
     return 0;
   }
@@ -1862,20 +1821,13 @@ void m_dump(void) {
 // packets become optional, and both directions of the pair are unsynchronised.
 void m_peer_disabled(int port, int node) {
   port_t *self = &ports[port];
-  if (ghost[node & (MAX_NODES - 1)] && shared_admission[port]) {
+  if (ghost[node & (MAX_NODES - 1)]) {
     // Only the cells queued for this ghost go, and their slots leave their class as they are freed
     for (int cls = 0; cls < NUM_CLASSES; cls++) {
       self->predicted[CNT_TX_RESTART_DROP] += ghost_voq_cells[port][node & (MAX_NODES - 1)][cls];
       ghost_occupancy[port][cls] -= ghost_voq_cells[port][node & (MAX_NODES - 1)][cls];
       ghost_voq_cells[port][node & (MAX_NODES - 1)][cls] = 0;
       ghost_voq_over[port][node & (MAX_NODES - 1)][cls] = -1;
-    }
-    return;
-  }
-  if (ghost[node & (MAX_NODES - 1)]) {
-    for (int cls = 0; cls < NUM_CLASSES; cls++) {
-      self->predicted[CNT_TX_RESTART_DROP] += ghost_occupancy[port][cls];
-      ghost_occupancy[port][cls] = 0;
     }
     return;
   }

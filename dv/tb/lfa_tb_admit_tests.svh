@@ -1,11 +1,5 @@
 // Throughput traffic and admission tests, included in lfa_test
 
-// Admission registers. The static ceilings (ADMIT_THRESH and CEILING) and the shared buffer
-// (RESERVE and ADMIT_SHIFT) sit at the same addresses.
-localparam int RegReserve0 = 'h020;
-localparam int RegAdmitShift0 = 'h030;
-localparam int RegAdmitThresh0 = 'h020;
-localparam int RegCeiling0 = 'h030;
 localparam int ShiftReset = 'h0405;
 localparam int ShiftOpen = 'h0F0F;
 localparam int RegPeerMaskLo = 'h010;
@@ -60,7 +54,7 @@ function void occupancy_at(int port, lfa_packet refused_packet, output int occup
   end
 endfunction
 
-// Free shared slots for the given reserves (all zero for the static ceilings)
+// Free shared slots for the given reserves
 function int shared_free(int occupancy[NUM_CLASSES], int reserve[NUM_CLASSES]);
   int held = 0;
   foreach (occupancy[cls]) held += occupancy[cls] > reserve[cls] ? occupancy[cls] : reserve[cls];
@@ -157,20 +151,7 @@ task automatic run_throughput(int packets);
   for (int port = 0; port < PORTS; port++) env.ingress[port].log_cells = 1'b1;
   env.start();
 
-  // Reset values of the shared buffer, or classes 0 to 2 sharing nearly the whole buffer under
-  // the static ceilings
-  check_shared(shared_scheme);
-  if (shared_scheme) begin
-    foreach (reserve[cls]) reserve[cls] = default_reserve(cls);
-  end else begin
-    int ceiling = (IBUF_SLOTS - IBUF_SLOTS / 64) / $countones(classes);
-    for (int port = 0; port < PORTS; port++)
-    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      env.apb[port].write(RegCeiling0 + 4 * cls, classes[cls] ? ceiling : IBUF_SLOTS / 64);
-      env.apb[port].write(RegAdmitThresh0 + 4 * cls,
-                          classes[cls] ? ceiling * 3 / 4 : IBUF_SLOTS / 128);
-    end
-  end
+  foreach (reserve[cls]) reserve[cls] = default_reserve(cls);
   for (int count = 0; count < packets; count++)
     for (int port = 0; port < PORTS; port++) begin
       int cls;
@@ -266,15 +247,6 @@ task automatic run_throughput(int packets);
 endtask
 
 
-// The shared buffer reads ADMIT_SHIFT at its reset value where the static design reads a ceiling
-task automatic check_shared(output bit shared);
-  int value;
-  env.apb[0].read(RegAdmitShift0, value);
-  shared = value == ShiftReset;
-endtask
-
-bit shared_scheme;
-
 function int default_reserve(int cls);
   return (IBUF_SLOTS / 32) * (cls == 3 ? 2 : 1);
 endfunction
@@ -355,9 +327,9 @@ endfunction
 
 // Registers before enable, in the model and the calculator too
 function void program_admission(int cls, int reserve, int shift);
-  env.extra_addr.push_back(RegReserve0 + 4 * cls);
+  env.extra_addr.push_back(REG_RESERVE0 + 4 * cls);
   env.extra_data.push_back(reserve);
-  env.extra_addr.push_back(RegAdmitShift0 + 4 * cls);
+  env.extra_addr.push_back(REG_ADMIT_SHIFT0 + 4 * cls);
   env.extra_data.push_back(shift);
   calc_reserve[cls] = reserve;
   calc_class_shift[cls] = shift & 'hF;
@@ -365,11 +337,7 @@ function void program_admission(int cls, int reserve, int shift);
 endfunction
 
 task automatic start_shared();
-  bit shared;
   env.start();
-  check_shared(shared);
-  if (!shared)
-    $fatal(1, "%s: ADMIT_SHIFT[0] does not read its reset value 0x%0h", name, ShiftReset);
   for (int port = 0; port < PORTS; port++)
     for (int cls = 0; cls < NUM_CLASSES; cls++)
       m_set_admission(port, cls, calc_reserve[cls],
@@ -606,7 +574,7 @@ task run_admit();
       ghost_fill(0, ghost, 1, IBUF_SLOTS - calc_reserve[0] - calc_reserve[2] - calc_reserve[3]);
       if (calc_free() != 0) $fatal(1, "%s: %0d shared slots still free", name, calc_free());
       for (int count = 0; count < 32; count++) env.send(0, 3, 200);
-      env.apb[0].write(RegReserve0, calc_reserve[0] * 3);
+      env.apb[0].write(REG_RESERVE0, calc_reserve[0] * 3);
       wait_idle(0);
       ghost_packet(0, ghost, 0, calc_reserve[0] * CELL_BYTES);
       if (calc_aborted != 1) $fatal(1, "%s: class 0 was meant to stop at its old reserve", name);

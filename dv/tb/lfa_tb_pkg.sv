@@ -117,12 +117,6 @@ package lfa_tb_pkg;
   import "DPI-C" function void m_set_cycle(longint cycle);
   import "DPI-C" function void m_set_ghost(int node);
   import "DPI-C" function void m_arm_holdoff(int port);
-  import "DPI-C" function void m_set_limits(
-    int port,
-    int cls,
-    int admit_thresh,
-    int ceiling
-  );
   import "DPI-C" function void m_set_admission(
     int port,
     int cls,

@@ -336,8 +336,9 @@ class lfa_test;
       end
 
       "admit_drop": begin
-        env.extra_addr = '{REG_ADMIT_THRESH0, REG_CEILING0};
-        env.extra_data = '{4, 12};
+        // Class 0 gets 12 slots and no shared ones: class 3 takes the rest as its reserve
+        env.extra_addr = '{REG_RESERVE0, REG_RESERVE0 + 12};
+        env.extra_data = '{12, NUM_LINKS == 4 ? 228 : 948};
         env.egress[1].stall = 1'b1;
         env.start();
         for (int count = 0; count < 120; count++) env.send(0, 0, pick_length(1024, 4096));
@@ -400,8 +401,9 @@ class lfa_test;
         env.apb[1].expect_read(REG_OWNER_RESERVE, NUM_LINKS == 4 ? 2 : 8);
         env.apb[1].expect_read(REG_LINK_INIT_TIMEOUT, 1024);
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          env.apb[1].expect_read(REG_CEILING0 + 4 * cls, NUM_LINKS == 4 ? 64 : 256);
-          env.apb[1].expect_read(REG_ADMIT_THRESH0 + 4 * cls, NUM_LINKS == 4 ? 48 : 192);
+          env.apb[1].expect_read(REG_RESERVE0 + 4 * cls,
+                                 (NUM_LINKS == 4 ? 8 : 32) * (cls == 3 ? 2 : 1));
+          env.apb[1].expect_read(REG_ADMIT_SHIFT0 + 4 * cls, 'h405);
           env.apb[1].expect_read(REG_CLASS_POOL0 + 4 * cls, NUM_LINKS == 4 ? 4 : 16);
         end
         for (int cls = 0; cls < 3; cls++) env.apb[1].expect_read(REG_DWRR_QUANTUM0 + 4 * cls, 2048);
@@ -475,6 +477,11 @@ class lfa_test;
         env.ghost_node = 9;
         env.extra_peers[0] = longint'(1) << env.ghost_node;
         env.knobs.class3_first = 1'b1;
+        // Reserves that fill the buffer leave no shared slot, so each class is held to its own
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          env.extra_addr.push_back(REG_RESERVE0 + 4 * cls);
+          env.extra_data.push_back(ceiling_slots);
+        end
         env.start();
         for (int round = 0; round < 3; round++)
         for (int cls = 0; cls < 3; cls++) begin
