@@ -81,14 +81,23 @@ endfunction
 
 // Egress cycles of a port inside the window with no beat while a complete admitted cell for it
 // waited at a source, that is, its last beat was in and the switch had not yet seen it
-function longint idle_with_cells(int dest_port, longint start, output longint waiting_cycles);
+// Such cycles are counted in stretches, and apart where no cell for the port had left any source in
+// the 64 cycles before, which points at credit rather than cells in transit.
+function longint idle_with_cells(int dest_port, longint start, output longint waiting_cycles,
+                                 output longint stretches, output longint longest,
+                                 output longint starved);
   longint ready[$];
   longint gone[$];
   longint idle = 0;
+  longint stretch = 0;
+  longint last_gone = -1_000_000;
   int ready_next = 0;
   int gone_next = 0;
   longint waiting = 0;
   waiting_cycles = 0;
+  stretches = 0;
+  longest = 0;
+  starved = 0;
   for (int port = 0; port < PORTS; port++) begin
     lfa_ingress_driver host = env.ingress[port];
     foreach (host.cell_end_cycle[index])
@@ -110,10 +119,16 @@ function longint idle_with_cells(int dest_port, longint start, output longint wa
     end
     while (gone_next < gone.size() && gone[gone_next] <= cycle) begin
       waiting--;
+      last_gone = gone[gone_next];
       gone_next++;
     end
     if (waiting > 0) waiting_cycles++;
-    if (waiting > 0 && !egress_busy[dest_port][offset]) idle++;
+    if (waiting > 0 && !egress_busy[dest_port][offset]) begin
+      idle++;
+      if (cycle - last_gone > 64) starved++;
+      if (stretch++ == 0) stretches++;
+      if (stretch > longest) longest = stretch;
+    end else stretch = 0;
   end
   return idle;
 endfunction
@@ -189,7 +204,10 @@ task automatic run_throughput(int packets);
     int admit_drop;
     int ceiling_abort;
     longint waiting_cycles;
-    longint idle = idle_with_cells(port, window_start, waiting_cycles);
+    longint stretches;
+    longint longest;
+    longint starved;
+    longint idle = idle_with_cells(port, window_start, waiting_cycles, stretches, longest, starved);
     real ingress_rate = line_share(
         admitted_in(port, window_start, window_end), window_start, window_end
     );
@@ -201,8 +219,8 @@ task automatic run_throughput(int packets);
         "%s: node %0d admitted ingress %.1f%%, delivered egress %.1f%%, offered to it %.1f%% of line rate",
         name, env.node[port], 100.0 * ingress_rate, 100.0 * egress_rate, 100.0 * offered);
     $display(
-        "%s: node %0d egress idle for %0d of %0d cycles in which cells for it waited at a source",
-        name, env.node[port], idle, waiting_cycles);
+        "%s: node %0d egress idle for %0d of %0d cycles in which cells for it waited at a source, in %0d stretches (longest %0d), %0d of them with no cell for it leaving a source in the 64 cycles before",
+        name, env.node[port], idle, waiting_cycles, stretches, longest, starved);
 
     // Every refusal with the buffer state just before its first beat
     foreach (queued[port][index]) begin
