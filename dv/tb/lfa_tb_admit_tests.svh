@@ -474,7 +474,7 @@ task run_admit();
       ghost_packet(0, ghost, 1, CELL_BYTES);
       ghost_packet(0, ghost, 0, 64);
       if (calc_refused != 2) $fatal(1, "%s: the probes were meant to be refused", name);
-      class3_burst(0, 16);
+      class3_burst(0, calc_reserve[3] / 4);
       expect_admission(0);
     end
 
@@ -516,13 +516,12 @@ task run_admit();
 
     "admit_voq_limit": begin
       // One hot destination: its VOQ stops at the free shared count (factor 1), while a packet of
-      // the same class to another destination is still admitted
+      // the same class to the healthy peer is still admitted
       int packets = 0;
+      lfa_packet other_packet;
       env.ghost_node = ghost;
       add_ghost(0, ghost);
-      add_ghost(0, second_ghost);
       start_shared();
-      m_set_ghost(second_ghost);
       while (calc_refused == 0) begin
         ghost_packet(0, ghost, 0, 16 * CELL_BYTES);
         packets++;
@@ -530,9 +529,15 @@ task run_admit();
       end
       $display("%s: hot VOQ stopped at %0d cells, class 0 use %0d, %0d shared slots free", name,
                calc_voq[ghost*NUM_CLASSES], calc_use(0), calc_free());
-      ghost_packet(0, second_ghost, 0, 16 * CELL_BYTES);
+      other_packet = env.packet_to(0, 0, 16 * CELL_BYTES);
+      env.ingress[0].push(other_packet);
+      wait_idle(0);
+      wait_packets(env.other(0), 0, 1, 20_000);
+      if (!other_packet.delivered)
+        $fatal(1, "%s: the class-0 packet to the healthy peer was not delivered whole", name);
+      wait_cycles(NUM_VOQ + 64);
       ghost_packet(0, ghost, 0, 16 * CELL_BYTES);
-      if (calc_refused != 2) $fatal(1, "%s: only the hot VOQ was meant to be refused", name);
+      if (calc_refused != 2) $fatal(1, "%s: the hot VOQ was meant to stay refused", name);
       expect_admission(0);
     end
 
@@ -560,9 +565,9 @@ task run_admit();
       env.ghost_node = ghost;
       add_ghost(0, ghost);
       add_ghost(0, second_ghost);
+      env.more_ghosts.push_back(second_ghost);
       program_admission(1, default_reserve(1), ShiftOpen);
       start_shared();
-      m_set_ghost(second_ghost);
       ghost_fill(0, ghost, 0, calc_reserve[0] * 5 / 8);
       ghost_fill(0, second_ghost, 1,
                  IBUF_SLOTS - calc_reserve[0] - calc_reserve[2] - calc_reserve[3]);
@@ -575,7 +580,7 @@ task run_admit();
       m_peer_disabled(0, ghost);
       calc_occupancy[0] = 0;
       for (int count = 0; count < calc_reserve[0]; count++) env.send(0, 0, 20);
-      class3_burst(0, 16);
+      class3_burst(0, calc_reserve[3] / 4);
       ghost_packet(0, second_ghost, 1, CELL_BYTES);
       if (calc_refused != 1) $fatal(1, "%s: the class-1 probe was meant to be refused", name);
       expect_admission(0);
@@ -596,7 +601,7 @@ task run_admit();
       wait_idle(0);
       ghost_packet(0, ghost, 0, calc_reserve[0] * CELL_BYTES);
       if (calc_aborted != 1) $fatal(1, "%s: class 0 was meant to stop at its old reserve", name);
-      class3_burst(0, 16);
+      class3_burst(0, calc_reserve[3] / 4);
       expect_admission(0);
     end
 

@@ -47,6 +47,7 @@ class lfa_env;
   int extra_data[$];
   longint unsigned extra_peers[PORTS];
   int ghost_node = -1;
+  int more_ghosts[$];
 
   // Whole packets matched at egress, and their latency from the last ingress beat
   longint matched[PORTS];
@@ -282,6 +283,7 @@ class lfa_env;
     m_set_event_checks(int'(event_counters));
     m_set_fate_checks(int'(fate_checks));
     if (ghost_node >= 0) m_set_ghost(ghost_node);
+    foreach (more_ghosts[index]) m_set_ghost(more_ghosts[index]);
     fabric.set_init_start(knobs.switch_init_start);
     fabric.spread_links();
     for (int port = 0; port < PORTS; port++) begin
