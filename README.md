@@ -111,7 +111,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 47 cycles (150 alone, 197 loaded), 47.6% delivered | `make test-top` (`review_r8_class3_vs_class0`) |
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.4% of line rate | `make test-top` (`case_class3_rate`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.9% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
-| throughput, four large adapters, uniform random destinations, 64 B to 64 KB | at least 97% at ingress and egress | missed, 71.5% at ingress (node 3) and 72.3% at egress (node 9) at the weakest adapters | `make perf` (`throughput4_long`) |
+| throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 66.9% at egress (node 3, offered 64.2% of line rate) over a window of 14,341 cycles; `throughput4_long` not yet run on the shared buffer | `make test-top` (`throughput4`) |
 | loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 123 cycles after the request | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, with the park settings of the interface specification | at most 2 | met, 2 on both adapters from 8 cycles after the load started, no unpark | `make test-long` (`park_low_load`) |
@@ -135,20 +135,15 @@ Each line names the issue and its reason.
 - A test that fails and stays in the suite is listed with its reason in
   `dv/known_issues.list`, and the top-level runner reports it as KNOWN
   without failing.
-- Throughput with four large adapters misses the 97% target: the weakest
-  adapters reach 71.5% at ingress and 72.3% at egress over 142,815 cycles
-  (`make perf`, `throughput4_long`, with the switch-element model that picks
-  each link's next cell at the cell boundary; 73.0% and 77.2% with the
-  earlier model, which committed a whole cell ahead). The loss comes from the test traffic
-  rather than the grant path. Each host sends all packets of one class before
-  the next class, and the figures were measured with static class ceilings of
-  335 slots (about 84 KB). While two or three hosts sent 64 KB packets to the
-  same destination, their ceilings filled and the following packets were
-  dropped at admission, whatever their destination. The shared buffer with
-  per-VOQ limits has not been measured in this test yet. Egress delivers what was admitted
-  for it, and in the measured window node 9 is offered only 93.3% of line
-  rate by the hosts, so no design can deliver 97% there. This is the second
-  attempt at the figure, and the miss stands.
+- Throughput with four large adapters misses the 97% target. With the shared
+  buffer, `throughput4` (`make test-top`) admits 99.9% or more at every
+  ingress and refuses no packet, but over its window of 14,341 cycles the
+  egress rates are 66.9% to 99.6%. The random destinations offer the nodes
+  64.2% to 128.5% of line rate in that window, so node 3 cannot reach the
+  target there. Each egress was also idle in some cycles while complete cells
+  for it waited at a source (1,059 of 10,381 such cycles at node 3), which
+  is a loss of the design that is not explained yet. `throughput4_long`
+  (`make perf`) has not been run on the shared buffer.
 - The idle enable figure (3.92%, `make power-idle`) is measured with every
   link unparked and without the switch-element model, so the gating of parked
   links is not part of it.
