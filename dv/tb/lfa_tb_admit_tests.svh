@@ -596,7 +596,7 @@ task run_admit();
       ghost_fill(0, ghost, 0, calc_reserve[0] / 4);
       ghost_fill(0, ghost, 1, IBUF_SLOTS - calc_reserve[0] - calc_reserve[2] - calc_reserve[3]);
       if (calc_free() != 0) $fatal(1, "%s: %0d shared slots still free", name, calc_free());
-      for (int count = 0; count < 32; count++) env.send(0, 3, 200);
+      for (int count = 0; count < calc_reserve[3] / 2; count++) env.send(0, 3, 200);
       env.apb[0].write(REG_RESERVE0, calc_reserve[0] * 3);
       wait_idle(0);
       ghost_packet(0, ghost, 0, calc_reserve[0] * CELL_BYTES);
