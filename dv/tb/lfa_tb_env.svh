@@ -50,6 +50,7 @@ class lfa_env;
   int park_ctrl = 0;
   longint unsigned extra_peers[PORTS];
   int ghost_node = -1;
+  int more_ghosts[$];
 
   // Whole packets matched at egress, and their latency from the last ingress beat
   longint matched[PORTS];
@@ -203,6 +204,10 @@ class lfa_env;
           sink.done_cut
       );
     if (!sink.done_cut) ingress[source].accepted[cls][found].delivered = 1'b1;
+    if (sink.done_cut) begin
+      ingress[source].accepted[cls][found].cut = 1'b1;
+      ingress[source].accepted[cls][found].cut_length = length;
+    end
     if (!sink.done_cut) delivered_from[source] += length;
     if (!sink.done_cut) begin
       latencies[port][cls].push_back(
@@ -255,7 +260,13 @@ class lfa_env;
     apb[port].write(REG_LINK_SYNC_PERIOD, link_sync_period);
     apb[port].write(REG_LINK_ALLOC, {4{8'(link_alloc)}});
     if (park_ctrl >= 0) apb[port].write(REG_PARK_CTRL, park_ctrl);
-    foreach (extra_addr[index]) apb[port].write(extra_addr[index], extra_data[index]);
+    foreach (extra_addr[index]) begin
+      apb[port].write(extra_addr[index], extra_data[index]);
+      if (extra_addr[index] >= 'h020 && extra_addr[index] < 'h030)
+        m_set_admission(port, (extra_addr[index] - 'h020) / 4, extra_data[index], -1);
+      if (extra_addr[index] >= 'h030 && extra_addr[index] < 'h040)
+        m_set_admission(port, (extra_addr[index] - 'h030) / 4, -1, extra_data[index]);
+    end
     for (int cls = 0; cls < NUM_CLASSES; cls++) m_set_alloc(port, cls, link_alloc);
     fabric.adapter_alloc = link_alloc;
     m_set_guard(port, guard_time);
@@ -276,6 +287,7 @@ class lfa_env;
     m_set_event_checks(int'(event_counters));
     m_set_fate_checks(int'(fate_checks));
     if (ghost_node >= 0) m_set_ghost(ghost_node);
+    foreach (more_ghosts[index]) m_set_ghost(more_ghosts[index]);
     fabric.set_init_start(knobs.switch_init_start);
     fabric.spread_links();
     for (int port = 0; port < PORTS; port++) begin
