@@ -187,6 +187,7 @@ typedef struct {
   int words;
   int total;
   int hunting;
+  int misrouted;
   uint64_t buffer[2 + 2 * 16];
 } framer_t;
 
@@ -248,10 +249,9 @@ typedef struct {
   // and words the receive framer saw, and the park cells each way
   long link_events;
   long link_clears;
-  long rx_cut_links;
   long rx_data_cells;
-  long rx_unsure_cells;
-  int node_known;
+  long rx_misrouted;
+  int node_register;
   long rx_hunts;
   long rx_hunt_words;
   long rx_crc_fail;
@@ -397,8 +397,10 @@ void m_config(int port, int node, long long peer_mask, int enabled) {
   ports[port].node = node;
   ports[port].peer_mask = (uint64_t)peer_mask;
   ports[port].enabled = enabled;
-  ports[port].node_known = 1;
 }
+
+// A write to NODE_ID in its access cycle. Headers taken in that cycle still see the old value.
+void m_node_written(int port, int value) { ports[port].node_register = value & ((1 << node_bits) - 1); }
 
 void m_set_alloc(int port, int cls, int granules) { ports[port].alloc[cls] = granules; }
 
@@ -426,10 +428,11 @@ void m_set_cycle(long long cycle) { model_cycle = (long)cycle; }
 void m_adapter_reset(int port) {
   port_t *self = &ports[port];
   if (holdoff_armed[port]) holdoff_until[port] = model_cycle + 2 * guard_time[port];
-  // The switch carries on with a cell it was sending to us, so only our own transmit framing restarts
+  // The switch carries on with a cell it was sending to us, and the receiver, framing afresh, takes
+  // its next words as a header. We restart both framers, so a cut cell is hunted past as there.
   for (int link = 0; link < MAX_LINKS; link++) {
     link_t *state = &self->link[link];
-    memset(&state->framer[0], 0, sizeof(state->framer[0]));
+    memset(state->framer, 0, sizeof(state->framer));
     state->adapter_state = LINK_INIT_STATE;
     memset(state->adapter_sent, 0, sizeof(state->adapter_sent));
     memset(state->adapter_limit, 0, sizeof(state->adapter_limit));
@@ -455,11 +458,9 @@ void m_adapter_reset(int port) {
   memset(self->answered_epoch, 0, sizeof(self->answered_epoch));
   self->link_events = 0;
   self->link_clears = 0;
-  self->rx_cut_links = 0;
-  for (int link = 0; link < MAX_LINKS; link++) self->rx_cut_links += self->link[link].framer[1].words != 0;
   self->rx_data_cells = 0;
-  self->rx_unsure_cells = 0;
-  self->node_known = 0;
+  self->rx_misrouted = 0;
+  self->node_register = 0;
   self->rx_hunts = 0;
   self->rx_hunt_words = 0;
   self->rx_crc_fail = 0;
@@ -1124,6 +1125,14 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
                 self->node, link, carried, expected);
   if (header.type > CT_LINK_INIT_ACK) return fail("unknown cell type %d %s node %d", header.type, side, self->node);
 
+  // A cell that names another node counts in HDR_FAIL in every link state. The switch routes by
+  // the node the test gave, so this happens only while NODE_ID holds another value.
+  int misrouted = direction && state->framer[1].misrouted;
+  if (misrouted) {
+    if (header.dst != self->node) return fail("switch delivered a cell for node %d to node %d", header.dst, self->node);
+    self->rx_misrouted++;
+  }
+
   int cls;
   int cost = cell_cost(&header, &cls);
   if (direction == 0) {
@@ -1303,9 +1312,7 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
       for (int index = 0; index < NUM_CLASSES; index++) state->adapter_limit[index] = header.count[index];
       return 0;
     case CT_DATA:
-      // Until the test has programmed NODE_ID again after a reset, a cell may count as misrouted
-      if (header.dst == self->node && self->node_known) self->rx_data_cells++;
-      if (header.dst == self->node && !self->node_known) self->rx_unsure_cells++;
+      if (!misrouted) self->rx_data_cells++;
       return dest_data_cell(port, &header, words);
     case CT_PARK_ACK:
       self->park_ack_rx++;
@@ -1313,7 +1320,7 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
     // A synchronised destination drops a VOQ_STATE of another epoch
     case CT_VOQ_STATE: {
       int source_port = port_of_node(header.src);
-      if (header.restart || header.dst != self->node || source_port < 0) return 0;
+      if (misrouted || header.restart || header.dst != self->node || source_port < 0) return 0;
       flow_t *flow = &flows[source_port][self->node][header.cls];
       if (flow->dest_synced && header.epoch != flow->dest_epoch) self->predicted[CNT_STALE_VS]++;
       return 0;
@@ -1323,7 +1330,7 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
       return 0;
     case CT_GRANT: {
       if (header.dst != self->node) return fail("GRANT for node %d delivered to node %d", header.dst, self->node);
-      if (port_of_node(header.src) < 0) return 0;
+      if (misrouted || port_of_node(header.src) < 0) return 0;
       if (header.restart_ack) {
         flow_t *flow = &flows[port][header.src][3];
         if (!flow->synced || flow->epoch != header.epoch) source_restart(port, header.src, header.epoch, header.grant_edge);
@@ -1383,6 +1390,8 @@ int m_link_word(int port, int link, int direction, long long word) {
     }
     framer->hunting = 0;
     framer->total = cell_words(&header);
+    // The receiver compares dst with NODE_ID when it takes the header
+    framer->misrouted = direction && header.type <= CT_GRANT && header.dst != ports[port].node_register;
   }
   if (framer->words >= 2 && framer->words == framer->total) {
     framer->words = 0;
@@ -1521,7 +1530,7 @@ int m_egress_beat(int port, const svBitVecVal *data, int keep, int last, int tid
 
 // End of run, quiet: control messages, park handshakes, receive errors and the fate of every cell.
 // A link-up drop abandons cells and discards buffered ones uncounted, so those runs skip the exact
-// checks, and so do receive errors when a reset cut the receive framing in mid-cell.
+// checks.
 static int check_event_counters(int port, const long *counter) {
   port_t *self = &ports[port];
   if (self->link_events) return 0;
@@ -1549,13 +1558,13 @@ static int check_event_counters(int port, const long *counter) {
 
   // Receive errors as the framing of the specification finds them. Whether the first word of a
   // failed header counts as hunted is not stated, so HUNT_WORD may be short by one per hunt.
-  if (!strict_mode && !self->rx_cut_links) {
+  if (!strict_mode) {
     if (counter[CNT_CRC_FAIL] != self->rx_crc_fail)
       return fail("node %d CRC_FAIL %ld, cells failing CRC seen %ld", self->node, counter[CNT_CRC_FAIL],
                   self->rx_crc_fail);
-    if (counter[CNT_HDR_FAIL] < self->rx_hunts || counter[CNT_HDR_FAIL] > self->rx_hunts + self->rx_unsure_cells)
-      return fail("node %d HDR_FAIL %ld, hunts seen %ld, cells before NODE_ID %ld", self->node, counter[CNT_HDR_FAIL],
-                  self->rx_hunts, self->rx_unsure_cells);
+    if (counter[CNT_HDR_FAIL] != self->rx_hunts + self->rx_misrouted)
+      return fail("node %d HDR_FAIL %ld, hunts seen %ld, cells naming another node %ld", self->node,
+                  counter[CNT_HDR_FAIL], self->rx_hunts, self->rx_misrouted);
     if (counter[CNT_HUNT_WORD] < self->rx_hunt_words - self->rx_hunts || counter[CNT_HUNT_WORD] > self->rx_hunt_words)
       return fail("node %d HUNT_WORD %ld, words hunted %ld in %ld hunts", self->node, counter[CNT_HUNT_WORD],
                   self->rx_hunt_words, self->rx_hunts);
@@ -1567,10 +1576,9 @@ static int check_event_counters(int port, const long *counter) {
   long accounted = 0;
   for (unsigned index = 0; index < sizeof(dest_drops) / sizeof(dest_drops[0]); index++) accounted += counter[dest_drops[index]];
   for (int cls = 0; cls < NUM_CLASSES; cls++) accounted += counter[CNT_CELL_DELIVERED0 + cls];
-  if (accounted < self->rx_data_cells - self->rx_cut_links ||
-      accounted > self->rx_data_cells + self->rx_unsure_cells)
-    return fail("node %d released and dropped %ld data cells, %ld arrived (%ld before NODE_ID)", self->node, accounted,
-                self->rx_data_cells, self->rx_unsure_cells);
+  if (accounted != self->rx_data_cells)
+    return fail("node %d released and dropped %ld data cells, %ld arrived (%ld cells naming another node)",
+                self->node, accounted, self->rx_data_cells, self->rx_misrouted);
 
   // Every cell queued at the source was sent or dropped there, unless a ghost peer holds some
   int any_ghost = 0;

@@ -116,6 +116,10 @@ class lfa_env;
       fabric.sample(cycle);
       for (int port = 0; port < PORTS; port++) begin
         if (apb_vif[port].rst_n === 1'b1 && last_rst_n[port] !== 1'b1) release_cycle[port] = cycle;
+        if (apb_vif[port].rst_n === 1'b1 && apb_vif[port].psel && apb_vif[port].penable &&
+            apb_vif[port].pready && apb_vif[port].pwrite && apb_vif[port].pstrb[0] &&
+            apb_vif[port].paddr == REG_NODE_ID)
+          m_node_written(port, apb_vif[port].pwdata);
         last_rst_n[port] = apb_vif[port].rst_n;
         ingress_monitor[port].sample(in_reset[port]);
         ingress[port].sample(cycle);

@@ -59,6 +59,10 @@ package lfa_tb_pkg;
     int granules
   );
   import "DPI-C" function void m_adapter_reset(int port);
+  import "DPI-C" function void m_node_written(
+    int port,
+    int value
+  );
   import "DPI-C" function void m_link_down(
     int port,
     int link
