@@ -223,6 +223,7 @@ class lfa_test;
   `include "lfa_tb_extra_tests.svh"
   `include "lfa_tb_loss_tests.svh"
   `include "lfa_tb_csr_tests.svh"
+  `include "lfa_tb_c3_tests.svh"
 
   task run();
     case (name)
@@ -645,6 +646,7 @@ class lfa_test;
         int status;
         longint start;
         env.strict = 1'b0;
+        env.event_counters = 1'b1;
         env.knobs.switch_init_start = 'h0200;
         env.knobs.class_switch_pct = 20;
         env.start();
@@ -744,6 +746,7 @@ class lfa_test;
         int value;
         longint release_cycle;
         env.strict = 1'b0;
+        env.event_counters = 1'b1;
         env.knobs.class_switch_pct = 20;
         env.start();
         random_traffic(100, 1, 3000);
