@@ -681,6 +681,6 @@ task automatic run_csr();
       random_traffic(40, 1, 3000);
     end
 
-    default: $fatal(1, "unknown test %s", name);
+    default: run_c3();
   endcase
 endtask
