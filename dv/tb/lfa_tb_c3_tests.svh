@@ -128,9 +128,9 @@ task automatic run_c3();
       // that carry the final sent edge: one, two or three of them. Every further resync visit must
       // repeat the report, and the destination must mark the cell lost and free its chunk within
       // the bound of the specification for that many lost reports. At the reset value of
-      // RESYNC_PERIOD a single lost report must be recovered within two resync periods. In
+      // RESYNC_PERIOD a single lost report must be recovered within two resync periods of it. In
       // lost_report_enqueue three reports are lost, and a new packet of each class is queued
-      // about when the resync visit of the fourth is due.
+      // about when the class-0 VOQ is due for its fourth report.
       bit enqueue = name == "lost_report_enqueue";
       int lost = enqueue ? 3 : name.substr(13, 13).atoi();
       int loss_timeout = 2048;
@@ -201,16 +201,22 @@ task automatic run_c3();
       if (env.fabric.pick_cycle[report_picks[index][0]] > first_report)
         first_report = env.fabric.pick_cycle[report_picks[index][0]];
       deadline = first_report + lost * lap_cycles() + loss_timeout + 2 * NUM_NODES * 4 + 400;
-      while (env.cycle < deadline) @(negedge env.apb_vif[0].clk);
-      foreach (classes[index])
-      if (env.egress[1].open_beats[classes[index]] != 0)
-        $fatal(
-            1,
-            "%s: the class %0d packet is still open %0d cycles after the first lost report, with no loss found",
-            name,
-            classes[index],
-            env.cycle - first_report
-        );
+      restored = 0;
+      while (env.cycle < deadline + 400) begin
+        if (restored == 0 && m_flow_grant(0, 1, 3) == (base[0] / 4 + 2) % 16384)
+          restored = env.cycle - first_report;
+        if (env.cycle == deadline)
+          foreach (classes[index])
+          if (env.egress[1].open_beats[classes[index]] != 0)
+            $fatal(
+                1,
+                "%s: the class %0d packet is still open %0d cycles after the first lost report, with no loss found",
+                name,
+                classes[index],
+                env.cycle - first_report
+            );
+        @(negedge env.apb_vif[0].clk);
+      end
       if (env.egress[1].cut_packets != 2)
         $fatal(
             1, "%s: %0d packets cut short at egress, expected 2", name, env.egress[1].cut_packets
@@ -219,32 +225,25 @@ task automatic run_c3();
       expect_counter(1, CNT_CUT_SHORT, 2, "CUT_SHORT");
       expect_counter(1, CNT_ORPHAN_DROP, 0, "ORPHAN_DROP");
 
-      // The freed chunk renews the class-3 standing credit
+      // The freed chunk renews the class-3 standing credit, unless a new packet took it
       if (!enqueue) begin
-        while (m_flow_grant(
-            0, 1, 3
-        ) != (base[0] / 4 + 2) % 16384) begin
-          @(negedge env.apb_vif[0].clk);
-          if (env.cycle > deadline + 400)
-            $fatal(
-                1,
-                "%s: class-3 grant edge %0d at cycle %0d, expected %0d once the lost cell's chunk is freed",
-                name,
-                m_flow_grant(
-                    0, 1, 3
-                ),
-                env.cycle,
-                base[0] / 4 + 2
-            );
-        end
-        restored = env.cycle - env.fabric.pick_cycle[data_pick[0]];
-        $display(
-            "%s: class-3 credit restored %0d cycles after the lost cell, %0d after the first lost report",
-            name, restored, env.cycle - first_report);
+        if (restored == 0)
+          $fatal(
+              1,
+              "%s: class-3 grant edge %0d at cycle %0d, expected %0d once the lost cell's chunk is freed",
+              name,
+              m_flow_grant(
+                  0, 1, 3
+              ),
+              env.cycle,
+              base[0] / 4 + 2
+          );
+        $display("%s: class-3 credit restored %0d cycles after the first lost report", name,
+                 restored);
         if (lost == 1 && restored > 2 * env.resync_period)
           $fatal(
               1,
-              "%s: credit restored %0d cycles after the loss, more than two resync periods",
+              "%s: credit restored %0d cycles after the lost report, more than two resync periods",
               name,
               restored
           );
@@ -264,50 +263,54 @@ task automatic run_c3();
     end
 
     "lost_report_flush": begin
-      // A class-0 packet of twelve cells waits for its first grant, and the switch drops the
-      // VOQ_STATE that asks for it. Software disables the destination at the source as soon as
-      // the report is dropped, so the VOQ is flushed with every cell still queued. A disabled
-      // destination is sent no reports, so no report of that VOQ may reach the switch until
-      // the destination is enabled again. The flow then restarts and new packets go through.
+      // A class-0 packet of twelve cells waits for its first grant, and the switch drops every
+      // VOQ_STATE of the VOQ that asks for it. Once the packet is queued whole, software disables
+      // the destination at the source, which flushes the VOQ with every cell in it. A disabled
+      // destination is sent no reports, so no report of that VOQ may reach the switch until the
+      // destination is enabled again. The flow then restarts and new packets go through.
       int cls = 0;
       int base;
-      int report_pick;
-      int repeat_pick;
+      int picks[$];
       int dropped;
       longint start;
+      longint disabled;
       longint unsigned mask;
       env.strict = 1'b0;
       env.start();
       base = m_flow_next_seq(0, 1, cls);
-      report_pick = env.fabric.pick_type.size();
-      env.fabric.pick(CT_VOQ_STATE, 0, cls, base);
+      for (int count = 0; count < 4; count++) begin
+        picks.push_back(env.fabric.pick_type.size());
+        env.fabric.pick(CT_VOQ_STATE, 0, cls, base);
+      end
       env.send(0, cls, 12 * CELL_BYTES);
       start = env.cycle;
-      while (env.fabric.pick_cycle[report_pick] == 0) begin
+      while (env.fabric.pick_cycle[picks[0]] == 0 || !env.ingress[0].idle()) begin
         @(negedge env.apb_vif[0].clk);
         if (env.cycle - start > 20_000) $fatal(1, "%s: no report with sent edge %0d", name, base);
       end
+      wait_cycles(20);
 
       mask = env.peer_mask(0) & ~(longint'(1) << env.node[1]);
       env.apb[0].write(REG_PEER_MASK_LO, int'(mask[31:0]));
       env.apb[0].write(REG_PEER_MASK_HI, int'(mask[63:32]));
       m_config(0, env.node[0], longint'(mask), 1);
       m_peer_disabled(0, env.node[1]);
-      $display("%s: destination disabled %0d cycles after the lost report", name,
-               env.cycle - env.fabric.pick_cycle[report_pick]);
+      disabled = env.cycle;
+      $display("%s: destination disabled %0d cycles after the first lost report", name,
+               disabled - env.fabric.pick_cycle[picks[0]]);
 
       // Any report of the VOQ carries the sent edge of the lost one until a cell is numbered
-      repeat_pick = env.fabric.pick_type.size();
-      env.fabric.pick(CT_VOQ_STATE, 0, cls, base);
       wait_cycles(env.guard_time + 2 * lap_cycles());
-      if (env.fabric.pick_cycle[repeat_pick] != 0)
+      foreach (picks[index])
+      if (env.fabric.pick_cycle[picks[index]] > disabled)
         $fatal(
             1,
             "%s: a report of the flushed VOQ reached the switch at cycle %0d, while its destination was disabled",
             name,
-            env.fabric.pick_cycle[repeat_pick]
+            env.fabric.pick_cycle[picks[index]]
         );
-      env.fabric.pick_cycle[repeat_pick] = -1;
+      foreach (picks[index])
+      if (env.fabric.pick_cycle[picks[index]] == 0) env.fabric.pick_cycle[picks[index]] = -1;
       read_counter(0, CntTxRestartDrop, dropped);
       $display("%s: TX_RESTART_DROP %0d after the flush", name, dropped);
       if (dropped != 12)
