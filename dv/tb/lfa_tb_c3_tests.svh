@@ -272,6 +272,7 @@ task automatic run_c3();
       int base;
       int picks[$];
       int dropped;
+      longint accepted;
       longint start;
       longint disabled;
       longint unsigned mask;
@@ -282,9 +283,11 @@ task automatic run_c3();
         picks.push_back(env.fabric.pick_type.size());
         env.fabric.pick(CT_VOQ_STATE, 0, cls, base);
       end
+      accepted = env.ingress[0].beats_accepted;
       env.send(0, cls, 12 * CELL_BYTES);
       start = env.cycle;
-      while (env.fabric.pick_cycle[picks[0]] == 0 || !env.ingress[0].idle()) begin
+      while (env.fabric.pick_cycle[picks[0]] == 0 ||
+             env.ingress[0].beats_accepted - accepted < 12 * BEATS_PER_CELL) begin
         @(negedge env.apb_vif[0].clk);
         if (env.cycle - start > 20_000) $fatal(1, "%s: no report with sent edge %0d", name, base);
       end
