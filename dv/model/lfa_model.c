@@ -174,6 +174,11 @@ typedef struct {
   int generation;
   uint16_t last_vs_sent;
   uint16_t last_vs_demand;
+  // Last credit return sent, so that its repeats are not counted again
+  int return_valid;
+  int return_epoch;
+  uint16_t return_skip;
+  uint16_t return_sent;
   long adopt_cycle;
   long restart_cycle;
   stash_t *stash;
@@ -346,6 +351,7 @@ static void flow_reset_source(flow_t *flow) {
   flow->cells_delivered = 0;
   flow->orphans = 0;
   flow->fate_count = 0;
+  flow->return_valid = 0;
 }
 
 static void free_cells(flow_t *flow) {
@@ -1125,13 +1131,11 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
                 self->node, link, carried, expected);
   if (header.type > CT_LINK_INIT_ACK) return fail("unknown cell type %d %s node %d", header.type, side, self->node);
 
-  // A cell that names another node counts in HDR_FAIL in every link state. The switch routes by
-  // the node the test gave, so this happens only while NODE_ID holds another value.
+  // The switch routes by the node the test gave, so a cell names another node only while NODE_ID
+  // holds another value. It counts in HDR_FAIL once its link is initialised, below.
   int misrouted = direction && state->framer[1].misrouted;
-  if (misrouted) {
-    if (header.dst != self->node) return fail("switch delivered a cell for node %d to node %d", header.dst, self->node);
-    self->rx_misrouted++;
-  }
+  if (misrouted && header.dst != self->node)
+    return fail("switch delivered a cell for node %d to node %d", header.dst, self->node);
 
   int cls;
   int cost = cell_cost(&header, &cls);
@@ -1201,8 +1205,17 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
         if (header.src != self->node) return fail("VOQ_STATE from node %d carries src %d", self->node, header.src);
         if (header.dst >= MAX_NODES) return fail("VOQ_STATE to node %d", header.dst);
         flow_t *flow = &flows[port][header.dst][header.cls];
+        // A credit return that no GRANT confirmed is repeated with the same range, and counts once
         if (header.restart) self->predicted[CNT_RESTART_SENT]++;
-        else if (header.skip != header.sent) self->predicted[CNT_CREDIT_RETURN]++;
+        else if (header.skip != header.sent &&
+                 !(flow->return_valid && flow->return_epoch == header.epoch && flow->return_skip == header.skip &&
+                   flow->return_sent == header.sent)) {
+          self->predicted[CNT_CREDIT_RETURN]++;
+          flow->return_valid = 1;
+          flow->return_epoch = header.epoch;
+          flow->return_skip = header.skip;
+          flow->return_sent = header.sent;
+        }
         if (header.restart) {
           restart_request_epoch[self->node][header.dst] = header.epoch;
           return holdoff_check(port, "VOQ_STATE restart", header.dst);
@@ -1302,6 +1315,7 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
     return 0;
   }
   if (state->adapter_state != LINK_UP_STATE) return 0;
+  if (misrouted) self->rx_misrouted++;
   if (cost) {
     state->switch_sent[cls] += cost;
     if (state->advertised_valid && !count_le(state->switch_sent[cls], state->adapter_advertised[cls]))
