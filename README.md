@@ -134,9 +134,10 @@ through the switch-element model, whose fixed latency is 16 cycles.
 ## Layout and gate-level checks
 
 The large build synthesizes to 457,950 cells (`make synth`) and the whole
-small build to 197,249 cells (`make gate-synth`). Both are far past the 40,000
-cells that one layout can take on a shared machine in about an hour, so the
-units are laid out one by one, each from its own flow synthesis. A unit runs
+small build to 197,249 cells (`make gate-synth`). Both are far past 40,000
+cells, above which a layout may be made unit by unit or at a reduced size, and
+one layout takes about an hour for 30,000 cells. The units are therefore laid
+out one by one, each from its own flow synthesis. A unit runs
 in the small build where it stays under about 40,000 cells, and in the
 proof-size build otherwise (`LFA_TINY`: 2 links, 2 nodes, 16 ingress slots, 4
 chunks). `make pnr` runs the list below in this order, one layout at a time.
@@ -164,9 +165,9 @@ unit's reset comes from the flop of the reset synchroniser. The port delays are
 taken from the clock pin of one register of the unit rather than from the clock
 port. The neighbouring units hang on the same clock tree, so their registers
 launch and capture with its insertion delay. In the first lfa_icred run the
-delays were taken from the port, and once the tree was built 2,421 input paths
-missed hold by up to 366 ps, because the capture registers sat 370 ps down the
-tree at WC. The flow repairs timing at the slow corner (WC) and reports both.
+delays were taken from the port, and once the tree was built 2,421 endpoints
+missed hold, worst by 366 ps on paths from input ports, because the capture
+registers sat 370 ps down the tree at WC. The flow repairs timing at the slow corner (WC) and reports both.
 Hooks in `pnr/hooks` write the worst setup and hold slack per corner before the
 clock tree, after the clock tree and hold repair, and after routing, and
 `pnr/report.py` checks them together with the router's DRC count and a count of
@@ -179,13 +180,15 @@ failing endpoints in parentheses):
 |---|---|---|---|---|---|---|---|
 | lfa_icred small | placed, ideal clocks | 24,001, 9 | +546.7 | -13.6 (2) | +924.6 | -44.5 (612) | `make pnr` |
 | lfa_icred small | clock tree built, hold repaired (530 hold buffers) | 25,031, 9 | +224.1 | +10.4 | +858.5 | +0.0 | `make pnr` |
-ICRED_FINAL_ROW
 
-The hold misses before the clock tree are those of `make synth`: flop outputs
-into the address and data pins of the register files, timed with ideal clocks.
+The hold misses before the clock tree are of the kind that `make synth`
+reports: flop outputs into the address and data pins of the register files,
+timed with ideal clocks.
 After the clock tree was built, 369 endpoints missed hold, and the flow's hold
 repair inserted 530 buffers, after which no endpoint missed setup or hold at
-either corner.
+either corner. The run was still in global routing when these figures were
+written, so its routed figures (unrouted nets, router DRC violations, slack
+after routing) do not exist yet, and it has not passed `make pnr-report`.
 
 The gate-level checks use the netlist of `make gate-synth`: the whole small
 build (lfa_top) through the flow's synthesis step with the settings of
@@ -203,8 +206,8 @@ unmapped address) return known data.
 | check | measured | make target |
 |---|---|---|
 | reset of the small-build netlist from unknown values | passed: 3,012 cycles checked, 16 link words sent, no unknown value (396 s) | `make gate-x` |
-| the same testbench with reset never asserted (a copy, run once) | failed as it must: 33 unknown values in 32 cycles | `make gate-x` on a copy |
-| `smoke` (seed 21) on the small-build netlist, two adapters, in Verilator | GATE_SIM_RESULT | `make gate-sim` |
+| the same testbench in a copy that never asserts reset, 20 idle cycles | failed as it must: 33 unknown values in 32 cycles | the `make gate-x` commands on the copy |
+| `smoke` (seed 21) on the small-build netlist, two adapters, in Verilator | not measured: the Verilator build of the netlist testbench had run for over an hour (at low priority on a loaded machine) without finishing | `make gate-sim` |
 
 `make gate-sim` builds the top-level testbench of `make test` around two copies
 of the same netlist, with the same cell and macro models, in Verilator. The
