@@ -186,9 +186,11 @@ reports: flop outputs into the address and data pins of the register files,
 timed with ideal clocks.
 After the clock tree was built, 369 endpoints missed hold, and the flow's hold
 repair inserted 530 buffers, after which no endpoint missed setup or hold at
-either corner. The run was still in global routing when these figures were
-written, so its routed figures (unrouted nets, router DRC violations, slack
-after routing) do not exist yet, and it has not passed `make pnr-report`.
+either corner. Global routing finished (193,485 um of wire, 35 minutes on a
+loaded machine, 1.0 GB at most so far). The run was still in detailed routing
+when these figures were written, so its routed figures (unrouted nets, router
+DRC violations, slack after routing) do not exist yet, and it is still
+running, not passed.
 
 The gate-level checks use the netlist of `make gate-synth`: the whole small
 build (lfa_top) through the flow's synthesis step with the settings of
