@@ -11,6 +11,7 @@ gates: mode prove
 gates: depth 4
 reach: mode cover
 reach: depth 40
+reach: vcd off
 core: mode bmc
 core: depth 19
 bound: mode bmc

@@ -10,6 +10,7 @@ gates: mode prove
 gates: depth 4
 reach: mode cover
 reach: depth 10
+reach: vcd off
 egress: mode prove
 core: mode bmc
 core: depth 10

@@ -1338,11 +1338,9 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
         if (header.src != self->node) return fail("VOQ_STATE from node %d carries src %d", self->node, header.src);
         if (header.dst >= MAX_NODES) return fail("VOQ_STATE to node %d", header.dst);
         flow_t *flow = &flows[port][header.dst][header.cls];
-        // A credit return that no GRANT confirmed is repeated with the same range, and counts once
+        // A credit return that no GRANT confirmed is repeated with the same range, and each repeat counts
         if (header.restart) self->predicted[CNT_RESTART_SENT]++;
-        else if (header.skip != header.sent &&
-                 !(flow->return_valid && flow->return_epoch == header.epoch && flow->return_skip == header.skip &&
-                   flow->return_sent == header.sent)) {
+        else if (header.skip != header.sent) {
           self->predicted[CNT_CREDIT_RETURN]++;
           flow->return_valid = 1;
           flow->return_epoch = header.epoch;
