@@ -341,11 +341,11 @@ Each line names the issue and its reason.
 - A backlog unpark brings every link back, not one more, and the links stay
   up until the backlog score has run down to 0.
 - lrx counts a cell that names another node in `HDR_FAIL`, in the cycle
-  after its last word when its CRC passes. After a reset, a peer's
-  `VOQ_STATE` and `GRANT` that arrive before `NODE_ID` is written count
-  too, which the reference model allows only for data cells, so
-  `reset_ports` fails on both builds and is listed as a known issue until
-  the model allows them.
+  after its last word when its CRC passes, and the reference model follows
+  the `NODE_ID` writes it sees at the APB port (`reset_ports` passes on both
+  builds). The model takes a header that arrives in the cycle of the write
+  as compared with the old value. If the receiver compares a cycle later,
+  an exact `HDR_FAIL` count could differ by one in rare runs.
 - A VOQ whose sent edge the destination has not confirmed in a GRANT is
   reported again at every resync lap, however many of its reports are lost.
   A credit return that is lost and followed by a new cell of its VOQ before
@@ -423,11 +423,16 @@ Each line names the issue and its reason.
   a loss mark but no packet end and no chunk free, and the other lfa_egrant
   properties to depth 19 (pick bounds 26). `make formal-deep` runs them to
   depths 12, 21 and 32 outside CI. The rob checks leave out the restart
-  flush. The RAM clock gates lie outside the proofs, whose RAM models are abstract. Every task passed on the sources before the move of the rob flop tables and the egrant pick into submodules of their own when run one by one, each
-  within 71 CPU seconds. A run of `make formal` itself on the shared machine
-  at a load near 48 stopped lfa_rob `core` at its 600 s wall-clock timeout,
-  which fails the target as it should; on an unloaded machine that task
-  takes about 110 s.
+  flush. The RAM clock gates lie outside the proofs, whose RAM models are
+  abstract. On the present sources one run of `make formal` at a machine load
+  of about 12 passed ten of the eleven tasks and the gate check (18 of 18
+  gates in rob, 17 of 17 in egrant); lfa_rob `reach` reached all its cover
+  points but hit its 600 s timeout while writing the trace files, so the
+  cover tasks now write none, and `reach` then passed alone in 65 s. The
+  longest task was lfa_rob `core`, 533 s of wall time. The CPU seconds that
+  sby and GNU time report for a task leave out the solver processes, so the
+  formal line of the CI budget table is too low, and its wall times are the
+  better measure.
 - The hold proofs of the two forwarding registers in lfa_rob_check and
   lfa_rob_edge cover only what a read can see, because the proof model loads
   their payload while the valid bit is low. That every read checks the valid
