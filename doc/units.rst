@@ -1239,7 +1239,12 @@ decided in the next cycle, as before, writes the edge and rewrites ``cred``
 from the forwarded ``dseq``. When P2 works on the same VOQ in that cycle, P2's
 ``cred`` write wins because it has already seen G's edge. G sets ``vs_pend``
 when the new edge makes ``dseq``'s chunk the last granted one while cells are
-queued. Every GRANT of the current epoch of a synchronised destination that
+queued. When the cell that brought ``dseq`` to that chunk is still
+inside icred, a report now would show the sent edge short of the chunk, and
+no later report would follow. G then holds the VOQ and the cell's number in
+one register instead, and the commit sets ``vs_pend`` when it hands that cell
+to ltx. Only one VOQ is held at a time, and a second one gets ``vs_pend`` at
+once as before. Every GRANT of the current epoch of a synchronised destination that
 carries neither restart flag sets ``heard`` when its ``sent_edge`` equals the
 forwarded ``dseq``, also when its edge is not newer. P2 clears ``heard`` in
 every cycle in which it writes ``dseq`` of the VOQ, and the clear wins over

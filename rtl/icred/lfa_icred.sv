@@ -296,47 +296,52 @@ module lfa_icred
   voq_t  cm_voq;
   node_t cm_node;
   logic  cm_last;
+  seq_t  cm_seq;
+  logic  g_inside;
 
   lfa_icred_commit #(
       .OUT_DEPTH(OUT_DEPTH)
   ) u_commit (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .enable_i    (enable_q),
-      .peer_en_i   (peer_en_q),
-      .sync_i      (sync_q),
-      .epoch_i     (epoch_q),
-      .drop_i      (drop_q),
-      .take_hi_i   (take_hi),
-      .take_lo_i   (take_lo),
-      .hi_room_o   (hi_room),
-      .lo_room_o   (lo_room),
-      .num_valid_i (num_valid),
-      .num_seq_i   (num_seq),
-      .num_voq_i   (p2_voq),
-      .num_used_i  (num_used),
-      .num_chunk_i (num_chunk),
-      .deq_valid_i (deq_valid_i),
-      .deq_voq_i   (deq_voq_i),
-      .deq_desc_i  (deq_desc_i),
-      .cm_valid_o  (cm_valid),
-      .cm_send_o   (cm_send),
-      .cm_drop_o   (cm_drop),
-      .cm_voq_o    (cm_voq),
-      .cm_last_o   (cm_last),
-      .cm_chunk_o  (cm_chunk),
-      .query_voq_i (query_voq),
-      .query_hit_o (query_hit),
-      .query_seq_o (query_seq),
-      .cell_valid_o(cell_valid_o),
-      .cell_ready_i(cell_ready_i),
-      .cell_o      (cell_o),
-      .c3_valid_o  (c3_valid_o),
-      .c3_ready_i  (c3_ready_i),
-      .c3_o        (c3_o),
-      .rel_valid_o (rel_valid_o),
-      .rel_slot_o  (rel_slot_o),
-      .rel_class_o (rel_class_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (enable_q),
+      .peer_en_i    (peer_en_q),
+      .sync_i       (sync_q),
+      .epoch_i      (epoch_q),
+      .drop_i       (drop_q),
+      .take_hi_i    (take_hi),
+      .take_lo_i    (take_lo),
+      .hi_room_o    (hi_room),
+      .lo_room_o    (lo_room),
+      .num_valid_i  (num_valid),
+      .num_seq_i    (num_seq),
+      .num_voq_i    (p2_voq),
+      .num_used_i   (num_used),
+      .num_chunk_i  (num_chunk),
+      .deq_valid_i  (deq_valid_i),
+      .deq_voq_i    (deq_voq_i),
+      .deq_desc_i   (deq_desc_i),
+      .cm_valid_o   (cm_valid),
+      .cm_send_o    (cm_send),
+      .cm_drop_o    (cm_drop),
+      .cm_voq_o     (cm_voq),
+      .cm_last_o    (cm_last),
+      .cm_chunk_o   (cm_chunk),
+      .cm_seq_o     (cm_seq),
+      .query_voq_i  (query_voq),
+      .query_hit_o  (query_hit),
+      .query_seq_o  (query_seq),
+      .g_query_voq_i(g_voq),
+      .g_query_hit_o(g_inside),
+      .cell_valid_o (cell_valid_o),
+      .cell_ready_i (cell_ready_i),
+      .cell_o       (cell_o),
+      .c3_valid_o   (c3_valid_o),
+      .c3_ready_i   (c3_ready_i),
+      .c3_o         (c3_o),
+      .rel_valid_o  (rel_valid_o),
+      .rel_slot_o   (rel_slot_o),
+      .rel_class_o  (rel_class_o)
   );
 
   assign cm_node = voq_node(cm_voq);
@@ -348,6 +353,7 @@ module lfa_icred
   logic g_apply;
   logic g_adopt;
   logic g_last_chunk;
+  seq_t g_last_seq;
   logic g_heard;
   logic ret_repeat;
   logic [NUM_VOQ-1:0] heard_q;
@@ -397,6 +403,7 @@ module lfa_icred
       .cred_we_o     (g_cred_we),
       .cred_o        (g_cred),
       .last_chunk_o  (g_last_chunk),
+      .last_seq_o    (g_last_seq),
       .heard_o       (g_heard),
       .kill_o        (g_kill),
       .apply_o       (g_apply),
@@ -560,6 +567,46 @@ module lfa_icred
   // Per-VOQ flags
   // ---------------------------------------------------------------------------
 
+  // Last-chunk report held for the cell that crossed
+  // When a GRANT makes the chunk at dseq the last granted one while the cell that
+  // brought dseq there is still inside icred, a report now would show the sent edge
+  // short of that chunk. We hold the report until the commit hands that cell to ltx.
+  // One such wait at a time, and a second one is reported at once as before.
+  logic late_valid_q;
+  voq_t late_voq_q;
+  seq_t late_seq_q;
+  logic late_fire;
+  logic late_end;
+  logic late_node_reset;
+  logic g_node_reset;
+  logic g_cell_now;
+  logic g_defer;
+
+  assign late_node_reset = ap_valid && (voq_node(late_voq_q) == ap_node);
+  assign g_node_reset = ap_valid && (voq_node(g_voq) == ap_node);
+  assign g_cell_now = cm_send && (cm_voq == g_voq) && (cm_seq == g_last_seq);
+  assign late_fire = late_valid_q && cm_send && (cm_voq == late_voq_q) && (cm_seq == late_seq_q);
+  assign late_end = late_valid_q &&
+      (late_fire || (cm_drop && (cm_voq == late_voq_q)) || late_node_reset);
+  assign g_defer = g_last_chunk && g_inside && !g_cell_now && !g_node_reset &&
+      (!late_valid_q || late_end || (late_voq_q == g_voq));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q <= 1'b0;
+      late_voq_q   <= '0;
+      late_seq_q   <= '0;
+    end else begin
+      if (g_defer) begin
+        late_valid_q <= 1'b1;
+        late_voq_q   <= g_voq;
+        late_seq_q   <= g_last_seq;
+      end else if (late_end) begin
+        late_valid_q <= 1'b0;
+      end
+    end
+  end
+
   logic [NUM_VOQ-1:0] open_d;
   logic [NUM_VOQ-1:0] drop_d;
   logic [NUM_VOQ-1:0] vs_pend_d;
@@ -598,8 +645,11 @@ module lfa_icred
     if (cm_chunk && peer_en_q[cm_node] && sync_q[cm_node]) begin
       vs_pend_d[cm_voq] = 1'b1;
     end
-    if (g_last_chunk) begin
+    if (g_last_chunk && !g_defer) begin
       vs_pend_d[g_voq] = 1'b1;
+    end
+    if (late_fire && peer_en_q[cm_node] && sync_q[cm_node]) begin
+      vs_pend_d[cm_voq] = 1'b1;
     end
     if (repend) begin
       vs_pend_d[repend_voq] = 1'b1;
@@ -616,7 +666,7 @@ module lfa_icred
     end
   end
 
-  assign flag_en = cm_send || cm_drop || take_voq || enq_valid_i || p_report || cm_chunk ||
+  assign flag_en = cm_send || cm_drop || take_voq || enq_valid_i || p_report || cm_chunk || late_fire ||
       g_last_chunk || repend || ap_valid || !rst_ni;
 
   lfa_clk_gate u_flag_gate (
@@ -769,6 +819,9 @@ module lfa_icred
 
   `LFA_COVER(c_credit_return, ret_push, clk_i, rst_ni)
   `LFA_COVER(c_drop_rest, cm_drop && drop_q[cm_voq], clk_i, rst_ni)
+  `LFA_COVER(c_last_chunk_held, late_fire, clk_i, rst_ni)
+  `LFA_COVER(c_last_chunk_held_busy, g_last_chunk && g_inside && !g_defer && late_valid_q, clk_i,
+             rst_ni)
   `LFA_COVER(c_back_to_back, pick_valid && $past(pick_valid) && (pick_voq == $past(pick_voq)),
              clk_i, rst_ni)
 

@@ -44,10 +44,14 @@ module lfa_icred_commit
     output voq_t                       cm_voq_o,
     output logic                       cm_last_o,
     output logic                       cm_chunk_o,
+    output seq_t                       cm_seq_o,
     // oldest cell of a VOQ that is numbered and not yet handed to ltx
     input  voq_t                       query_voq_i,
     output logic                       query_hit_o,
     output seq_t                       query_seq_o,
+    // any numbered cell of the grant stage's VOQ not yet handed to ltx
+    input  voq_t                       g_query_voq_i,
+    output logic                       g_query_hit_o,
     // ltx and ibuf
     output logic                       cell_valid_o,
     input  logic                       cell_ready_i,
@@ -237,12 +241,30 @@ module lfa_icred_commit
     end
   end
 
+  always_comb begin
+    logic out_hi;
+    g_query_hit_o = 1'b0;
+    out_hi = voq_class(g_query_voq_i) == 2'd3;
+    for (int k = 0; k < NUM_DEPTH; k++) begin
+      if (num_entry_valid[k] && num_entries[k].used && (num_entries[k].voq == g_query_voq_i)) begin
+        g_query_hit_o = 1'b1;
+      end
+    end
+    for (int k = 0; k < OUT_DEPTH; k++) begin
+      if (out_hi ? (hi_entry_valid[k] && hi_entries[k].used && (hi_entries[k].voq == g_query_voq_i)) :
+          (lo_entry_valid[k] && lo_entries[k].used && (lo_entries[k].voq == g_query_voq_i))) begin
+        g_query_hit_o = 1'b1;
+      end
+    end
+  end
+
   assign cm_valid_o = cm_valid;
   assign cm_send_o  = cm_send;
   assign cm_drop_o  = cm_drop;
   assign cm_voq_o   = cm_voq;
   assign cm_last_o  = cm_entry.desc.last;
   assign cm_chunk_o = cm_send && cm_entry.chunk;
+  assign cm_seq_o   = cm_entry.seq;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

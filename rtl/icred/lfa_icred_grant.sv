@@ -61,6 +61,7 @@ module lfa_icred_grant
     output logic                       cred_we_o,
     output sat_t                       cred_o,
     output logic                       last_chunk_o,
+    output seq_t                       last_seq_o,
     output logic                       heard_o,
     output logic                       kill_o,
     output logic                       apply_o,
@@ -122,6 +123,7 @@ module lfa_icred_grant
   assign last_chunk_o = g_take && !(p2_valid_i && (p2_voq_i == g_voq)) && (chunk_no_t'(
       g_dseq >> 2
   ) == grant_q.grant_edge - chunk_no_t'(1)) && (avail_i[g_voq] != '0);
+  assign last_seq_o = g_dseq - seq_t'(1);
 
   // Restart and adopt first stop the destination, then wait for its cells in flight
   assign kill_o = g_needs_apply && sync_i[g_node];
