@@ -143,6 +143,17 @@ chain that cannot be split.
 | `make mutants` | about 2,700 | derived from the rows run: a unit row takes 17 to 129 s to build and 0 to 28 s to run (about 70 s in all), a top-level row 75 to 247 s to build and 0 to 25 s to run; 23 unit rows and 7 top-level rows | about 400 s | about 1,350 s |
 | total | about 11,350 | | about 28 min | about 96 min |
 
+One `make test` of the present tree, from an empty build folder and
+compiler cache with 8 jobs, took 1,207 s of wall time and 7,674 CPU seconds
+(the shell's time of the target), on the eight-core machine while a flat
+synthesis and a layout ran beside it. That is close to the derived figure
+of the table. The formal line of the table leaves out the solver time (see
+the proofs under Known issues). With the wall times of one `make formal` run
+at a load near 12 (954 s summed over the eleven tasks), formal takes up to
+about 8 minutes on two cores instead of 130 s, so the two-core estimate
+rises from about 96 minutes to about 100, at or just past the limit. CI has
+not been run on two cores.
+
 The measured pieces of `make test` are these. Builds without coverage (the
 last full build of the present tree, empty compiler cache): unit testbenches
 2,788 CPU seconds (lfa_rob 550 and 589, lfa_ibuf 323 and 621, the others 65
