@@ -282,10 +282,10 @@ timed with ideal clocks.
 After the clock tree was built, 369 endpoints missed hold, and the flow's hold
 repair inserted 530 buffers, after which no endpoint missed setup or hold at
 either corner. Global routing finished (193,485 um of wire, 35 minutes on a
-loaded machine, 1.0 GB at most so far). The run was still in detailed routing
-when these figures were written, so its routed figures (unrouted nets, router
-DRC violations, slack after routing) do not exist yet, and it is still
-running, not passed.
+loaded machine, 1.0 GB at most). The run then stopped in the pin access step
+of detailed routing without writing a result, so its routed figures
+(unrouted nets, router DRC violations, slack after routing) do not exist,
+and no layout has passed `make pnr-report`.
 
 The gate-level checks use the netlist of `make gate-synth`: the whole small
 build (lfa_top) through the flow's synthesis step with the settings of
@@ -349,6 +349,28 @@ Each line names the issue and its reason.
   side. Where the remaining delay arises is not yet known. The egress queue
   of rob keeps committed cells in commit order whatever their class, so a
   class-3 cell can wait there behind up to three lower-class cells.
+- The class 3 transmit path lets a class-3 cell overtake each lower cell
+  at most once, so a class-3 cell that finds an overtaken lower cell at the
+  head of every usable link waits for one of them (up to 34 link words).
+  `review_r8_two_links` (links 2 and up parked) misses the 80-cycle rise on
+  both builds and is a listed known issue. The rules that rows R33 to R35 of
+  the design review added are checked by assertions in every top-level test,
+  not by directed tests.
+- When a GRANT makes the chunk of a numbered cell still inside icred the
+  last granted one, the report is held until that cell leaves icred, for one
+  VOQ at a time. A second VOQ in that state meanwhile gets its report at
+  once, one cell short, as before, and is repaired only by the lap repeat.
+  lfa_icred.sv holds about 815 lines, past the 600-line split of the house
+  style.
+- `review_r2_ceiling`, `admit_drop` and `restart_counters` program reserves
+  that add up to the whole buffer, a static partition, so the shared part of
+  admission is exercised at the top level only by the `admit_*` tests and
+  the throughput tests.
+- The flop count of the large build with the class 3 path and without the
+  admission and report changes was 49,011 bits by the Yosys count of
+  `scripts/power_flops.sh` (under the 50,000 aim). The figure in the results
+  table is older, and neither the count nor `make power-idle` has been run
+  on the present tree.
 - A backlog unpark brings every link back, not one more, and the links stay
   up until the backlog score has run down to 0.
 - lrx counts a cell that names another node in `HDR_FAIL`, in the cycle
@@ -419,13 +441,11 @@ Each line names the issue and its reason.
   outside the idle state and written on the way out of it, but the eqy proof
   did not finish. M18 is the other waiver (equivalent). M33 was drawn as the 30th row and committed before its first run;
   `unit:icred:1:large` kills it (the assertion `a_rr_any` of lfa_icred_rr).
-  `make mutants` has not been run end to end on the present scripts. The rows
-  run on them were M01 to M06, M14, M16, M24, M26, M27, M28, M30 and M33,
-  each killed by the test in its row. M27 was first cut off by the
-  wall-clock limit of `link_drop` on the loaded machine, and killed when run
-  without it (33 CPU seconds against the limit of 120), which is why run
-  limits are now on CPU time. The other rows were killed or waived in
-  earlier runs of the table and were not run again.
+  On the present tree `make mutants` killed every row but M05 and the two
+  waived ones (M19 still running when this was written); M05 stopped the run
+  because its line had moved by two, and once the table followed it, it was
+  killed in a run of its own. The table's test column names the cheaper
+  tests that were seen to kill M01, M14, M16, M24, M26, M28 and M30.
 - Proofs (`make formal`): the lfa_rob egress hold and four of its release,
   drop and loss properties, the lfa_egrant reorder space and class pools, and
   the hold of every clock gate in both units are unbounded proofs by
