@@ -151,8 +151,11 @@ of the table. The formal line of the table leaves out the solver time (see
 the proofs under Known issues). With the wall times of one `make formal` run
 at a load near 12 (954 s summed over the eleven tasks), formal takes up to
 about 8 minutes on two cores instead of 130 s, so the two-core estimate
-rises from about 96 minutes to about 100, at or just past the limit. CI has
-not been run on two cores.
+rises from about 96 minutes to about 100, at or just past the limit. A
+second `make test` took 1,113 s and 7,148 CPU seconds, and `make mutants`
+on its builds 688 s and 3,530 CPU seconds (against about 2,700 derived), so
+the measured total is about 11,800 CPU seconds, 98 minutes on two cores with
+perfect packing. CI has not been run on two cores.
 
 The measured pieces of `make test` are these. Builds without coverage (the
 last full build of the present tree, empty compiler cache): unit testbenches
@@ -442,7 +445,7 @@ Each line names the issue and its reason.
   did not finish. M18 is the other waiver (equivalent). M33 was drawn as the 30th row and committed before its first run;
   `unit:icred:1:large` kills it (the assertion `a_rr_any` of lfa_icred_rr).
   On the present tree `make mutants` killed every row but M05 and the two
-  waived ones (M19 still running when this was written); M05 stopped the run
+  waived ones, in 688 s of wall time and 3,530 CPU seconds with 8 jobs; M05 stopped the run
   because its line had moved by two, and once the table followed it, it was
   killed in a run of its own. The table's test column names the cheaper
   tests that were seen to kill M01, M14, M16, M24, M26, M28 and M30.
