@@ -212,7 +212,8 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 40 cycles (150 alone, 190 loaded), 47.6% delivered | `make test-top` (`review_r8_class3_vs_class0`) |
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.4% of line rate | `make test-top` (`case_class3_rate`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.9% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
-| throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 66.9% at egress (node 3, offered 64.2% of line rate) over a window of 14,341 cycles; `throughput4_long` not yet run on the shared buffer | `make test-top` (`throughput4`) |
+| throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 66.9% at egress (node 3, offered 64.2% of line rate) over a window of 14,341 cycles | `make test-top` (`throughput4`) |
+| the same over a window of 401,731 cycles, 400 packets a host | at least 97% at ingress and egress | missed, 92.9% to 96.5% at ingress, 91.8% to 95.2% at egress, lowest at node 3's egress | `make perf` (`throughput4_long`) |
 | loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 123 cycles after the request | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, at reset values | at most 2 | met at seeds 114 and 119, 2 on both adapters from the load start (parked before it), no unpark | `make test-long` (`park_low_load`) |
@@ -329,7 +330,13 @@ Each line names the issue and its reason.
   target there. Each egress was also idle in some cycles while complete cells
   for it waited at a source (1,059 of 10,381 such cycles at node 3), which
   is a loss of the design that is not explained yet. `throughput4_long`
-  (`make perf`) has not been run on the shared buffer.
+  (`make perf`, 400 packets a host, a window of 401,731 cycles in which the
+  nodes were offered 98.8% to 101.2% of line rate) gives 92.9% to 96.5% at
+  ingress and 91.8% to 95.2% at egress, the lowest at node 3's egress. Each
+  node refused 12 to 28 of its 400 packets at admission while 60 to 360
+  shared slots were still free, so the dynamic limits at their reset factors
+  refuse more than the space requires, and 3 to 9 packets a node were cut
+  short.
 - The idle enable figure (3.92%, `make power-idle`) is measured with every
   link unparked and without the switch-element model, so the gating of parked
   links is not part of it.
