@@ -772,9 +772,12 @@ after reset, and software that wants every link in use clears
 ``PARK_CTRL.auto``. The park controller aims at a target number of active links ``T`` from
 a long running average of link words, with separate park and unpark
 thresholds, and never below ``MIN_LINKS`` (at least two). All surplus links
-are asked to park in the same cycle, so their drains run in parallel. Every
-link is unparked when cells in credit keep waiting for link capacity, which
-a backlog score measures without waiting for the average to rise.
+are asked to park in the same cycle, so their drains run in parallel. When
+cells in credit keep waiting for link capacity, which a backlog score
+measures without waiting for the average to rise, the controller brings back
+the links that the host ingress load needs at that moment. A backlog that the
+host is no longer feeding, such as the queue left by a burst that has ended,
+therefore drains on the links already active.
 
 The load sample of a cycle is the larger of the number of links that moved a
 word out (``link_tx_valid_o`` and ``link_tx_ready_i``) and the number that
@@ -802,11 +805,27 @@ each direction, so ``S`` and ``A`` settle near 110. The sample of a cycle
 enters ``short`` at the second clock edge after it, ``acc`` at the third and
 ``A`` at the fourth.
 
-From ``A`` two link counts follow, with ``P = PARK_LOAD``,
+The host load ``H`` counts host ingress beats in the same units. The host
+sample of a cycle is 1 when a beat moves at the host ingress port
+(``s_axis_tvalid_i`` and ``s_axis_tready_o``) and 0 otherwise. A beat is
+worth ``W = 34 x BEAT_BYTES`` (1,088 in the large build and 544 in the small
+one), which is its link words in 1/256 with the two header words of every
+32-word cell. With a
+32-bit accumulator ``host`` (reset 0), every clock edge does::
+
+    H     = host >> f
+    host  = host + W x host_sample - (host >> f)
+
+so ``H`` settles on ``W`` times the fraction of cycles with a beat, over
+about ``2^f`` cycles. The host sample of a cycle enters ``host`` at the
+second clock edge after it.
+
+From ``A`` and ``H`` three link counts follow, with ``P = PARK_LOAD``,
 ``U = UNPARK_LOAD`` and ``M = MIN_LINKS``. ``n_up`` is the smallest ``n``
 from 1 to ``NUM_LINKS`` with ``A <= n x U`` (``NUM_LINKS`` if there is none),
-raised to ``M`` if it is smaller, and ``n_down`` is the same with ``P``. Both
-are registered, one edge after ``A``. The controller also counts how many
+raised to ``M`` if it is smaller, ``n_down`` is the same with ``P``, and
+``n_host`` is the same with ``H`` and ``U``. All three are registered, one
+edge after ``A`` and ``H``. The controller also counts how many
 cycles ``cell_wait`` (a cell in credit waiting for link capacity, see the
 unit connections) has kept its value, from 1 in the first cycle of a new
 value up to ``UNPARK_WAIT``, and this count and the registered ``cell_wait``
@@ -816,6 +835,8 @@ The backlog score ``B`` (reset 0) rises and falls with the cells that wait.
 With ``L = 4 x UNPARK_WAIT``, at every edge ``B``
 
 * grows by one when ``cell_wait`` is high and ``B`` is at most ``L``,
+* becomes 0 when ``cell_wait`` is low and has been low for ``UNPARK_WAIT``
+  cycles,
 * falls by one when no cell in credit is offered to ltx (``cell_offer`` low)
   and ``B`` is above 0,
 * and holds otherwise.
@@ -825,12 +846,14 @@ low) therefore leaves ``B`` where it is, and ``B`` stops at ``L + 1``.
 ``T`` resets to ``NUM_LINKS`` and at every edge takes the first of these that
 applies, using the values before the edge:
 
-1. ``NUM_LINKS`` while ``PARK_CTRL.auto`` is 0, when ``cell_wait`` has been
-   high for ``UNPARK_WAIT`` cycles, or when ``B`` is above ``L``;
-2. ``n_up`` when ``T`` is below it;
-3. ``n_down`` when ``T`` is above it, ``cell_wait`` has been low for
-   ``UNPARK_WAIT`` cycles and ``B`` is 0;
-4. ``T`` unchanged.
+1. ``NUM_LINKS`` while ``PARK_CTRL.auto`` is 0;
+2. ``n_host`` when ``T`` is below it and a backlog report starts, that is
+   when ``cell_wait`` has been high for ``UNPARK_WAIT`` cycles or ``B`` is
+   above ``L``, and neither held at the edge before;
+3. ``n_up`` when ``T`` is below it;
+4. the larger of ``n_down`` and ``n_host`` when ``T`` is above it,
+   ``cell_wait`` has been low for ``UNPARK_WAIT`` cycles and ``B`` is 0;
+5. ``T`` unchanged.
 
 The limit ``L`` has to lie above the score of the longest burst at low load.
 With ``UNPARK_WAIT`` at 2,048, ``L`` is 8,192, while two links take 4,096
@@ -839,9 +862,15 @@ Two links kept busy with full cells wait in 32 of every 34 cycles, so ``B``
 passes ``L`` about 8,700 cycles after the cells start to wait. The test
 ``park_backlog_unpark`` (``make test-top``) offers 75% of host rate to two
 links and expects a third link back within 10,000 cycles of the first host
-beat. After a backlog unpark, ``B`` has to run down to 0 before ``T`` can
-fall again, which keeps the links up while the average catches up with the
-load.
+beat. At 75% of host rate ``H`` is about 816, so ``n_host`` is 5 and five
+links come back.
+
+A report acts only in its first cycle, so a burst that arrives while an
+old backlog drains does not bring links back. After a backlog unpark ``T``
+does not fall below ``n_host`` while the host keeps up its load, so the
+links stay up while ``A`` catches up with the load. ``B`` is cleared once no
+cell has waited for ``UNPARK_WAIT`` cycles, and then ``T`` can fall at the
+next edge.
 
 Links that are down count as parked. The available links have ``link_up_i``
 set and their ``PARK_MASK`` bit clear, and the ``T`` lowest-numbered
@@ -957,12 +986,17 @@ load then falls to 10%, ``S`` falls below ``A`` within a few hundred cycles
 and ``A`` follows it with the short time constant, so it passes 256 about
 2,600 cycles after the load fell (worked out from the formulas with a steady
 ``S`` target of 110, not run), and the surplus links park inside the 20 us.
+This is the case when the links were all active during the full load. When
+the full load started with the links parked, it runs on two links and
+leaves a backlog in the ingress buffer. Once the load has fallen to 10%,
+``H`` is near 110 and ``n_host`` is 2, so when ``B`` passes ``L`` the backlog
+keeps draining on the two active links.
 Note
 also that ``A`` counts link words, and two links move at most two words per
 cycle, so ``A`` cannot pass 512 while only two links are active. With the
 values above the average alone would bring back a third link only after a
-long saturation, and it is the backlog score that brings every link back
-after about 8,700 cycles.
+long saturation, and it is the backlog score that brings back the links of
+the host load after about 8,700 cycles.
 
 End-to-end credit
 -----------------

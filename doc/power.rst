@@ -84,6 +84,9 @@ opens only when it can change.
      - 32 each
      - the accumulator would change, that is a word moves or the average is
        not yet zero
+   * - host load accumulator
+     - 32
+     - a host beat moves or the host load is not yet zero
    * - load average
      - 12
      - the average changes
@@ -92,12 +95,14 @@ opens only when it can change.
      - ``cell_wait`` changes or the count is below ``UNPARK_WAIT``
    * - backlog score
      - 23
-     - a cell waits below the limit, or the score is above 0 and no cell is
-       offered
+     - a cell waits below the limit, or the score is above 0 and either no
+       cell is offered or ``cell_wait`` has been low for ``UNPARK_WAIT``
+       cycles
 
 Every gate is also open during reset, so that the flops behind it are reset
-in simulation even when ``rst_ni`` never falls. The 24 bits of the park
-pipeline (sample, link counts, target and park requests) run ungated.
+in simulation even when ``rst_ni`` never falls. The 29 bits of the park
+pipeline (link and host samples, link counts, target and park requests) run
+ungated in the large build.
 
 Gating in the data path units
 -----------------------------

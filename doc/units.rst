@@ -363,6 +363,10 @@ Power control and links
    * - ``link_tx_word[l]``, ``link_rx_word[l]``
      - a word crossed the fabric port of link ``l`` this cycle, taken from the
        port handshakes in ``lfa_top``. They feed the load average.
+   * - ``host_beat``
+     - a beat crossed the host ingress port this cycle, taken from the port
+       handshake in ``lfa_top``. It feeds the host load, which sets the links
+       a backlog unpark brings back.
    * - ``cell_wait``
      - a data cell in credit waits for link capacity (icred offers a cell on
        either data path and ltx does not take it).

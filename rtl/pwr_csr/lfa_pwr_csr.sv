@@ -42,6 +42,7 @@ module lfa_pwr_csr
     // link load and park control
     input  logic        [ NUM_LINKS-1:0] link_tx_word_i,
     input  logic        [ NUM_LINKS-1:0] link_rx_word_i,
+    input  logic                         host_beat_i,
     input  logic                         cell_wait_i,
     input  logic                         cell_offer_i,
     input  logic        [ NUM_LINKS-1:0] link_parked_i,
@@ -146,6 +147,7 @@ module lfa_pwr_csr
   logic      [ LINK_LOAD_W-1:0]       load;
   link_cnt_t                          links_up;
   link_cnt_t                          links_down;
+  link_cnt_t                          links_host;
   link_cnt_t                          target;
 
   // Counters
@@ -513,9 +515,11 @@ module lfa_pwr_csr
       .park_load_i   (park_cfg_q.park_load),
       .unpark_load_i (park_cfg_q.unpark_load),
       .min_links_i   (park_cfg_q.min_links),
+      .host_beat_i   (host_beat_i),
       .load_o        (load),
       .links_up_o    (links_up),
-      .links_down_o  (links_down)
+      .links_down_o  (links_down),
+      .links_host_o  (links_host)
   );
 
   lfa_pwr_park u_park (
@@ -530,6 +534,7 @@ module lfa_pwr_csr
       .cell_offer_i (cell_offer_i),
       .link_up_i    (link_up_i),
       .target_o     (target),
+      .links_host_i (links_host),
       .park_req_o   (park_req_o)
   );
 

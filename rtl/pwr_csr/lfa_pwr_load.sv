@@ -5,7 +5,9 @@
 // average falls 32 times as fast, so a phase of full load is forgotten within
 // the park time. The average is then compared with n times the park and unpark
 // thresholds for every link count n at once, which gives the smallest link count
-// that keeps the load under each threshold.
+// that keeps the load under each threshold. A third average, of the host
+// ingress beats over 2^(k-5) cycles, gives the links that the offered load
+// needs, which is what a backlog unpark brings back.
 
 `include "lfa_assert.svh"
 
@@ -20,15 +22,21 @@ module lfa_pwr_load
     input  logic      [             7:0] park_load_i,
     input  logic      [             7:0] unpark_load_i,
     input  link_cnt_t                    min_links_i,
+    input  logic                         host_beat_i,
     output logic      [ LINK_LOAD_W-1:0] load_o,
     output link_cnt_t                    links_up_o,
-    output link_cnt_t                    links_down_o
+    output link_cnt_t                    links_down_o,
+    output link_cnt_t                    links_host_o
 );
 
   localparam int unsigned SAMPLE_FRAC = 8;
   localparam int unsigned FALL_STEP = 5;
   localparam int unsigned SHORT_STEP = 6;
   localparam logic [LINK_LOAD_W-1:0] LOAD_MAX = '1;
+
+  // A host beat in 1/256 link words, with the two header words of a 32-word cell
+  localparam int unsigned CELL_LOAD = 256 * 34 / 32;
+  localparam int unsigned HOST_BEAT_LOAD = BEAT_BYTES / LINK_BYTES * CELL_LOAD;
 
   typedef logic [LOAD_ACC_W-1:0] acc_t;
 
@@ -60,6 +68,14 @@ module lfa_pwr_load
   link_cnt_t                    links_up_q;
   link_cnt_t                    links_down_q;
   link_cnt_t                    floor_links;
+  logic                         host_sample_q;
+  acc_t                         host_d;
+  acc_t                         host_q;
+  acc_t                         host_load;
+  logic                         host_en;
+  logic                         host_clk;
+  logic      [     NUM_LINKS:1] above_host;
+  link_cnt_t                    links_host_q;
 
   // Words this cycle
   always_comb begin
@@ -72,9 +88,11 @@ module lfa_pwr_load
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sample_q <= '0;
+      sample_q      <= '0;
+      host_sample_q <= 1'b0;
     end else begin
-      sample_q <= sample_d;
+      sample_q      <= sample_d;
+      host_sample_q <= host_beat_i;
     end
   end
 
@@ -132,8 +150,28 @@ module lfa_pwr_load
     end
   end
 
-  assign load_d  = (acc_shifted > acc_t'(LOAD_MAX)) ? LOAD_MAX : LINK_LOAD_W'(acc_shifted);
+  assign load_d = (acc_shifted > acc_t'(LOAD_MAX)) ? LOAD_MAX : LINK_LOAD_W'(acc_shifted);
   assign load_en = (load_d != load_q) || !rst_ni;
+
+  // Host load over 2^(k-5), in the units of the link load
+  assign host_d = host_q + (host_sample_q ? acc_t'(HOST_BEAT_LOAD) : '0) - (host_q >> fall_shift);
+  assign host_load = host_q >> fall_shift;
+  assign host_en = (host_d != host_q) || !rst_ni;
+
+  lfa_clk_gate u_host_gate (
+      .clk_i    (clk_i),
+      .en_i     (host_en),
+      .test_en_i(1'b0),
+      .gclk_o   (host_clk)
+  );
+
+  always_ff @(posedge host_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_q <= '0;
+    end else begin
+      host_q <= host_d;
+    end
+  end
 
   lfa_clk_gate u_load_gate (
       .clk_i    (clk_i),
@@ -155,6 +193,7 @@ module lfa_pwr_load
     for (int n = 1; n <= NUM_LINKS; n++) begin
       above_up[n]   = 32'(load_q) > n * 32'(unpark_load_i);
       above_down[n] = 32'(load_q) > n * 32'(park_load_i);
+      above_host[n] = 32'(host_load) > n * 32'(unpark_load_i);
     end
   end
 
@@ -174,15 +213,18 @@ module lfa_pwr_load
     if (!rst_ni) begin
       links_up_q   <= link_cnt_t'(NUM_LINKS);
       links_down_q <= link_cnt_t'(NUM_LINKS);
+      links_host_q <= link_cnt_t'(NUM_LINKS);
     end else begin
       links_up_q   <= links_up_d;
       links_down_q <= links_down_d;
+      links_host_q <= clamp_links(link_cnt_t'($countones(above_host)) + 1'b1, floor_links);
     end
   end
 
   assign load_o = load_q;
   assign links_up_o = links_up_q;
   assign links_down_o = links_down_q;
+  assign links_host_o = links_host_q;
 
   `LFA_ASSERT(sample_in_range, sample_q <= link_cnt_t'(NUM_LINKS), clk_i, rst_ni)
   `LFA_ASSERT(shift_in_range, load_shift_i <= LOAD_SHIFT_W'(LOAD_SHIFT_MAX), clk_i, rst_ni)
@@ -190,6 +232,7 @@ module lfa_pwr_load
               clk_i, rst_ni)
   `LFA_ASSERT(acc_no_wrap, acc_q <= (acc_t'(NUM_LINKS) << (SAMPLE_FRAC + LOAD_SHIFT_MAX)), clk_i,
               rst_ni)
+  `LFA_ASSERT(host_no_wrap, host_q <= (acc_t'(HOST_BEAT_LOAD) << LOAD_SHIFT_MAX), clk_i, rst_ni)
   `LFA_ASSERT(
       counts_in_range,
       links_up_q <= link_cnt_t'(NUM_LINKS) && links_down_q <= link_cnt_t'(NUM_LINKS) && links_up_q >= link_cnt_t'(MIN_LINKS_FLOOR),

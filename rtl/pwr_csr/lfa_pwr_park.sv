@@ -1,13 +1,16 @@
 // Park controller. It holds the target link count T and asks ltx to park
 // every link beyond the T lowest-numbered available ones, all in the same
 // cycle so that their drains run in parallel. T rises to the unpark count at
-// once, falls to the park count only after cell_wait has been quiet for the
-// unpark wait, and jumps to every link when cells in credit keep waiting.
+// once and falls to the park count only after cell_wait has been quiet for the
+// unpark wait. When cells in credit start to keep waiting, T jumps once to the
+// links that the host ingress load needs, so a backlog left by a burst that
+// has ended drains on the links already active.
 //
 // The backlog score counts up in cycles with a cell waiting and down in
 // cycles with no cell offered, so the cycle in which a link takes a cell does
 // not restart it. Its limit of four unpark waits lies above the longest wait
-// that one 64 KB packet causes on two links.
+// that one 64 KB packet causes on two links. The score clears once cell_wait
+// has been quiet for the unpark wait.
 
 `include "lfa_assert.svh"
 
@@ -24,6 +27,7 @@ module lfa_pwr_park
     input  logic                      cell_wait_i,
     input  logic                      cell_offer_i,
     input  logic      [NUM_LINKS-1:0] link_up_i,
+    input  link_cnt_t                 links_host_i,
     output link_cnt_t                 target_o,
     output logic      [NUM_LINKS-1:0] park_req_o
 );
@@ -48,6 +52,9 @@ module lfa_pwr_park
   logic                      score_en;
   logic                      score_clk;
   logic                      backlog_long;
+  logic                      report;
+  logic                      report_q;
+  link_cnt_t                 links_keep;
   link_cnt_t                 target_d;
   link_cnt_t                 target_q;
   logic      [NUM_LINKS-1:0] available;
@@ -91,6 +98,8 @@ module lfa_pwr_park
       if (!backlog_long) begin
         score_d = score_q + 1'b1;
       end
+    end else if (calm_long) begin
+      score_d = '0;
     end else if (!cell_offer_i && score_q != '0) begin
       score_d = score_q - 1'b1;
     end
@@ -113,15 +122,30 @@ module lfa_pwr_park
     end
   end
 
+  // Backlog report, acted on in its first cycle only
+  assign report = wait_long || backlog_long;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= 1'b0;
+    end else begin
+      report_q <= report;
+    end
+  end
+
   // Target link count
+  assign links_keep = (links_host_i > links_down_i) ? links_host_i : links_down_i;
+
   always_comb begin
     target_d = target_q;
-    if (!auto_park_i || wait_long || backlog_long) begin
+    if (!auto_park_i) begin
       target_d = ALL_LINKS;
+    end else if (report && !report_q && target_q < links_host_i) begin
+      target_d = links_host_i;
     end else if (target_q < links_up_i) begin
       target_d = links_up_i;
-    end else if (target_q > links_down_i && calm_long && score_q == '0) begin
-      target_d = links_down_i;
+    end else if (target_q > links_keep && calm_long && score_q == '0) begin
+      target_d = links_keep;
     end
   end
 
@@ -165,8 +189,14 @@ module lfa_pwr_park
               clk_i, rst_ni)
   `LFA_ASSERT(score_bound, score_d <= score_q || score_d <= score_limit + 1'b1, clk_i, rst_ni)
   `LFA_ASSERT(wait_implies_offer, !cell_wait_i || cell_offer_i, clk_i, rst_ni)
-  `LFA_COVER(unpark_on_backlog, backlog_long && !wait_long && auto_park_i && target_q != ALL_LINKS,
+  `LFA_COVER(unpark_on_backlog,
+             backlog_long && !wait_long && !report_q && auto_park_i && target_q < links_host_i,
              clk_i, rst_ni)
+  `LFA_COVER(backlog_without_host_load,
+             report && !report_q && auto_park_i && target_q >= links_host_i && target_q < ALL_LINKS,
+             clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(calm_clears_score, !cell_wait_i && calm_long, score_q == '0, clk_i, rst_ni)
+  `LFA_COVER(score_cleared_when_calm, calm_long && !cell_wait_i && score_q != '0, clk_i, rst_ni)
   `LFA_COVER(all_surplus_at_once, $countones(park_req_q & ~$past(park_req_q)) > 1, clk_i, rst_ni)
 
 endmodule

@@ -432,6 +432,7 @@ module lfa_top
       .egrant_evt_i  (egrant_evt),
       .link_tx_word_i(link_tx_valid_o & link_tx_ready_i),
       .link_rx_word_i(link_rx_valid_i & link_rx_ready_o),
+      .host_beat_i   (s_axis_tvalid_i && s_axis_tready_o),
       .cell_wait_i   (cell_wait),
       .cell_offer_i  (tx_cell_valid || tx_c3_valid),
       .link_parked_i (link_parked),

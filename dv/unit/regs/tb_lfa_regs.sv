@@ -57,6 +57,7 @@ module tb_lfa_regs;
   logic [NL-1:0] rx_word;
   logic cell_wait;
   logic cell_offer;
+  logic host_in;
   logic [NL-1:0] link_parked;
   logic [NL-1:0] link_usable;
   logic [NL-1:0] park_req;
@@ -89,6 +90,7 @@ module tb_lfa_regs;
       .egrant_evt_i  (egrant_evt),
       .link_tx_word_i(tx_word),
       .link_rx_word_i(rx_word),
+      .host_beat_i   (host_in),
       .cell_wait_i   (cell_wait),
       .cell_offer_i  (cell_offer),
       .link_parked_i (link_parked),
@@ -220,6 +222,10 @@ module tb_lfa_regs;
   int m_run;
   int m_score;
   int m_target;
+  bit m_report;
+  bit m_host_sample;
+  longint unsigned m_host_acc;
+  int m_host;
   logic [NL-1:0] m_park_req;
   bit model_on;
 
@@ -243,6 +249,10 @@ module tb_lfa_regs;
     m_run = 0;
     m_score = 0;
     m_target = NL;
+    m_report = 0;
+    m_host_sample = 0;
+    m_host_acc = 0;
+    m_host = NL;
     m_park_req = '0;
   endfunction
 
@@ -259,11 +269,14 @@ module tb_lfa_regs;
     int run_d;
     int score_d;
     int target_d;
+    int host_d;
+    int keep;
     int rank;
     logic [NL-1:0] available;
     logic [NL-1:0] park_d;
     bit run_done;
     bit backlog_long;
+    bit report;
 
     sample_d = ($countones(tx_word) > $countones(rx_word)) ? $countones(tx_word) :
         $countones(rx_word);
@@ -276,16 +289,29 @@ module tb_lfa_regs;
     if (cell_wait != m_wait) run_d = 1;
     else run_d = run_done ? m_run : m_run + 1;
 
-    // Backlog score: up while a cell waits, down while none is offered, held past 4 x UNPARK_WAIT
+    // Backlog score: up while a cell waits, cleared after a quiet UNPARK_WAIT, down while none
+    // is offered, held past 4 x UNPARK_WAIT
     backlog_long = m_score > 4 * s_wait;
     score_d = m_score;
     if (cell_wait) score_d = backlog_long ? m_score : m_score + 1;
+    else if (!m_wait && run_done) score_d = 0;
     else if (!cell_offer && m_score > 0) score_d = m_score - 1;
 
+    // Host load over 2^(k-5): a beat is 32 link words per 256 bytes plus two header words
+    fall_shift = (s_shift > 5) ? s_shift - 5 : 0;
+    host_d = links_needed(int'(m_host_acc >> fall_shift), s_unpark_load);
+    m_host_acc = m_host_acc + (m_host_sample ? 34 * BEAT_BYTES : 0) - (m_host_acc >> fall_shift);
+    m_host_sample = host_in;
+
+    // A backlog report brings back the links of the host load in its first cycle, and T never
+    // parks below them
+    report = (m_wait && run_done) || backlog_long;
+    keep = (m_host > m_down) ? m_host : m_down;
     target_d = m_target;
-    if (!s_auto || (m_wait && run_done) || backlog_long) target_d = NL;
+    if (!s_auto) target_d = NL;
+    else if (report && !m_report && m_target < m_host) target_d = m_host;
     else if (m_target < m_up) target_d = m_up;
-    else if (m_target > m_down && !m_wait && run_done && m_score == 0) target_d = m_down;
+    else if (m_target > keep && !m_wait && run_done && m_score == 0) target_d = keep;
 
     available = link_up & ~NL'(s_mask);
     rank = 0;
@@ -297,7 +323,6 @@ module tb_lfa_regs;
 
     // Short average over 2^(k-6), long one falling over 2^(k-5) while the short one is below it
     short_shift = (s_shift > 6) ? s_shift - 6 : 0;
-    fall_shift  = (s_shift > 5) ? s_shift - 5 : 0;
     short_load  = m_short >> short_shift;
     if (short_load < longint'(m_load))
       m_acc = m_acc + (short_load << (s_shift - fall_shift)) - (m_acc >> fall_shift);
@@ -311,6 +336,8 @@ module tb_lfa_regs;
     m_run = run_d;
     m_score = score_d;
     m_target = target_d;
+    m_host = host_d;
+    m_report = report;
     m_park_req = park_d;
   endfunction
 
@@ -364,6 +391,7 @@ module tb_lfa_regs;
     rx_word = '0;
     cell_wait = 1'b0;
     cell_offer = 1'b0;
+    host_in = 1'b0;
     link_parked = '0;
     link_usable = '0;
   endtask
@@ -831,31 +859,46 @@ module tb_lfa_regs;
     if (park_req != (~NL'(7) & link_up)) fail($sformatf("link 1 down: %b", park_req));
     link_up[1] = 1'b1;
 
-    // cell_wait held for the unpark wait brings every link back
+    // cell_wait held for the unpark wait brings back the links of the host load, none without it
     cell_wait  = 1'b1;
     cell_offer = 1'b1;
     repeat (25) @(negedge clk);
+    if (park_req != ~NL'(3)) fail($sformatf("held cell_wait unparked while idle: %b", park_req));
+
+    // The report acts in its first cycle, so a host load that starts later waits for the next
+    wr(REG_UNPARK_LOAD, 16);
+    host_in = 1'b1;
+    repeat (8) @(negedge clk);
+    if (park_req != ~NL'(3)) fail($sformatf("held cell_wait unparked late: %b", park_req));
+    cell_wait = 1'b0;
+    repeat (2) @(negedge clk);
+    cell_wait = 1'b1;
+    repeat (25) @(negedge clk);
     if (park_req != '0) fail($sformatf("held cell_wait did not unpark: %b", park_req));
-    cell_wait  = 1'b0;
+    cell_wait = 1'b0;
     cell_offer = 1'b0;
+    host_in = 1'b0;
     repeat (40) @(negedge clk);
     if (park_req != ~NL'(3)) fail($sformatf("links not parked again: %b", park_req));
 
     // A backlog that a link takes from every eighth cycle unparks after 4 x 20 waiting cycles
     cell_offer = 1'b1;
+    host_in = 1'b1;
     for (int cycle = 0; cycle < 104; cycle++) begin
       cell_wait = cycle % 8 != 7;
       @(negedge clk);
       if (cycle < 88 && park_req == '0) fail($sformatf("backlog unparked after %0d cycles", cycle));
     end
     if (park_req != '0) fail($sformatf("backlog did not unpark: %b", park_req));
-    cell_wait  = 1'b0;
-    cell_offer = 1'b0;
-    repeat (75) @(negedge clk);
-    if (park_req != '0)
-      fail($sformatf("links parked before the backlog score ran out: %b", park_req));
+
+    // Links that still take cells hold the score, and a quiet unpark wait clears it
+    cell_wait = 1'b0;
+    host_in   = 1'b0;
+    repeat (15) @(negedge clk);
+    if (park_req != '0) fail($sformatf("links parked before the unpark wait: %b", park_req));
     repeat (15) @(negedge clk);
     if (park_req != ~NL'(3)) fail($sformatf("links not parked after the backlog: %b", park_req));
+    cell_offer = 1'b0;
     wr(REG_PARK_CTRL, 0);
     repeat (3) @(negedge clk);
     if (park_req != '0) fail($sformatf("manual mode keeps a park request: %b", park_req));
@@ -904,6 +947,7 @@ module tb_lfa_regs;
         end
         run_left--;
         cell_offer = cell_wait || $urandom_range(99) < density;
+        host_in = $urandom_range(99) < density;
         if (down_left > 0) begin
           down_left--;
           if (down_left == 0) link_up = '1;
