@@ -962,7 +962,7 @@ module tb_lfa_regs;
         repeat ($urandom_range(3000, 500)) @(negedge clk);
         if (!model_on) break;
         case (step % 4 == 3 ? 6 : $urandom_range(
-            7
+            8
         ))
           0: wr(REG_PARK_LOAD, $urandom_range(160, 16));
           1: wr(REG_UNPARK_LOAD, $urandom_range(255, 64));
@@ -980,6 +980,12 @@ module tb_lfa_regs;
             if (rdata !== m_load_at_setup) begin
               fail($sformatf("LOAD_AVG %0d, model %0d", rdata, m_load_at_setup));
             end
+          end
+          // Manual mode for a while, so that T also falls from every link to the park count
+          8: begin
+            wr(REG_PARK_CTRL, 0);
+            repeat ($urandom_range(200, 20)) @(negedge clk);
+            wr(REG_PARK_CTRL, 1);
           end
           default: begin
             rd(REG_PARK_STATUS, rdata);

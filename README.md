@@ -57,7 +57,8 @@ AXIS out <--| lfa_rob |<-----------------| lfa_lrx   |<--| links in   |
 - Every per-VOQ, per-context and per-slot table in register-file macros, each
   with one owning pipeline stage (`doc/units.rst`).
 - Link parking, on from reset, from a load average that rises slowly and
-  falls fast, with the park handshake, repeats and a software park mask, and
+  falls fast, with a backlog unpark that brings back the links of the host
+  ingress load, the park handshake, repeats and a software park mask, and
   clock gates on the register groups of every unit, whose enables come from
   the groups' own write enables, and on the clock of every RAM macro, opened
   by its port enables (`doc/power.rst`).
@@ -215,11 +216,11 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 66.9% at egress (node 3, offered 64.2% of line rate) over a window of 14,341 cycles | `make test-top` (`throughput4`) |
 | the same over a window of 401,731 cycles, 400 packets a host | at least 97% at ingress and egress | missed, 92.9% to 96.5% at ingress, 91.8% to 95.2% at egress, lowest at node 3's egress | `make perf` (`throughput4_long`) |
 | loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
-| a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 123 cycles after the request | `make test-top` (`park_class3`) |
+| a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 66 cycles after the request (large build, seed 74), 240 in the small build (seed 74, run outside the list) | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, at reset values | at most 2 | met at seeds 114 and 119, 2 on both adapters from the load start (parked before it), no unpark | `make test-long` (`park_low_load`) |
-| the same after 4,000 cycles of full load on every link | at most 2 | at reset values missed at seeds 114, 117 and 118: the full-load phase runs on two parked-down links, and its backlog brings all eight back until about 13,300 to 14,300 cycles after the load fell; with the park settings written when the load falls (`+park_settings`) met at seeds 114 and 118, two links from 2,287 to 5,509 cycles after the fall | `make test-long` (`park_after_full_load`) |
-| class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | with the class 3 transmit path and the old park reset values: p99 at the worse node 161, 129, 152 and 166 cycles at seeds 114, 115, 118 and 119 (met), 223 and 210 at seeds 116 and 117 (missed); with the new park reset values before the class 3 path: alone 88 and 91 cycles, p99 148 at seed 114 (met), 194 at seed 119 (missed); the two together not yet run | `make test-long` (`park_low_load`) |
-| a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,675 cycles | `make test-top` (`park_backlog_unpark`) |
+| the same after 4,000 cycles of full load on every link | at most 2 | at reset values the full-load phase runs on two parked-down links and leaves a backlog. Met at seed 114 on both adapters and at seed 117 on node 3 (node 12 is not checked because the run stops at node 3's class-3 latency), two links throughout and no unpark. Missed at seed 118, where the backlog report came during a burst, 2,054 to 3,078 cycles after the fall, and brought back four links until 13,318 to 14,342 cycles after it. With the park settings written when the load falls (`+park_settings`, older tree, not rerun) met at seeds 114 and 118 | `make test-long` (`park_after_full_load`) |
+| class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | with the class 3 transmit path and the old park reset values: p99 at the worse node 161, 129, 152 and 166 cycles at seeds 114, 115, 118 and 119 (met), 223 and 210 at seeds 116 and 117 (missed); with the new park reset values before the class 3 path: alone 88 and 91 cycles, p99 148 at seed 114 (met), 194 at seed 119 (missed); with both and the host-load backlog unpark: alone 91 cycles at both seeds, p99 136 and 125 at seed 114 and 142 at both nodes at seed 119 (met), seeds 116 and 117 not rerun | `make test-long` (`park_low_load`) |
+| a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,682 cycles, five links back (large build, seed 130), and 8,869 cycles, three of four links back (small build, seed 130, run outside the list) | `make test-top` (`park_backlog_unpark`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.92% | `make power-idle` |
 | flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,557, of which 46,099 behind 238 clock gates (250 more gate the RAM macro clocks) | `make power-idle` |
 | synthesis of the large build on ASAP7 (flat, area mapping, library clock-gate cells) | | 457,950 cells, 197 macros, 46,844 flop bits, no latch, 227,176 um2 | `make synth` |
@@ -343,19 +344,25 @@ Each line names the issue and its reason.
 - Parking is on after reset, and the reset values meet the link count at
   10% load (`park_low_load`). A phase of full load that starts from idle
   runs on the two links left up, because the load average rises over about
-  32,768 cycles, until the backlog score brings every link back after about
-  8,700 cycles. After 4,000 such cycles the backlog keeps all eight links up
-  past the 20 us (`park_after_full_load` at reset values, a known issue).
-  With parking switched on when the load falls, the faster fall of the
-  average lets the surplus links park within the 20 us (seeds 114 and 118). The
-  testbench writes `PARK_CTRL` 0 in every test that does not measure
-  parking.
+  32,768 cycles, and leaves a backlog in the ingress buffer. When the
+  backlog score passes its limit, the links of the host ingress load come
+  back, once. After the load has fallen to 10% that is two links, so the
+  backlog drains on them (`park_after_full_load` at seeds 114 and 117). The
+  host load follows a burst within about 1,024 cycles, so a report that
+  starts during a 64 KB packet brings back links that the load after it
+  does not need (four at seed 118). They park again only after no cell has
+  waited for `UNPARK_WAIT` cycles, which took about 11,000 cycles there.
+  Draining the backlog on two links also delays the class-3 commands that
+  come meanwhile (p99 217 at node 12 with seed 114 and 329 at node 3 with
+  seed 117, against 186). The testbench writes `PARK_CTRL` 0 in every test
+  that does not measure parking.
 - With two links active at 10% load, the class-3 p99 latency still misses
   its target at node 3 on seeds 116 and 117 (223 and 210 cycles against 186,
   `park_low_load`, `make test-long`, with the old park reset values), while
   seeds 114, 115, 118 and 119 now meet it. At the new park reset values
-  without the class 3 path seed 119 gave 194 and seed 114 148, and the two
-  changes together have not been run on the long list. Class 3 no longer waits behind a lower-class cell on the transmit
+  without the class 3 path seed 119 gave 194 and seed 114 148. With both,
+  seeds 114 and 119 meet it (p99 at most 142), and seeds 116 and 117 have
+  not been rerun. Class 3 no longer waits behind a lower-class cell on the transmit
   side. Where the remaining delay arises is not yet known. The egress queue
   of rob keeps committed cells in commit order whatever their class, so a
   class-3 cell can wait there behind up to three lower-class cells.
@@ -381,8 +388,10 @@ Each line names the issue and its reason.
   `scripts/power_flops.sh` (under the 50,000 aim). The figure in the results
   table is older, and neither the count nor `make power-idle` has been run
   on the present tree.
-- A backlog unpark brings every link back, not one more, and the links stay
-  up until the backlog score has run down to 0.
+- A backlog unpark acts once, in the first cycle of the report, on the host
+  load of that moment. A load that keeps rising while the backlog lasts gets
+  further links only from the load average, or from a new report after a
+  quiet unpark wait.
 - lrx counts a cell that names another node in `HDR_FAIL`, in the cycle
   after its last word when its CRC passes, and the reference model follows
   the `NODE_ID` writes it sees at the APB port (`reset_ports` passes on both
