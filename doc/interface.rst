@@ -990,7 +990,11 @@ This is the case when the links were all active during the full load. When
 the full load started with the links parked, it runs on two links and
 leaves a backlog in the ingress buffer. Once the load has fallen to 10%,
 ``H`` is near 110 and ``n_host`` is 2, so when ``B`` passes ``L`` the backlog
-keeps draining on the two active links.
+keeps draining on the two active links. A report that starts during a large
+packet counts that packet in ``H``, however, and brings back links that the
+load after it does not need (four at seed 118 of ``park_after_full_load``,
+``make test-long``). They park again once no cell has waited for
+``UNPARK_WAIT`` cycles.
 Note
 also that ``A`` counts link words, and two links move at most two words per
 cycle, so ``A`` cannot pass 512 while only two links are active. With the
