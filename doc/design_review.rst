@@ -17,6 +17,9 @@ Rows R36 to R40 come from the review of the shared ingress buffer
 same review worked through a class-3 burst while classes 0 to 2 hold every
 shared slot, one hot destination with the others idle, and the free count
 moving in the cycle of a decision, and found no fault beyond these rows.
+Row R41 comes from a top-level test that missed its target, not from a
+review. It is kept here because the fault lies in the class 3 credit loop
+of the plan.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -436,6 +439,23 @@ same properties in simulation.
        between threshold and ceiling gave before.
      - ``tb_lfa_ibuf`` case ``admission dynamic limit`` (``class_full``
        against the testbench's own ``F``, ``make test-unit``)
+   * - R41
+     - Links 2 and up parked, class 3 commands of 200 bytes every 52 cycles
+       (24% of the two links) and class 0 packets of 4,114 bytes that fill
+       both links in both directions. Class 3 holds ``STANDING`` (1) chunk
+       of standing credit, and the destination renews it only when the last
+       cell of the chunk arrives, so the first cell of every chunk waits for
+       the GRANT. That GRANT waits behind a class 0 cell at the
+       destination's link and at the switch, and the data cell then waits
+       behind one at the source's link. The class 3 p99 latency rises by 82
+       cycles against the target of 80.
+     - medium
+     - None yet. The transmit path is not the cause (three overtakes of a
+       lower head instead of one gave the same latency). A standing credit
+       of two chunks, or a renewal before the chunk has drained, would take
+       the GRANT round trip out of the path of every fourth cell, at the
+       cost of reorder chunks per peer.
+     - ``review_r8_two_links`` (``make test-top``), a known issue
 
 Design decision
 ---------------
