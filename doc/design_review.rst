@@ -445,10 +445,9 @@ same properties in simulation.
        both links in both directions. Class 3 holds ``STANDING`` (1) chunk
        of standing credit, and the destination renews it only when the last
        cell of the chunk arrives, so the first cell of every chunk waits for
-       the GRANT. That GRANT waits behind a class 0 cell at the
-       destination's link and at the switch, and the data cell then waits
-       behind one at the source's link. The class 3 p99 latency rises by 82
-       cycles against the target of 80.
+       the GRANT. That GRANT shares the destination's link and the switch
+       with class 0 cells, and the data cell then shares the source's link.
+       The class 3 p99 latency rises by 82 cycles against the target of 80.
      - medium
      - None yet. The transmit path is not the cause (three overtakes of a
        lower head instead of one gave the same latency). A standing credit

@@ -368,17 +368,20 @@ Each line names the issue and its reason.
 - With links 2 and up parked, `review_r8_two_links` (`make test-top`)
   misses the 80-cycle rise. At large seed 150 the class-3 p99 latency is 140
   cycles alone and 222 under class-0 load, a rise of 82. The slow packets
-  are the first cells of each chunk. At the reset value of `STANDING` (one
+  are mostly the first cells of chunks (22 of the 33 loaded packets above
+  190 cycles) and the cells just behind them, and alone the five slowest
+  are all first cells of chunks. At the reset value of `STANDING` (one
   chunk of four cells) the destination renews the standing credit only when
   the last cell of the chunk has arrived, and the next chunk's first cell
   waits for that GRANT. Alone the GRANT leaves the destination 61 cycles
-  after the first word of the last cell arrives, reaches the source 16 cycles later, and the
-  waiting cell leaves 17 cycles after that. Under load these three steps
-  reach 85, 41 and 58 cycles at their 99th percentile, because the GRANT
-  waits behind a class-0 cell at the destination's link and at the switch,
-  and the data cell waits behind one at the source's link. The overtake rule
-  of the transmit path is not the cause, since a copy that allowed three
-  overtakes of a lower head gave the same figures.
+  after the first word of the last cell arrives, reaches the source 16
+  cycles later, and the waiting cell leaves 17 cycles after that. Under
+  load these three steps reach 85, 41 and 58 cycles at their 99th
+  percentile, because the GRANT shares the destination's link and the
+  switch with class-0 cells, and the data cell shares the source's link.
+  The overtake rule of the transmit path is not the cause, since a copy
+  that allowed three overtakes of a lower head gave the same figures at
+  seed 150.
 - When a GRANT makes the chunk of a numbered cell still inside icred the
   last granted one, the report is held until that cell leaves icred, for one
   VOQ at a time. A second VOQ in that state meanwhile gets its report at
