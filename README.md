@@ -209,8 +209,8 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | zero-load latency of a 200-byte class-3 packet, first ingress beat to last egress beat | 90 cycles plus the switch latency | 89 cycles including the 16 of the switch | `make test-top` (`latency`) |
-| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 40 cycles (150 alone, 190 loaded), 47.6% delivered | `make test-top` (`review_r8_class3_vs_class0`) |
-| the same rise with links 2 and up parked through `PARK_MASK` (class 3 at 24% of the two links) | at most 80 cycles | missed, 82 cycles (140 alone, 222 loaded) at large seed 150, with class 0 delivering 40.5% of the two links | `make test-top` (`review_r8_two_links`) |
+| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 48 cycles (150 alone, 198 loaded), 47.6% delivered | `make test-top` (`review_r8_class3_vs_class0`) |
+| the same rise with links 2 and up parked through `PARK_MASK` (class 3 at 24% of the two links) | at most 80 cycles | missed, 82 cycles (140 alone, 222 loaded) at large seed 150 and 88 cycles (155 alone, 243 loaded) at small seed 151, with class 0 delivering 40.5% and 37.9% of the two links | `make test-top` (`review_r8_two_links`) |
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.4% of line rate | `make test-top` (`case_class3_rate`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.9% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 66.9% at egress (node 3, offered 64.2% of line rate) over a window of 14,341 cycles | `make test-top` (`throughput4`) |
@@ -365,23 +365,27 @@ Each line names the issue and its reason.
   head of every usable link waits for one of them (up to 34 link words).
   The rules that rows R33 to R35 of the design review added are checked by
   assertions in every top-level test, not by directed tests.
-- With links 2 and up parked, `review_r8_two_links` (`make test-top`)
-  misses the 80-cycle rise. At large seed 150 the class-3 p99 latency is 140
-  cycles alone and 222 under class-0 load, a rise of 82. The slow packets
-  are mostly the first cells of chunks (22 of the 33 loaded packets above
-  190 cycles) and the cells just behind them, and alone the five slowest
-  are all first cells of chunks. At the reset value of `STANDING` (one
-  chunk of four cells) the destination renews the standing credit only when
-  the last cell of the chunk has arrived, and the next chunk's first cell
-  waits for that GRANT. Alone the GRANT leaves the destination 61 cycles
-  after the first word of the last cell arrives, reaches the source 16
-  cycles later, and the waiting cell leaves 17 cycles after that. Under
-  load these three steps reach 85, 41 and 58 cycles at their 99th
-  percentile, because the GRANT shares the destination's link and the
-  switch with class-0 cells, and the data cell shares the source's link.
-  The overtake rule of the transmit path is not the cause, since a copy
-  that allowed three overtakes of a lower head gave the same figures at
-  seed 150.
+- With links 2 and up parked, `review_r8_two_links` (`make test-top`) misses
+  the 80-cycle rise. At large seed 150 the class-3 p99 latency is 140 cycles
+  alone and 222 under class-0 load, a rise of 82 (88 at small seed 151). The
+  slow packets are mostly the first cells of chunks (22 of the 33 loaded
+  packets above 190 cycles at seed 150) and the cells just behind them. At
+  the reset value of `STANDING` (one chunk of four cells) the destination
+  renews the standing credit only when the last cell of the chunk has
+  arrived, and the next chunk's first cell waits for that GRANT. Alone,
+  measured against the 52-cycle pacing, that cell leaves the source about 58
+  cycles later than the third and fourth cells of its chunk, in both builds.
+  The GRANT leaves the destination 61 cycles after the first word of the
+  last cell arrives, reaches the source 16 cycles later, and the waiting
+  cell leaves 17 cycles after that. Under load these three steps reach 85,
+  41 and 58 cycles at their 99th percentile, because the GRANT shares the
+  destination's link and the switch with class-0 cells, and the data cell
+  shares the source's link. The overtake rule of the transmit path is not
+  the cause, since a copy that allowed three overtakes of a lower head gave
+  the same figures at seed 150.
+- `review_r8_class3_vs_class0` runs in the large build only. Run on the
+  small build at seed 33, where its class 3 is offered 96.2% of the four
+  links, it gives 174 cycles alone and 274 loaded, a rise of 100.
 - When a GRANT makes the chunk of a numbered cell still inside icred the
   last granted one, the report is held until that cell leaves icred, for one
   VOQ at a time. A second VOQ in that state meanwhile gets its report at
