@@ -450,10 +450,11 @@ same properties in simulation.
        The class 3 p99 latency rises by 82 cycles against the target of 80.
      - medium
      - None yet. The transmit path is not the cause (three overtakes of a
-       lower head instead of one gave the same latency). A standing credit
-       of two chunks, or a renewal before the chunk has drained, would take
-       the GRANT round trip out of the path of every fourth cell, at the
-       cost of reorder chunks per peer.
+       lower head instead of one gave the same latency). With ``STANDING``
+       written to 2 the same run meets the target (rise 44). At reset values
+       the large build spends all 128 reorder chunks on the pools and one
+       standing chunk per peer, so a second standing chunk, or a renewal
+       before the chunk has drained, has to be paid for in pool chunks.
      - ``review_r8_two_links`` (``make test-top``), a known issue
 
 Design decision

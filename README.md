@@ -382,7 +382,12 @@ Each line names the issue and its reason.
   destination's link and the switch with class-0 cells, and the data cell
   shares the source's link. The overtake rule of the transmit path is not
   the cause, since a copy that allowed three overtakes of a lower head gave
-  the same figures at seed 150.
+  the same figures at seed 150. A copy of the test that writes `STANDING` 2
+  on both adapters before the traffic meets the target at seed 150 (86
+  cycles alone, 130 loaded, a rise of 44). The reset values cannot simply
+  change, because with every peer enabled the large build already spends all
+  128 reorder chunks on the class pools (64) and one standing chunk per peer
+  (64).
 - `review_r8_class3_vs_class0` runs in the large build only. Run on the
   small build at seed 33, where its class 3 is offered 96.2% of the four
   links, it gives 174 cycles alone and 274 loaded, a rise of 100.
