@@ -434,11 +434,17 @@ module tb_lfa_ibuf;
   // One cycle: drive, sample the combinational readies, update the model
   // ---------------------------------------------------------------------------
 
+  // The model gets a copy of a task at every call, so the cycle work runs in a
+  // process of its own and its checks are compiled once, not at each of the many calls.
+  bit   begin_request = 1'b0;
+  bit   finish_request = 1'b0;
+  op_t  step_op;
+  res_t step_res;
+
   // Stimulus is built after begin_cycle, from the outputs of this cycle
   task automatic begin_cycle();
-    @(negedge clk);
-    cyc++;
-    check_outputs();
+    begin_request = 1'b1;
+    wait (!begin_request);
   endtask
 
   task automatic cycle(input op_t op, output res_t res);
@@ -447,6 +453,28 @@ module tb_lfa_ibuf;
   endtask
 
   task automatic finish_cycle(input op_t op, output res_t res);
+    step_op = op;
+    finish_request = 1'b1;
+    wait (!finish_request);
+    res = step_res;
+  endtask
+
+  initial begin
+    forever begin
+      wait (begin_request || finish_request);
+      if (begin_request) begin
+        @(negedge clk);
+        cyc++;
+        check_outputs();
+        begin_request = 1'b0;
+      end else begin
+        step(step_op, step_res);
+        finish_request = 1'b0;
+      end
+    end
+  end
+
+  task automatic step(input op_t op, output res_t res);
     bit hits_write[RD_STREAMS];
     bit clash;
 
