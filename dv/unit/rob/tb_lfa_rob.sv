@@ -756,14 +756,27 @@ module tb_lfa_rob;
     end
   endfunction
 
+  // The model gets a copy of a task at every call, so the cycle work runs in a
+  // process of its own and its checks are compiled once, not at each of the many calls.
+  bit step_request = 1'b0;
+
   task automatic step();
-    @(negedge clk);
-    cycle++;
-    sample ();
-    @(posedge clk);
-    #1;
-    drive();
+    step_request = 1'b1;
+    wait (!step_request);
   endtask
+
+  initial begin
+    forever begin
+      wait (step_request);
+      @(negedge clk);
+      cycle++;
+      sample ();
+      @(posedge clk);
+      #1;
+      drive();
+      step_request = 1'b0;
+    end
+  end
 
   task automatic run(int cycles);
     repeat (cycles) step();
