@@ -157,7 +157,8 @@ on its builds 688 s and 3,530 CPU seconds (against about 2,700 derived), so
 the measured total is about 11,800 CPU seconds, 98 minutes on two cores with
 perfect packing. CI has not been run on two cores.
 
-The measured pieces of `make test` are these. Builds without coverage (the
+The measured pieces of `make test` are these, from before the build size
+changes described below. Builds without coverage (the
 last full build of the present tree, empty compiler cache): unit testbenches
 2,788 CPU seconds (lfa_rob 550 and 589, lfa_ibuf 323 and 621, the others 65
 to 133 each), top-level builds 355 (small), 503 (large), 631 (small4) and 876
@@ -199,6 +200,46 @@ Changes that fit the budget:
   631 CPU seconds before coverage while the same four tests run on `large4` in
   CI, and whose long variant (`loss4_long` on `small4`) already runs in
   `make test-long`.
+
+Most of a build's CPU time goes into compiling the C++ that Verilator writes.
+Verilator copies a task into every place that calls it, and the lfa_ibuf unit
+testbench carried 255 copies of its per-cycle checks. In the lfa_ibuf and
+lfa_rob unit testbenches the work of a cycle (drive, checks, model update) now
+runs in one process of its own, and the tests hand each cycle over to it.
+Seeds 1 and 2 of both give the same log as before and hit the same line,
+branch and cover points, compared on the coverage data of the runs with
+`verilator_coverage`. Only the counts of combinational blocks grow, because
+the hand-over adds evaluation passes.
+
+The figures below were measured while the machine was heavily loaded (load
+near 27 on eight cores), so the CPU seconds are inflated and vary with the
+load, while the size of the C++ does not. The builds before are those of a
+timing run of `.ci/run` on the previous tree, the builds after were made with
+`LFA_JOBS=2 scripts/run_unit_tests.sh` on six cores.
+
+| lfa unit testbench, large build (`make test`) | C++ written | Verilator CPU | build CPU | run CPU, seed 1 |
+|---|---|---|---|---|
+| lfa_ibuf before | 49.2 MB in 74 files | 354 s | 1,242 s | 1.9 s |
+| lfa_ibuf after | 8.4 MB in 27 files | 7 s | 159 s | 3.1 s |
+| lfa_rob before | 28.3 MB in 54 files | 148 s | 728 s | 54 s |
+| lfa_rob after | 7.3 MB in 35 files | 6 s | 129 s | 63 s |
+
+The run times before and after were taken side by side under the same load.
+The builds after shared a compiler cache that may already have held the
+objects of the Verilator library, which the builds before compiled. The two
+builds save about 1,680 CPU seconds of `make test`. The extra evaluation
+passes of the hand-over cost about 3 CPU seconds over the two seeds of
+lfa_ibuf and about 19 over those of lfa_rob (17% of a run). Each of the four
+mutant rows judged by the lfa_rob unit testbench verilates it again, which
+took 132 to 141 CPU seconds per row in the same timing run, so
+`make mutants` gains as well.
+
+The top-level builds are mostly the RTL itself. Keeping loops of more than
+eight passes as loops (`--unroll-count 8`) cut the C++ of the large
+top-level build from 133.3 MB to 103.7 MB, mainly the header CRC that was
+unrolled at each call of `hdr_seal` and `hdr_ok`. It also adds line and
+branch points in package functions that run only during elaboration, so the
+coverage figures would change, and the option is not used.
 
 
 ## Results
