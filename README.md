@@ -234,7 +234,9 @@ mutant rows judged by the lfa_rob unit testbench verilates it again, which
 took 132 to 141 CPU seconds per row in the same timing run, so
 `make mutants` gains as well.
 
-The top-level builds are mostly the RTL itself. Keeping loops of more than
+The top-level builds are mostly the RTL itself, with its evaluation code
+written out once for each adapter (the four-adapter build holds four copies
+of the evaluation functions of lfa_top). Keeping loops of more than
 eight passes as loops (`--unroll-count 8`) cut the C++ of the large
 top-level build from 133.3 MB to 103.7 MB, mainly the header CRC that was
 unrolled at each call of `hdr_seal` and `hdr_ok`. It also adds line and
