@@ -10,8 +10,7 @@ RTL_F := -f rtl/lfa.f
 MACRO_F := -f rtl/macros.f
 UNITS_WITH_TB := icred rob egrant ibuf regs link ram
 # Unit testbenches of make test: a unit alone runs on both builds, unit:build on that build only.
-# The small-build rob and ibuf testbenches take about 600 CPU seconds each to build, so they run
-# in make test-long, outside CI.
+# The small-build rob and ibuf testbenches run in make test-long, outside CI, to save their builds.
 UNIT_RUNS := icred egrant regs link ram rob:large ibuf:large
 UNIT_RUNS_LONG := rob:small ibuf:small
 
