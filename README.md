@@ -184,9 +184,9 @@ Changes that fit the budget:
   because their builds took 589 and 621 CPU seconds before coverage, the most
   of any unit build, while their large-build testbenches and the small-build
   top-level tests stay in CI. With the cycle process described below they
-  took 161 and 148 CPU seconds with coverage (`LFA_JOBS=2
-  scripts/run_unit_tests.sh BUILD rob:small ibuf:small`, loaded machine),
-  and both passed at seeds 1 and 2.
+  took 161 and 148 CPU seconds with coverage (the builds of
+  `make test-long`, two jobs on the loaded machine), and both passed at
+  seeds 1 and 2.
 - Coverage counts the RTL only (`scripts/lfa_coverage.vlt`), so the
   testbench classes and the bound checkers carry no counters.
 - A mutant build starts from the objects of its reference build, so it
