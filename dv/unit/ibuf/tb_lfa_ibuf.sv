@@ -434,7 +434,7 @@ module tb_lfa_ibuf;
   // One cycle: drive, sample the combinational readies, update the model
   // ---------------------------------------------------------------------------
 
-  // The model gets a copy of a task at every call, so the cycle work runs in a
+  // The Verilator model gets a copy of a task at every call, so the cycle work runs in a
   // process of its own and its checks are compiled once, not at each of the many calls.
   bit   begin_request = 1'b0;
   bit   finish_request = 1'b0;

@@ -756,7 +756,7 @@ module tb_lfa_rob;
     end
   endfunction
 
-  // The model gets a copy of a task at every call, so the cycle work runs in a
+  // The Verilator model gets a copy of a task at every call, so the cycle work runs in a
   // process of its own and its checks are compiled once, not at each of the many calls.
   bit step_request = 1'b0;
 
