@@ -1545,12 +1545,16 @@ decided in the cycle after it loads.
 Split and flops
 ~~~~~~~~~~~~~~~
 
-``lfa_icred`` holds the ports, the scheduler's eligibility and the per-VOQ
-flags. The stages are ``lfa_icred_enq``, ``lfa_icred_pick``,
-``lfa_icred_grant`` and ``lfa_icred_report`` with the walker
-``lfa_icred_walk``. ``lfa_icred_dest`` holds the per-destination state and
-the flush, ``lfa_icred_commit`` the output queues, and ``lfa_icred_sched``,
-``lfa_icred_fifo`` and ``lfa_icred_rr`` are unchanged.
+``lfa_icred`` holds the ports, the time base and the events, and connects
+the parts below. The stages are ``lfa_icred_enq``, ``lfa_icred_pick``,
+``lfa_icred_grant`` and ``lfa_icred_report``. ``lfa_icred_arb`` works out the
+scheduler's eligibility and holds ``lfa_icred_sched``. ``lfa_icred_dest``
+holds the per-destination state and the flush, and ``lfa_icred_commit`` the
+output queues. The report side sits in ``lfa_icred_vs``, which holds the
+walker ``lfa_icred_walk``, the report stage and ``lfa_icred_flags``. The
+flags module keeps the per-VOQ flag bitmaps and holds the last-chunk report
+in ``lfa_icred_held``. ``lfa_icred_fifo`` and ``lfa_icred_rr`` are
+unchanged.
    * - ``source_cap``
      - one source with far more demand than its cap of 9 cycles allows, its
        chunks freed at once

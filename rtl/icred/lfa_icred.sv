@@ -72,16 +72,10 @@ module lfa_icred
 
   assign report_ok = sync_q & peer_en_q;
 
-  // Per-VOQ flags
-  logic [NUM_VOQ-1:0] open_q;
+  // Drop mode per VOQ
   logic [NUM_VOQ-1:0] drop_q;
-  logic [NUM_VOQ-1:0] vs_pend_q;
-  logic [NUM_VOQ-1:0] chk_q;
 
-  // ---------------------------------------------------------------------------
   // Enqueue and pick stages
-  // ---------------------------------------------------------------------------
-
   logic enq_we;
   voq_t enq_waddr;
   total_t enq_wdata;
@@ -222,82 +216,61 @@ module lfa_icred
       .ret_msg_o       (ret_msg)
   );
 
-  // ---------------------------------------------------------------------------
   // Eligibility and pick
-  // ---------------------------------------------------------------------------
-
-  logic [NUM_CLASSES-1:0][NUM_NODES-1:0] elig;
-  logic hi_room;
-  logic lo_room;
+  logic take_hi;
+  logic take_lo;
   logic ret_flight;
   logic hold;
+  logic hi_room;
+  logic lo_room;
 
-  // Picks still in P1 or P2 are not in the bitmaps yet; a return or flush there
-  // is about to rewrite them, so its VOQ waits.
+  // Credit return between R and the end of P2
   assign ret_flight = ret_req || (p1_valid && (p1_op == OP_RETURN)) ||
       (p2_valid && (p2_op == OP_RETURN));
   assign hold = flush_valid_o || ret_req;
 
-  always_comb begin
-    for (int v = 0; v < NUM_VOQ; v++) begin
-      node_t node;
-      logic  base;
-      logic  in_p1;
-      logic  in_p2;
-      logic  busy;
-      sat_t  ahead;
-      node = voq_node(voq_t'(v));
-      base = enable_q && !hold && peer_en_q[node] && sync_q[node] && nonempty_i[v];
-      in_p1 = p1_valid && (p1_voq == voq_t'(v));
-      in_p2 = p2_valid && (p2_voq == voq_t'(v));
-      busy = (in_p1 && (p1_op != OP_PICK)) || (in_p2 && (p2_op != OP_PICK));
-      ahead = sat_t'(in_p1) + sat_t'(in_p2);
-      elig[voq_class(voq_t'(v))][node] = base && !busy &&
-          (drop_q[v] ? quiet[node] && !(pick_valid && (voq_node(pick_voq) == node)) &&
-           (avail[v] != '0) : (avail[v] > ahead) && (cred[v] > ahead));
-    end
-  end
-
-  logic charge_valid;
-  logic [LEN_W:0] charge_bytes;
-  logic take_hi;
-  logic take_lo;
-
-  assign charge_valid = deq_valid_i;
-  assign charge_bytes = {1'b0, deq_desc_i.len_m1} + (LEN_W + 1)'(1);
-
-  lfa_icred_sched u_sched (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .elig_i        (elig),
-      .class_ok_i    (class_ok_q),
-      .hi_room_i     (hi_room),
-      .lo_room_i     (lo_room),
-      .quantum_i     (cfg_i.dwrr_quantum),
-      .charge_valid_i(charge_valid),
-      .charge_class_i(voq_class(deq_voq_i)),
-      .charge_bytes_i(charge_bytes),
-      .take_hi_o     (take_hi),
-      .take_lo_o     (take_lo),
-      .pick_valid_o  (pick_valid),
-      .pick_voq_o    (pick_voq)
+  lfa_icred_arb u_arb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (enable_q),
+      .hold_i      (hold),
+      .peer_en_i   (peer_en_q),
+      .sync_i      (sync_q),
+      .quiet_i     (quiet),
+      .nonempty_i  (nonempty_i),
+      .drop_i      (drop_q),
+      .avail_i     (avail),
+      .cred_i      (cred),
+      .p1_valid_i  (p1_valid),
+      .p1_op_i     (p1_op),
+      .p1_voq_i    (p1_voq),
+      .p2_valid_i  (p2_valid),
+      .p2_op_i     (p2_op),
+      .p2_voq_i    (p2_voq),
+      .class_ok_i  (class_ok_q),
+      .hi_room_i   (hi_room),
+      .lo_room_i   (lo_room),
+      .quantum_i   (cfg_i.dwrr_quantum),
+      .deq_valid_i (deq_valid_i),
+      .deq_voq_i   (deq_voq_i),
+      .deq_len_m1_i(deq_desc_i.len_m1),
+      .take_hi_o   (take_hi),
+      .take_lo_o   (take_lo),
+      .pick_valid_o(pick_valid),
+      .pick_voq_o  (pick_voq)
   );
 
   assign deq_valid_o = pick_valid;
   assign deq_voq_o   = pick_voq;
 
-  // ---------------------------------------------------------------------------
   // Commit
-  // ---------------------------------------------------------------------------
-
-  logic  cm_valid;
-  logic  cm_send;
-  logic  cm_drop;
-  voq_t  cm_voq;
-  node_t cm_node;
-  logic  cm_last;
-  seq_t  cm_seq;
-  logic  g_inside;
+  logic cm_valid;
+  logic cm_send;
+  logic cm_drop;
+  voq_t cm_voq;
+  logic cm_last;
+  seq_t cm_seq;
+  logic g_inside;
 
   lfa_icred_commit #(
       .OUT_DEPTH(OUT_DEPTH)
@@ -344,20 +317,14 @@ module lfa_icred
       .rel_class_o  (rel_class_o)
   );
 
-  assign cm_node = voq_node(cm_voq);
-
-  // ---------------------------------------------------------------------------
   // Grant stage
-  // ---------------------------------------------------------------------------
-  logic g_kill;
-  logic g_apply;
-  logic g_adopt;
-  logic g_last_chunk;
-  seq_t g_last_seq;
-  logic g_heard;
-  logic ret_repeat;
-  logic [NUM_VOQ-1:0] heard_q;
-  logic [NUM_VOQ-1:0] ret_open_q;
+  logic  g_kill;
+  logic  g_apply;
+  logic  g_adopt;
+  logic  g_last_chunk;
+  seq_t  g_last_seq;
+  logic  g_heard;
+  logic  ret_repeat;
   node_t g_node;
 
   lfa_icred_grant u_grant (
@@ -410,116 +377,100 @@ module lfa_icred
       .adopt_o       (g_adopt)
   );
 
-  // ---------------------------------------------------------------------------
-  // Walker and report stage
-  // ---------------------------------------------------------------------------
-
-  voq_t  walk_voq;
-  node_t walk_dst;
-  voq_t  sweep_voq;
-  logic  sweep_lap;
-  logic  walk_step;
+  // Report side
   logic  walk_restart;
   logic  walk_guard_end;
-  logic  take_voq;
+  node_t walk_dst;
   logic  take_node;
   voq_t  sel_voq;
-  logic  repend;
-  voq_t  repend_voq;
   logic  restart_sent;
   logic  restart_again;
   node_t restart_node;
 
-  lfa_icred_walk u_walk (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .resync_period_i(cfg_i.resync_period),
-      .guard_time_i   (cfg_i.guard_time),
-      .now_i          (now_q),
-      .walk_voq_o     (walk_voq),
-      .sync_i         (sync_q[walk_dst]),
-      .peer_en_i      (peer_en_q[walk_dst]),
-      .gstamp_i       (gstamp_q[walk_dst]),
-      .restart_o      (walk_restart),
-      .guard_end_o    (walk_guard_end),
-      .step_i         (walk_step),
-      .sweep_voq_o    (sweep_voq),
-      .sweep_lap_o    (sweep_lap)
+  lfa_icred_vs u_vs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enable_i          (enable_q),
+      .holdoff_done_i    (holdoff_done_q),
+      .resync_period_i   (cfg_i.resync_period),
+      .guard_time_i      (cfg_i.guard_time),
+      .idle_time_i       (cfg_i.idle_time),
+      .now_i             (now_q),
+      .report_ok_i       (report_ok),
+      .peer_en_i         (peer_en_q),
+      .sync_i            (sync_q),
+      .epoch_i           (epoch_q),
+      .gstamp_i          (gstamp_q),
+      .rst_req_i         (rst_req),
+      .avail_i           (avail),
+      .ap_valid_i        (ap_valid),
+      .ap_node_i         (ap_node),
+      .ap_kind_i         (ap_kind),
+      .walk_node_o       (walk_dst),
+      .walk_restart_o    (walk_restart),
+      .walk_guard_end_o  (walk_guard_end),
+      .take_node_o       (take_node),
+      .sel_voq_o         (sel_voq),
+      .restart_sent_o    (restart_sent),
+      .restart_again_o   (restart_again),
+      .restart_node_o    (restart_node),
+      .enq_valid_i       (enq_valid_i),
+      .enq_voq_i         (enq_voq_i),
+      .enq_we_i          (enq_we),
+      .enq_waddr_i       (enq_waddr),
+      .enq_wdata_i       (enq_wdata),
+      .enq_zero_i        (enq_zero),
+      .enq_re_o          (enq_re[1]),
+      .enq_raddr_o       (enq_raddr[1]),
+      .enq_rdata_i       (enq_rdata[1]),
+      .word_we_i         (word_we),
+      .word_waddr_i      (word_waddr),
+      .word_wdata_i      (word_wdata),
+      .dseq_zero_i       (dseq_zero),
+      .deq_zero_i        (deq_zero),
+      .dseq_moved_i      (dseq_moved),
+      .dseq_returned_i   (dseq_returned),
+      .word_re_o         (word_re[1]),
+      .word_raddr_o      (word_raddr[1]),
+      .word_rdata_i      (word_rdata[1]),
+      .p1_valid_i        (p1_valid),
+      .p1_voq_i          (p1_voq),
+      .p1_return_i       (p1_op == OP_RETURN),
+      .p2_valid_i        (p2_valid),
+      .p2_voq_i          (p2_voq),
+      .p2_return_i       (p2_op == OP_RETURN),
+      .p2_num_i          (num_valid && num_used),
+      .p2_seq_i          (num_seq),
+      .pick_report_i     (p_report),
+      .pick_report_voq_i (p_report_voq),
+      .query_voq_o       (query_voq),
+      .query_hit_i       (query_hit),
+      .query_seq_i       (query_seq),
+      .ret_req_o         (ret_req),
+      .ret_voq_o         (ret_voq),
+      .ret_seq_o         (ret_seq),
+      .ret_accept_i      (ret_load),
+      .ret_push_i        (ret_push),
+      .ret_msg_i         (ret_msg),
+      .cm_send_i         (cm_send),
+      .cm_drop_i         (cm_drop),
+      .cm_voq_i          (cm_voq),
+      .cm_last_i         (cm_last),
+      .cm_chunk_i        (cm_chunk),
+      .cm_seq_i          (cm_seq),
+      .grant_voq_i       (g_voq),
+      .grant_last_chunk_i(g_last_chunk),
+      .grant_last_seq_i  (g_last_seq),
+      .grant_inside_i    (g_inside),
+      .grant_heard_i     (g_heard),
+      .drop_o            (drop_q),
+      .vs_valid_o        (vs_valid_o),
+      .vs_ready_i        (vs_ready_i),
+      .vs_o              (vs_o),
+      .ret_repeat_o      (ret_repeat)
   );
 
-  assign walk_dst = voq_node(walk_voq);
-
-  lfa_icred_report u_report (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .enable_i       (enable_q),
-      .holdoff_done_i (holdoff_done_q),
-      .idle_time_i    (cfg_i.idle_time),
-      .now_coarse_i   (now_q[NOW_W-1:VOQ_W]),
-      .vs_pend_i      (vs_pend_q),
-      .chk_i          (chk_q),
-      .rst_req_i      (rst_req),
-      .take_voq_o     (take_voq),
-      .take_node_o    (take_node),
-      .sel_voq_o      (sel_voq),
-      .repend_o       (repend),
-      .repend_voq_o   (repend_voq),
-      .restart_sent_o (restart_sent),
-      .restart_again_o(restart_again),
-      .restart_node_o (restart_node),
-      .walk_voq_i     (sweep_voq),
-      .walk_lap_i     (sweep_lap),
-      .walk_step_o    (walk_step),
-      .report_ok_i    (report_ok),
-      .heard_i        (heard_q),
-      .ret_open_i     (ret_open_q),
-      .peer_en_i      (peer_en_q),
-      .sync_i         (sync_q),
-      .epoch_i        (epoch_q),
-      .ap_valid_i     (ap_valid),
-      .ap_node_i      (ap_node),
-      .enq_we_i       (enq_we),
-      .enq_waddr_i    (enq_waddr),
-      .enq_wdata_i    (enq_wdata),
-      .enq_zero_i     (enq_zero),
-      .enq_re_o       (enq_re[1]),
-      .enq_raddr_o    (enq_raddr[1]),
-      .enq_rdata_i    (enq_rdata[1]),
-      .word_we_i      (word_we),
-      .word_waddr_i   (word_waddr),
-      .word_wdata_i   (word_wdata),
-      .dseq_zero_i    (dseq_zero),
-      .deq_zero_i     (deq_zero),
-      .word_re_o      (word_re[1]),
-      .word_raddr_o   (word_raddr[1]),
-      .word_rdata_i   (word_rdata[1]),
-      .p1_valid_i     (p1_valid),
-      .p1_voq_i       (p1_voq),
-      .p1_return_i    (p1_op == OP_RETURN),
-      .p2_valid_i     (p2_valid),
-      .p2_voq_i       (p2_voq),
-      .p2_return_i    (p2_op == OP_RETURN),
-      .p2_num_i       (num_valid && num_used),
-      .p2_seq_i       (num_seq),
-      .query_voq_o    (query_voq),
-      .query_hit_i    (query_hit),
-      .query_seq_i    (query_seq),
-      .ret_req_o      (ret_req),
-      .ret_voq_o      (ret_voq),
-      .ret_seq_o      (ret_seq),
-      .ret_accept_i   (ret_load),
-      .ret_push_i     (ret_push),
-      .ret_msg_i      (ret_msg),
-      .vs_valid_o     (vs_valid_o),
-      .vs_ready_i     (vs_ready_i),
-      .vs_o           (vs_o),
-      .ret_repeat_o   (ret_repeat)
-  );
-
-  // ---------------------------------------------------------------------------
   // Destinations
-  // ---------------------------------------------------------------------------
-
   lfa_icred_dest u_dest (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -563,189 +514,9 @@ module lfa_icred
       .flush_hit_o     (flush_hit)
   );
 
-  // ---------------------------------------------------------------------------
-  // Per-VOQ flags
-  // ---------------------------------------------------------------------------
-
-  // Last-chunk report held for the cell that crossed
-  // When a GRANT makes the chunk at dseq the last granted one while the cell that
-  // brought dseq there is still inside icred, a report now would show the sent edge
-  // short of that chunk. We hold the report until the commit hands that cell to ltx.
-  // One such wait at a time, and a second one is reported at once as before.
-  logic late_valid_q;
-  voq_t late_voq_q;
-  seq_t late_seq_q;
-  logic late_fire;
-  logic late_end;
-  logic late_node_reset;
-  logic g_node_reset;
-  logic g_cell_now;
-  logic g_defer;
-
-  assign late_node_reset = ap_valid && (voq_node(late_voq_q) == ap_node);
-  assign g_node_reset = ap_valid && (voq_node(g_voq) == ap_node);
-  assign g_cell_now = cm_send && (cm_voq == g_voq) && (cm_seq == g_last_seq);
-  assign late_fire = late_valid_q && cm_send && (cm_voq == late_voq_q) && (cm_seq == late_seq_q);
-  assign late_end = late_valid_q &&
-      (late_fire || (cm_drop && (cm_voq == late_voq_q)) || late_node_reset);
-  assign g_defer = g_last_chunk && g_inside && !g_cell_now && !g_node_reset &&
-      (!late_valid_q || late_end || (late_voq_q == g_voq));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      late_valid_q <= 1'b0;
-      late_voq_q   <= '0;
-      late_seq_q   <= '0;
-    end else begin
-      if (g_defer) begin
-        late_valid_q <= 1'b1;
-        late_voq_q   <= g_voq;
-        late_seq_q   <= g_last_seq;
-      end else if (late_end) begin
-        late_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  logic [NUM_VOQ-1:0] open_d;
-  logic [NUM_VOQ-1:0] drop_d;
-  logic [NUM_VOQ-1:0] vs_pend_d;
-  logic [NUM_VOQ-1:0] chk_d;
-  logic flag_en;
-  logic flag_clk;
-
-  always_comb begin
-    voq_t v;
-    v         = '0;
-    open_d    = open_q;
-    drop_d    = drop_q;
-    vs_pend_d = vs_pend_q;
-    chk_d     = chk_q;
-
-    // Commit
-    if (cm_send) begin
-      open_d[cm_voq] = !cm_last;
-    end
-    if (cm_drop && peer_en_q[cm_node]) begin
-      drop_d[cm_voq] = !cm_last;
-      open_d[cm_voq] = 1'b0;
-    end
-
-    // Report requests: taken by the report stage, set again by any new trigger
-    if (take_voq) begin
-      vs_pend_d[sel_voq] = 1'b0;
-      chk_d[sel_voq] = 1'b0;
-    end
-    if (enq_valid_i) begin
-      chk_d[enq_voq_i] = 1'b1;
-    end
-    if (p_report) begin
-      vs_pend_d[p_report_voq] = 1'b1;
-    end
-    if (cm_chunk && peer_en_q[cm_node] && sync_q[cm_node]) begin
-      vs_pend_d[cm_voq] = 1'b1;
-    end
-    if (g_last_chunk && !g_defer) begin
-      vs_pend_d[g_voq] = 1'b1;
-    end
-    if (late_fire && peer_en_q[cm_node] && sync_q[cm_node]) begin
-      vs_pend_d[cm_voq] = 1'b1;
-    end
-    if (repend) begin
-      vs_pend_d[repend_voq] = 1'b1;
-    end
-
-    // Destination-wide change, last so that it wins
-    if (ap_valid) begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        v = voq_of(ap_node, class_t'(cls));
-        open_d[v] = 1'b0;
-        drop_d[v] = (ap_kind != APPLY_DISABLE) && (drop_q[v] || open_q[v]);
-        vs_pend_d[v] = (ap_kind == APPLY_ADOPT) && (avail[v] != '0);
-      end
-    end
-  end
-
-  assign flag_en = cm_send || cm_drop || take_voq || enq_valid_i || p_report || cm_chunk || late_fire ||
-      g_last_chunk || repend || ap_valid || !rst_ni;
-
-  lfa_clk_gate u_flag_gate (
-      .clk_i    (clk_i),
-      .en_i     (flag_en),
-      .test_en_i(1'b0),
-      .gclk_o   (flag_clk)
-  );
-
-  always_ff @(posedge flag_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q    <= '0;
-      drop_q    <= '0;
-      vs_pend_q <= '0;
-      chk_q     <= '0;
-    end else begin
-      open_q    <= open_d;
-      drop_q    <= drop_d;
-      vs_pend_q <= vs_pend_d;
-      chk_q     <= chk_d;
-    end
-  end
-
-  // Sent edge confirmed by a GRANT, cleared whenever P2 moves dseq. A restart,
-  // adopt or disable leaves dseq at 0, which needs no report. ret_open marks a
-  // dseq last moved by a credit return, whose repeats carry the returned range.
-  logic [NUM_VOQ-1:0] heard_d;
-  logic [NUM_VOQ-1:0] ret_open_d;
-  logic heard_en;
-  logic heard_clk;
-
-  always_comb begin
-    heard_d = heard_q;
-    ret_open_d = ret_open_q;
-    if (g_heard) begin
-      heard_d[g_voq] = 1'b1;
-    end
-    if (dseq_moved) begin
-      heard_d[word_waddr] = 1'b0;
-      ret_open_d[word_waddr] = dseq_returned;
-    end
-    if (ap_valid) begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        heard_d[voq_of(ap_node, class_t'(cls))] = 1'b1;
-        ret_open_d[voq_of(ap_node, class_t'(cls))] = 1'b0;
-      end
-    end
-  end
-
-  assign heard_en = g_heard || dseq_moved || ap_valid || !rst_ni;
-
-  lfa_clk_gate u_heard_gate (
-      .clk_i    (clk_i),
-      .en_i     (heard_en),
-      .test_en_i(1'b0),
-      .gclk_o   (heard_clk)
-  );
-
-  always_ff @(posedge heard_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      heard_q    <= '1;
-      ret_open_q <= '0;
-    end else begin
-      heard_q    <= heard_d;
-      ret_open_q <= ret_open_d;
-    end
-  end
-
-  `LFA_ASSERT(a_heard_gate, !heard_en |-> (heard_d == heard_q) && (ret_open_d == ret_open_q),
-              clk_i, rst_ni)
-  `LFA_ASSERT(a_return_moves, dseq_returned |-> dseq_moved, clk_i, rst_ni)
   `LFA_ASSERT(a_one_return_event, !(ret_push && ret_repeat), clk_i, rst_ni)
-  `LFA_ASSERT(a_move_unconfirms, dseq_moved && !ap_valid |=> !heard_q[$past(word_waddr)], clk_i,
-              rst_ni)
 
-  // ---------------------------------------------------------------------------
   // Time and configuration
-  // ---------------------------------------------------------------------------
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_q      <= '0;
@@ -767,10 +538,7 @@ module lfa_icred
       cfg_i.source_cap, cfg_i.standing_credit, cfg_i.owner_reserve, cfg_i.class_pool,
       cfg_i.link_alloc, cfg_i.link_sync_period, cfg_i.link_init_timeout};
 
-  // ---------------------------------------------------------------------------
   // Events
-  // ---------------------------------------------------------------------------
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_o <= '0;
@@ -788,41 +556,19 @@ module lfa_icred
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Assertions
-  // ---------------------------------------------------------------------------
-
-  `LFA_ASSERT(
-      a_flag_gate,
-      !flag_en |-> (open_d == open_q) && (drop_d == drop_q) && (vs_pend_d == vs_pend_q) && (chk_d == chk_q),
-      clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_deq_known, deq_valid_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_vs_known, vs_valid_o, clk_i, rst_ni)
 
-  // The avail bitmap agrees with ibuf once the pick in P2 is counted; a flush in
-  // P1 or P2 has emptied the list in ibuf already
-  for (genvar v = 0; v < NUM_VOQ; v++) begin : g_voq_checks
-    logic in_p2;
-    logic flushing;
-    assign in_p2 = p2_valid && (p2_op == OP_PICK) && (p2_voq == voq_t'(v));
-    assign flushing = (p1_valid && (p1_op == OP_FLUSH) && (p1_voq == voq_t'(v))) ||
-        (p2_valid && (p2_op == OP_FLUSH) && (p2_voq == voq_t'(v)));
-    `LFA_ASSERT(a_avail_exact, !flushing |-> (nonempty_i[v] == (avail[v] > sat_t'(in_p2))), clk_i,
-                rst_ni)
-    `LFA_ASSERT(a_cred_zero_edge, edge_zero[v] |-> (cred[v] == '0), clk_i, rst_ni)
-  end
   `LFA_ASSERT(a_flush_not_deq, (flush_valid_o && deq_valid_o) |-> (flush_voq_o != deq_voq_o),
               clk_i, rst_ni)
   `LFA_ASSERT(a_flush_no_enq, (flush_hit && enq_valid_i) |-> (flush_voq_o != enq_voq_i), clk_i,
               rst_ni)
+  for (genvar v = 0; v < NUM_VOQ; v++) begin : g_voq_checks
+    `LFA_ASSERT(a_cred_zero_edge, edge_zero[v] |-> (cred[v] == '0), clk_i, rst_ni)
+  end
   `LFA_ASSERT_NEXT(a_no_deq_when_off, !enable_q, !deq_valid_o, clk_i, rst_ni)
 
   `LFA_COVER(c_credit_return, ret_push, clk_i, rst_ni)
-  `LFA_COVER(c_drop_rest, cm_drop && drop_q[cm_voq], clk_i, rst_ni)
-  `LFA_COVER(c_last_chunk_held, late_fire, clk_i, rst_ni)
-  `LFA_COVER(c_last_chunk_held_busy, g_last_chunk && g_inside && !g_defer && late_valid_q, clk_i,
-             rst_ni)
-  `LFA_COVER(c_back_to_back, pick_valid && $past(pick_valid) && (pick_voq == $past(pick_voq)),
-             clk_i, rst_ni)
 
 endmodule

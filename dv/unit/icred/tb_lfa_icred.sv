@@ -52,7 +52,7 @@ module tb_lfa_icred;
 
   function automatic void dump_voq(int v);
     $display("dut: avail %0d cred %0d drop %0d open %0d vs_pend %0d sync %0d", u_dut.avail[v],
-             u_dut.cred[v], u_dut.drop_q[v], u_dut.open_q[v], u_dut.vs_pend_q[v],
+             u_dut.cred[v], u_dut.drop_q[v], u_dut.u_vs.u_flags.open_q[v], u_dut.u_vs.vs_pend_q[v],
              u_dut.sync_q[voq_node(voq_t'(v))]);
     $display("dest: G %0d demand %0d expected %0d running %0d cap %0d", dest.gedge[v],
              dest.demand[v], dest.expected[v], dest.running[voq_node(voq_t'(v))],
@@ -1430,7 +1430,8 @@ module tb_lfa_icred;
     end
 
     // a resync lap of the sweep while one VOQ is dequeued in every cycle
-    if (deq_req_valid && prev_deq_valid && (deq_req_voq == prev_deq_voq) && u_dut.sweep_lap) begin
+    if (deq_req_valid && prev_deq_valid && (deq_req_voq == prev_deq_voq) &&
+        u_dut.u_vs.sweep_lap) begin
       hz_resync_deq++;
     end
 
@@ -1906,8 +1907,8 @@ module tb_lfa_icred;
       cells = 4 + int'(seq_t'(0) - ref_model.seq[v]) % 4;
     end
     // The burst starts as a resync lap ends, so the next lap comes after the loss
-    while (!u_dut.sweep_lap) @(negedge clk);
-    while (u_dut.sweep_lap) @(negedge clk);
+    while (!u_dut.u_vs.sweep_lap) @(negedge clk);
+    while (u_dut.u_vs.sweep_lap) @(negedge clk);
     // credit for the whole burst, because its reports are lost
     if (chunk_lt(dest.gedge[v], chunk_no_t'((ref_model.numbered(v) >> 2) + 4))) begin
       dest.gedge[v] = chunk_no_t'((ref_model.numbered(v) >> 2) + 4);
@@ -1942,15 +1943,15 @@ module tb_lfa_icred;
     if (race) begin
       int lead;
       lead = 6;
-      while ((cyc < limit) && !(u_dut.sweep_lap && (int'(u_dut.sweep_voq) == v - lead)))
+      while ((cyc < limit) && !(u_dut.u_vs.sweep_lap && (int'(u_dut.u_vs.sweep_voq) == v - lead)))
       @(negedge clk);
       burst_at   = cyc + longint'(lead + offset);
       burst_left = 1;
       for (int k = 0; k < lead + 20; k++) begin
         @(negedge clk);
-        if (u_dut.u_report.build && u_dut.u_report.lap_visit && (int'(u_dut.u_report.v) == v) &&
-            !u_dut.heard_q[v] && u_dut.u_report.enq_we_i &&
-            (int'(u_dut.u_report.enq_waddr_i) == v)) begin
+        if (u_dut.u_vs.u_report.build && u_dut.u_vs.u_report.lap_visit &&
+            (int'(u_dut.u_vs.u_report.v) == v) && !u_dut.u_vs.heard_q[v] && u_dut.u_vs.u_report.enq_we_i &&
+            (int'(u_dut.u_vs.u_report.enq_waddr_i) == v)) begin
           race_hits++;
         end
       end
@@ -2004,8 +2005,8 @@ module tb_lfa_icred;
     longint first_t;
     drain(20000);
     run(50);
-    while (!u_dut.sweep_lap) @(negedge clk);
-    while (u_dut.sweep_lap) @(negedge clk);
+    while (!u_dut.u_vs.sweep_lap) @(negedge clk);
+    while (u_dut.u_vs.sweep_lap) @(negedge clk);
     if (chunk_lt(dest.gedge[v], chunk_no_t'((ref_model.numbered(v) >> 2) + 4))) begin
       dest.gedge[v] = chunk_no_t'((ref_model.numbered(v) >> 2) + 4);
     end
@@ -2076,8 +2077,8 @@ module tb_lfa_icred;
     int   cells;
     drain(20000);
     run(int'(cfg.idle_time) + 3 * VOQS + 200);
-    while (!u_dut.sweep_lap) @(negedge clk);
-    while (u_dut.sweep_lap) @(negedge clk);
+    while (!u_dut.u_vs.sweep_lap) @(negedge clk);
+    while (u_dut.u_vs.sweep_lap) @(negedge clk);
     if (chunk_lt(dest.gedge[v], chunk_no_t'((ref_model.numbered(v) >> 2) + 4))) begin
       dest.gedge[v] = chunk_no_t'((ref_model.numbered(v) >> 2) + 4);
     end

@@ -370,8 +370,6 @@ Each line names the issue and its reason.
   last granted one, the report is held until that cell leaves icred, for one
   VOQ at a time. A second VOQ in that state meanwhile gets its report at
   once, one cell short, as before, and is repaired only by the lap repeat.
-  lfa_icred.sv holds about 815 lines, past the 600-line split of the house
-  style.
 - `review_r2_ceiling`, `admit_drop` and `restart_counters` program reserves
   that add up to the whole buffer, a static partition, so the shared part of
   admission is exercised at the top level only by the `admit_*` tests and
