@@ -1241,10 +1241,13 @@ from the forwarded ``dseq``. When P2 works on the same VOQ in that cycle, P2's
 when the new edge makes ``dseq``'s chunk the last granted one while cells are
 queued. When the cell that brought ``dseq`` to that chunk is still
 inside icred, a report now would show the sent edge short of the chunk, and
-no later report would follow. G then holds the VOQ and the cell's number in
-one register instead, and the commit sets ``vs_pend`` when it hands that cell
-to ltx. Only one VOQ is held at a time, and a second one gets ``vs_pend`` at
-once as before. Every GRANT of the current epoch of a synchronised destination that
+no later report would follow. G then sets the ``held`` bit of that cell in the
+commit's queues instead, and the commit sets ``vs_pend`` when it hands the
+cell to ltx, as it does for a cell that P2 marked. The bit travels with the
+cell, so any number of VOQs can wait this way at once while G still makes one
+decision a cycle. When the cell leaves in the cycle of the GRANT, G sets
+``vs_pend`` at once. A held cell that is released instead of sent sets
+nothing, because its destination is restarting. Every GRANT of the current epoch of a synchronised destination that
 carries neither restart flag sets ``heard`` when its ``sent_edge`` equals the
 forwarded ``dseq``, also when its edge is not newer. P2 clears ``heard`` in
 every cycle in which it writes ``dseq`` of the VOQ, and the clear wins over
@@ -1525,6 +1528,10 @@ placed edge) and by an end condition of its own.
        demand
      - ``c_lap_repeat_meets_enq``, unit case "lost emptying reports repeated
        in the cycle of an enqueue"
+   * - a GRANT makes the last chunk of two VOQs whose crossing cells are
+       still inside icred
+     - each cell carries its own ``held`` bit through the commit's queues
+     - ``a_held_found``, unit case "two VOQs held at their last chunk"
    * - RAM contents after reset
      - reset sets every zero flag
      - unit tests start from random RAM contents
@@ -1552,9 +1559,8 @@ scheduler's eligibility and holds ``lfa_icred_sched``. ``lfa_icred_dest``
 holds the per-destination state and the flush, and ``lfa_icred_commit`` the
 output queues. The report side sits in ``lfa_icred_vs``, which holds the
 walker ``lfa_icred_walk``, the report stage and ``lfa_icred_flags``. The
-flags module keeps the per-VOQ flag bitmaps and holds the last-chunk report
-in ``lfa_icred_held``. ``lfa_icred_fifo`` and ``lfa_icred_rr`` are
-unchanged.
+flags module keeps the per-VOQ flag bitmaps. ``lfa_icred_fifo`` and
+``lfa_icred_rr`` are unchanged.
    * - ``source_cap``
      - one source with far more demand than its cap of 9 cycles allows, its
        chunks freed at once

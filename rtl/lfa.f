@@ -26,7 +26,6 @@ ${LFA_ROOT}/rtl/icred/lfa_icred_report.sv
 ${LFA_ROOT}/rtl/icred/lfa_icred_table.sv
 ${LFA_ROOT}/rtl/icred/lfa_icred_walk.sv
 ${LFA_ROOT}/rtl/icred/lfa_icred_arb.sv
-${LFA_ROOT}/rtl/icred/lfa_icred_held.sv
 ${LFA_ROOT}/rtl/icred/lfa_icred_flags.sv
 ${LFA_ROOT}/rtl/icred/lfa_icred_vs.sv
 ${LFA_ROOT}/rtl/ltx/lfa_ltx.sv

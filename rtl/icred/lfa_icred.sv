@@ -269,60 +269,62 @@ module lfa_icred
   logic cm_drop;
   voq_t cm_voq;
   logic cm_last;
-  seq_t cm_seq;
-  logic g_inside;
+  logic g_held;
+  logic g_last_chunk;
+  seq_t g_last_seq;
 
   lfa_icred_commit #(
       .OUT_DEPTH(OUT_DEPTH)
   ) u_commit (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .enable_i     (enable_q),
-      .peer_en_i    (peer_en_q),
-      .sync_i       (sync_q),
-      .epoch_i      (epoch_q),
-      .drop_i       (drop_q),
-      .take_hi_i    (take_hi),
-      .take_lo_i    (take_lo),
-      .hi_room_o    (hi_room),
-      .lo_room_o    (lo_room),
-      .num_valid_i  (num_valid),
-      .num_seq_i    (num_seq),
-      .num_voq_i    (p2_voq),
-      .num_used_i   (num_used),
-      .num_chunk_i  (num_chunk),
-      .deq_valid_i  (deq_valid_i),
-      .deq_voq_i    (deq_voq_i),
-      .deq_desc_i   (deq_desc_i),
-      .cm_valid_o   (cm_valid),
-      .cm_send_o    (cm_send),
-      .cm_drop_o    (cm_drop),
-      .cm_voq_o     (cm_voq),
-      .cm_last_o    (cm_last),
-      .cm_chunk_o   (cm_chunk),
-      .cm_seq_o     (cm_seq),
-      .query_voq_i  (query_voq),
-      .query_hit_o  (query_hit),
-      .query_seq_o  (query_seq),
-      .g_query_voq_i(g_voq),
-      .g_query_hit_o(g_inside),
-      .cell_valid_o (cell_valid_o),
-      .cell_ready_i (cell_ready_i),
-      .cell_o       (cell_o),
-      .c3_valid_o   (c3_valid_o),
-      .c3_ready_i   (c3_ready_i),
-      .c3_o         (c3_o),
-      .rel_valid_o  (rel_valid_o),
-      .rel_slot_o   (rel_slot_o),
-      .rel_class_o  (rel_class_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enable_i          (enable_q),
+      .peer_en_i         (peer_en_q),
+      .sync_i            (sync_q),
+      .epoch_i           (epoch_q),
+      .drop_i            (drop_q),
+      .take_hi_i         (take_hi),
+      .take_lo_i         (take_lo),
+      .hi_room_o         (hi_room),
+      .lo_room_o         (lo_room),
+      .num_valid_i       (num_valid),
+      .num_seq_i         (num_seq),
+      .num_voq_i         (p2_voq),
+      .num_used_i        (num_used),
+      .num_chunk_i       (num_chunk),
+      .deq_valid_i       (deq_valid_i),
+      .deq_voq_i         (deq_voq_i),
+      .deq_desc_i        (deq_desc_i),
+      .cm_valid_o        (cm_valid),
+      .cm_send_o         (cm_send),
+      .cm_drop_o         (cm_drop),
+      .cm_voq_o          (cm_voq),
+      .cm_last_o         (cm_last),
+      .cm_chunk_o        (cm_chunk),
+      .query_voq_i       (query_voq),
+      .query_hit_o       (query_hit),
+      .query_seq_o       (query_seq),
+      .grant_voq_i       (g_voq),
+      .grant_last_chunk_i(g_last_chunk),
+      .grant_last_seq_i  (g_last_seq),
+      .ap_valid_i        (ap_valid),
+      .ap_node_i         (ap_node),
+      .held_o            (g_held),
+      .cell_valid_o      (cell_valid_o),
+      .cell_ready_i      (cell_ready_i),
+      .cell_o            (cell_o),
+      .c3_valid_o        (c3_valid_o),
+      .c3_ready_i        (c3_ready_i),
+      .c3_o              (c3_o),
+      .rel_valid_o       (rel_valid_o),
+      .rel_slot_o        (rel_slot_o),
+      .rel_class_o       (rel_class_o)
   );
 
   // Grant stage
   logic  g_kill;
   logic  g_apply;
   logic  g_adopt;
-  logic  g_last_chunk;
-  seq_t  g_last_seq;
   logic  g_heard;
   logic  ret_repeat;
   node_t g_node;
@@ -457,11 +459,9 @@ module lfa_icred
       .cm_voq_i          (cm_voq),
       .cm_last_i         (cm_last),
       .cm_chunk_i        (cm_chunk),
-      .cm_seq_i          (cm_seq),
       .grant_voq_i       (g_voq),
       .grant_last_chunk_i(g_last_chunk),
-      .grant_last_seq_i  (g_last_seq),
-      .grant_inside_i    (g_inside),
+      .grant_held_i      (g_held),
       .grant_heard_i     (g_heard),
       .drop_o            (drop_q),
       .vs_valid_o        (vs_valid_o),

@@ -2,7 +2,8 @@
 // from the pick stage. Class 3 and the rest queue separately and leave through
 // their own output registers, so a class 3 cell never waits for a lower cell
 // that ltx has not taken. One head cell a cycle is handed to its register or,
-// for a destination that is restarting or disabled, released.
+// for a destination that is restarting or disabled, released. A cell marked by
+// P2 or held by the grant stage sets vs_pend of its VOQ when it is handed over.
 
 `include "lfa_assert.svh"
 
@@ -44,14 +45,17 @@ module lfa_icred_commit
     output voq_t                       cm_voq_o,
     output logic                       cm_last_o,
     output logic                       cm_chunk_o,
-    output seq_t                       cm_seq_o,
     // oldest cell of a VOQ that is numbered and not yet handed to ltx
     input  voq_t                       query_voq_i,
     output logic                       query_hit_o,
     output seq_t                       query_seq_o,
-    // any numbered cell of the grant stage's VOQ not yet handed to ltx
-    input  voq_t                       g_query_voq_i,
-    output logic                       g_query_hit_o,
+    // last-chunk report of the grant stage, held on the cell that crossed
+    input  voq_t                       grant_voq_i,
+    input  logic                       grant_last_chunk_i,
+    input  seq_t                       grant_last_seq_i,
+    input  logic                       ap_valid_i,
+    input  node_t                      ap_node_i,
+    output logic                       held_o,
     // ltx and ibuf
     output logic                       cell_valid_o,
     input  logic                       cell_ready_i,
@@ -70,6 +74,7 @@ module lfa_icred_commit
     voq_t       voq;
     logic       used;
     logic       chunk;
+    logic       held;
     seq_t       seq;
     cell_desc_t desc;
   } out_entry_t;
@@ -78,8 +83,18 @@ module lfa_icred_commit
     voq_t voq;
     logic used;
     logic chunk;
+    logic held;
     seq_t seq;
   } num_entry_t;
+
+  // Position of the held bit in each entry
+  localparam int unsigned NUM_HELD_BIT = $bits(seq_t);
+  localparam int unsigned OUT_HELD_BIT = $bits(seq_t) + $bits(cell_desc_t);
+
+  logic [NUM_DEPTH-1:0] num_mark;
+  logic [OUT_DEPTH-1:0] hi_mark;
+  logic [OUT_DEPTH-1:0] lo_mark;
+  logic deq_mark;
 
   // Numbers waiting for their descriptors
   logic num_head_valid;
@@ -89,17 +104,25 @@ module lfa_icred_commit
   num_entry_t [NUM_DEPTH-1:0] num_entries;
   logic [NUM_DEPTH-1:0] num_entry_valid;
 
-  assign num_push = '{voq: num_voq_i, used: num_used_i, chunk: num_chunk_i, seq: num_seq_i};
+  assign num_push = '{
+          voq: num_voq_i,
+          used: num_used_i,
+          chunk: num_chunk_i,
+          held: 1'b0,
+          seq: num_seq_i
+      };
 
   lfa_icred_fifo #(
-      .DEPTH(NUM_DEPTH),
-      .WIDTH($bits(num_entry_t))
+      .DEPTH   (NUM_DEPTH),
+      .WIDTH   ($bits(num_entry_t)),
+      .MARK_BIT(NUM_HELD_BIT)
   ) u_num_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .push_i(num_valid_i),
       .data_i(num_push),
       .pop_i(deq_valid_i),
+      .mark_i(num_mark),
       .valid_o(num_head_valid),
       .data_o(num_head),
       .count_o(num_count),
@@ -130,6 +153,7 @@ module lfa_icred_commit
           voq: deq_voq_i,
           used: num_head.used,
           chunk: num_head.chunk,
+          held: num_head.held || deq_mark,
           seq: num_head.seq,
           desc: deq_desc_i
       };
@@ -139,14 +163,16 @@ module lfa_icred_commit
   assign lo_room_o = res_lo_q < RES_W'(OUT_DEPTH);
 
   lfa_icred_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .WIDTH($bits(out_entry_t))
+      .DEPTH   (OUT_DEPTH),
+      .WIDTH   ($bits(out_entry_t)),
+      .MARK_BIT(OUT_HELD_BIT)
   ) u_hi_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .push_i(hi_push),
       .data_i(deq_entry),
       .pop_i(hi_pop),
+      .mark_i(hi_mark),
       .valid_o(hi_valid),
       .data_o(hi_head),
       .count_o(hi_count),
@@ -155,14 +181,16 @@ module lfa_icred_commit
   );
 
   lfa_icred_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .WIDTH($bits(out_entry_t))
+      .DEPTH   (OUT_DEPTH),
+      .WIDTH   ($bits(out_entry_t)),
+      .MARK_BIT(OUT_HELD_BIT)
   ) u_lo_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .push_i(lo_push),
       .data_i(deq_entry),
       .pop_i(lo_pop),
+      .mark_i(lo_mark),
       .valid_o(lo_valid),
       .data_o(lo_head),
       .count_o(lo_count),
@@ -241,20 +269,90 @@ module lfa_icred_commit
     end
   end
 
+  // Held last-chunk report. When a GRANT makes the chunk at dseq the last granted
+  // one while the cell that brought dseq there is still here, a report now would
+  // show the sent edge short of that chunk. We set the cell's held bit instead, and
+  // its hand-over to ltx sets vs_pend. A cell leaving in this cycle needs no mark.
+  logic grant_inside;
+  logic grant_cell_now;
+  logic grant_node_reset;
+  logic held_cell_found;
+  logic held_other;
+
   always_comb begin
     logic out_hi;
-    g_query_hit_o = 1'b0;
-    out_hi = voq_class(g_query_voq_i) == 2'd3;
+    grant_inside = 1'b0;
+    out_hi = voq_class(grant_voq_i) == 2'd3;
     for (int k = 0; k < NUM_DEPTH; k++) begin
-      if (num_entry_valid[k] && num_entries[k].used && (num_entries[k].voq == g_query_voq_i)) begin
-        g_query_hit_o = 1'b1;
+      if (num_entry_valid[k] && num_entries[k].used && (num_entries[k].voq == grant_voq_i)) begin
+        grant_inside = 1'b1;
       end
     end
     for (int k = 0; k < OUT_DEPTH; k++) begin
-      if (out_hi ? (hi_entry_valid[k] && hi_entries[k].used && (hi_entries[k].voq == g_query_voq_i)) :
-          (lo_entry_valid[k] && lo_entries[k].used && (lo_entries[k].voq == g_query_voq_i))) begin
-        g_query_hit_o = 1'b1;
+      if (out_hi ? (hi_entry_valid[k] && hi_entries[k].used && (hi_entries[k].voq == grant_voq_i)) :
+          (lo_entry_valid[k] && lo_entries[k].used && (lo_entries[k].voq == grant_voq_i))) begin
+        grant_inside = 1'b1;
       end
+    end
+  end
+
+  assign grant_cell_now = cm_send && (cm_voq == grant_voq_i) && (cm_entry.seq == grant_last_seq_i);
+  assign grant_node_reset = ap_valid_i && (voq_node(grant_voq_i) == ap_node_i);
+  assign held_o = grant_last_chunk_i && grant_inside && !grant_cell_now && !grant_node_reset;
+
+  function automatic logic held_match(logic valid, logic used, voq_t voq, seq_t seq,
+                                      voq_t grant_voq, seq_t grant_seq);
+    return valid && used && (voq == grant_voq) && (seq == grant_seq);
+  endfunction
+
+  // The head that leaves in this cycle takes its mark along into the output queue
+  always_comb begin
+    for (int k = 0; k < NUM_DEPTH; k++) begin
+      num_mark[k] = held_o && !((k == 0) && deq_valid_i) && held_match(
+        num_entry_valid[k],
+        num_entries[k].used,
+        num_entries[k].voq,
+        num_entries[k].seq,
+        grant_voq_i,
+        grant_last_seq_i
+      );
+    end
+    for (int k = 0; k < OUT_DEPTH; k++) begin
+      hi_mark[k] = held_o && !((k == 0) && hi_pop) && held_match(
+        hi_entry_valid[k],
+        hi_entries[k].used,
+        hi_entries[k].voq,
+        hi_entries[k].seq,
+        grant_voq_i,
+        grant_last_seq_i
+      );
+      lo_mark[k] = held_o && !((k == 0) && lo_pop) && held_match(
+        lo_entry_valid[k],
+        lo_entries[k].used,
+        lo_entries[k].voq,
+        lo_entries[k].seq,
+        grant_voq_i,
+        grant_last_seq_i
+      );
+    end
+  end
+
+  assign deq_mark = held_o && deq_valid_i && held_match(
+      num_head_valid, num_head.used, num_head.voq, num_head.seq, grant_voq_i, grant_last_seq_i
+  );
+
+  // A held cell that is released in this cycle is found too, and sets nothing
+  assign held_cell_found = (num_mark != '0) || (hi_mark != '0) || (lo_mark != '0) || deq_mark ||
+      (cm_drop && (cm_voq == grant_voq_i) && (cm_entry.seq == grant_last_seq_i));
+
+  always_comb begin
+    held_other = 1'b0;
+    for (int k = 0; k < NUM_DEPTH; k++) begin
+      held_other |= num_entry_valid[k] && num_entries[k].held && (num_entries[k].voq != grant_voq_i);
+    end
+    for (int k = 0; k < OUT_DEPTH; k++) begin
+      held_other |= hi_entry_valid[k] && hi_entries[k].held && (hi_entries[k].voq != grant_voq_i);
+      held_other |= lo_entry_valid[k] && lo_entries[k].held && (lo_entries[k].voq != grant_voq_i);
     end
   end
 
@@ -263,8 +361,7 @@ module lfa_icred_commit
   assign cm_drop_o  = cm_drop;
   assign cm_voq_o   = cm_voq;
   assign cm_last_o  = cm_entry.desc.last;
-  assign cm_chunk_o = cm_send && cm_entry.chunk;
-  assign cm_seq_o   = cm_entry.seq;
+  assign cm_chunk_o = cm_send && (cm_entry.chunk || cm_entry.held);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -371,5 +468,9 @@ module lfa_icred_commit
   `LFA_ASSERT(a_nothing_when_off, !enable_i |-> !cm_valid, clk_i, rst_ni)
   // A cell that got no number is the rest of a cut packet and is always dropped
   `LFA_ASSERT(a_send_numbered, cm_send |-> cm_entry.used, clk_i, rst_ni)
+  `LFA_ASSERT(a_held_found, held_o |-> held_cell_found, clk_i, rst_ni)
+
+  `LFA_COVER(c_last_chunk_held, cm_send && cm_entry.held, clk_i, rst_ni)
+  `LFA_COVER(c_last_chunk_held_two, held_o && held_other, clk_i, rst_ni)
 
 endmodule

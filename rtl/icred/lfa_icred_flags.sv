@@ -28,12 +28,10 @@ module lfa_icred_flags
     input  voq_t                   cm_voq_i,
     input  logic                   cm_last_i,
     input  logic                   cm_chunk_i,
-    input  seq_t                   cm_seq_i,
     // grant stage
     input  voq_t                   grant_voq_i,
     input  logic                   grant_last_chunk_i,
-    input  seq_t                   grant_last_seq_i,
-    input  logic                   grant_inside_i,
+    input  logic                   grant_held_i,
     input  logic                   grant_heard_i,
     // report requests
     input  logic                   take_i,
@@ -56,27 +54,8 @@ module lfa_icred_flags
 );
 
   node_t cm_node;
-  logic  held_defer;
-  logic  held_fire;
 
   assign cm_node = voq_node(cm_voq_i);
-
-  lfa_icred_held u_held (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .grant_last_chunk_i(grant_last_chunk_i),
-      .grant_voq_i       (grant_voq_i),
-      .grant_last_seq_i  (grant_last_seq_i),
-      .grant_inside_i    (grant_inside_i),
-      .cm_send_i         (cm_send_i),
-      .cm_drop_i         (cm_drop_i),
-      .cm_voq_i          (cm_voq_i),
-      .cm_seq_i          (cm_seq_i),
-      .ap_valid_i        (ap_valid_i),
-      .ap_node_i         (ap_node_i),
-      .defer_o           (held_defer),
-      .fire_o            (held_fire)
-  );
 
   // Packet, drop and report flags
   logic [NUM_VOQ-1:0] open_q;
@@ -121,11 +100,8 @@ module lfa_icred_flags
     if (cm_chunk_i && peer_en_i[cm_node] && sync_i[cm_node]) begin
       vs_pend_d[cm_voq_i] = 1'b1;
     end
-    if (grant_last_chunk_i && !held_defer) begin
+    if (grant_last_chunk_i && !grant_held_i) begin
       vs_pend_d[grant_voq_i] = 1'b1;
-    end
-    if (held_fire && peer_en_i[cm_node] && sync_i[cm_node]) begin
-      vs_pend_d[cm_voq_i] = 1'b1;
     end
     if (repend_i) begin
       vs_pend_d[repend_voq_i] = 1'b1;
@@ -143,7 +119,7 @@ module lfa_icred_flags
   end
 
   assign flag_en = cm_send_i || cm_drop_i || take_i || enq_valid_i || pick_report_i || cm_chunk_i ||
-      held_fire || grant_last_chunk_i || repend_i || ap_valid_i || !rst_ni;
+      grant_last_chunk_i || repend_i || ap_valid_i || !rst_ni;
 
   lfa_clk_gate u_flag_gate (
       .clk_i    (clk_i),

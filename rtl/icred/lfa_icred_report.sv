@@ -415,6 +415,7 @@ module lfa_icred_report
       .push_i(ret_push_i),
       .data_i(ret_msg_i),
       .pop_i(ret_pop),
+      .mark_i('0),
       .valid_o(ret_valid),
       .data_o(ret_head),
       .count_o(ret_count),

@@ -2068,6 +2068,139 @@ module tb_lfa_icred;
     lose_voq = -1;
   endtask
 
+  // Two VOQs of different destinations use up their credit while the cells that
+  // reach the edge wait inside icred behind a stalled ltx, and then a GRANT of one
+  // more chunk comes for each. The report of each VOQ that follows its crossing
+  // cell must show the sent edge inside the new last chunk soon after the cell
+  // leaves, long before a resync lap could repeat it.
+  task automatic two_held_case(int node_a, int node_b);
+    int     voqs      [2];
+    seq_t   crossing  [2];
+    longint left_t    [2];
+    longint report_t  [2];
+    int     old_stale;
+    int     window;
+    voqs[0] = int'(voq_of(node_t'(node_a), 2'd0));
+    voqs[1] = int'(voq_of(node_t'(node_b), 2'd1));
+    // A report due takes a few cycles through the report stage, a resync lap
+    // comes every RESYNC_PERIOD (1,500 cycles or more here)
+    window = 100;
+    old_stale = dest.stale_percent;
+    dest.stale_percent = 0;
+    dest.cap[node_a] = 0;
+    dest.cap[node_b] = 0;
+    ready_percent = 100;
+    drain(20000);
+    run(int'(cfg.idle_time) + 3 * VOQS + 200);
+
+    // Each VOQ sends all but two cells of its credit while ltx takes everything
+    foreach (voqs[k]) begin
+      int v;
+      int room;
+      v = voqs[k];
+      room = int'(seq_t'({ref_model.gedge[v], 2'b00} - ref_model.numbered(v)));
+      if (room < 2) begin
+        dest.gedge[v] = ref_model.gedge[v] + chunk_no_t'(1);
+        dest.post(cyc, dest.grant_of(v));
+        run(100);
+        room = int'(seq_t'({ref_model.gedge[v], 2'b00} - ref_model.numbered(v)));
+      end
+      if (room > 2) begin
+        burst_voq  = v;
+        burst_at   = cyc;
+        burst_left = room - 2;
+        while (burst_left > 0) @(negedge clk);
+      end
+    end
+    burst_voq = -1;
+    drain(20000);
+
+    // With ltx stalled, the last two cells of credit and more behind them
+    ready_percent = 0;
+    run(4);
+    foreach (voqs[k]) begin
+      crossing[k] = {ref_model.gedge[voqs[k]], 2'b00} - seq_t'(1);
+      burst_voq   = voqs[k];
+      burst_at    = cyc;
+      burst_left  = 10;
+      while (burst_left > 0) @(negedge clk);
+      run(20);
+    end
+    burst_voq = -1;
+    foreach (voqs[k]) begin
+      if ((ref_model.numbered(
+              voqs[k]
+          ) != crossing[k] + seq_t'(1)) || seq_lt(
+              crossing[k], ref_model.seq[voqs[k]]
+          )) begin
+        $fatal(1, "[%0d] VOQ %0d: numbered %0d, at ltx %0d, crossing cell %0d", cyc, voqs[k],
+               ref_model.numbered(voqs[k]), ref_model.seq[voqs[k]], crossing[k]);
+      end
+    end
+
+    // One more chunk for each, taken while both crossing cells are still inside
+    foreach (voqs[k]) begin
+      dest.gedge[voqs[k]] = ref_model.gedge[voqs[k]] + chunk_no_t'(1);
+      dest.post(cyc + k, dest.grant_of(voqs[k]));
+    end
+    for (
+        int t = 0;
+        (t < 200) && ((ref_model.gedge[voqs[0]] != dest.gedge[voqs[0]]) ||
+                                  (ref_model.gedge[voqs[1]] != dest.gedge[voqs[1]]));
+        t++
+    ) begin
+      @(negedge clk);
+    end
+    foreach (voqs[k]) begin
+      if ((ref_model.gedge[voqs[k]] != dest.gedge[voqs[k]]) || seq_lt(
+              crossing[k], ref_model.seq[voqs[k]]
+          )) begin
+        $fatal(1, "[%0d] VOQ %0d: GRANT of edge %0d not taken before the crossing cell left", cyc,
+               voqs[k], dest.gedge[voqs[k]]);
+      end
+    end
+    run(30);
+
+    // ltx takes again: each crossing cell leaves and its report must follow
+    ready_percent = 100;
+    foreach (voqs[k]) begin
+      left_t[k]   = -1;
+      report_t[k] = -1;
+    end
+    for (int t = 0; (t < 4 * window) && ((report_t[0] < 0) || (report_t[1] < 0)); t++) begin
+      @(negedge clk);
+      foreach (voqs[k]) begin
+        if ((left_t[k] < 0) && seq_lt(crossing[k], ref_model.seq[voqs[k]])) left_t[k] = cyc;
+        if ((left_t[k] >= 0) && (report_t[k] < 0) && vs_valid && vs_ready && !vs.restart &&
+            (int'(voq_of(
+                vs.peer, vs.cls
+            )) == voqs[k]) && !seq_lt(
+                vs.sent, crossing[k] + seq_t'(1)
+            ))
+          report_t[k] = cyc;
+      end
+    end
+    foreach (voqs[k]) begin
+      if (left_t[k] < 0) $fatal(1, "[%0d] VOQ %0d: crossing cell never left", cyc, voqs[k]);
+      if ((report_t[k] < 0) || (report_t[k] - left_t[k] > longint'(window))) begin
+        $fatal(1, "[%0d] VOQ %0d: no report of sent edge %0d within %0d cycles of its cell", cyc,
+               voqs[k], crossing[k] + seq_t'(1), window);
+      end
+    end
+    $display("two VOQs held at their last chunk: reported %0d and %0d cycles after their cells",
+             report_t[0] - left_t[0], report_t[1] - left_t[1]);
+
+    // Credit for the cells left behind
+    foreach (voqs[k]) begin
+      dest.gedge[voqs[k]] = dest.gedge[voqs[k]] + chunk_no_t'(4);
+      dest.post(cyc, dest.grant_of(voqs[k]));
+    end
+    dest.cap[node_a]   = 4;
+    dest.cap[node_b]   = 4;
+    dest.stale_percent = old_stale;
+    drain(20000);
+  endtask
+
   // A class 0 to 2 VOQ stops inside a chunk and its credit return is lost, with
   // more of its repeats. Each repeat must carry the returned range, and once one
   // arrives the VOQ must stay quiet.
@@ -2269,6 +2402,15 @@ module tb_lfa_icred;
       end
       $display("lost emptying reports repeated in the cycle of an enqueue: %0d", race_hits);
       if (race_hits == 0) $fatal(1, "no repeat met an enqueue of its VOQ");
+    end
+
+    // Two VOQs held at their last chunk at once
+    begin
+      int other;
+      other = -1;
+      foreach (traffic_nodes[k]) if (traffic_nodes[k] != d) other = traffic_nodes[k];
+      if (other < 0) $fatal(1, "one traffic node only, no second VOQ to hold");
+      two_held_case(d, other);
     end
 
     dest.lose_ack_percent = 20;

@@ -366,10 +366,6 @@ Each line names the issue and its reason.
   both builds and is a listed known issue. The rules that rows R33 to R35 of
   the design review added are checked by assertions in every top-level test,
   not by directed tests.
-- When a GRANT makes the chunk of a numbered cell still inside icred the
-  last granted one, the report is held until that cell leaves icred, for one
-  VOQ at a time. A second VOQ in that state meanwhile gets its report at
-  once, one cell short, as before, and is repaired only by the lap repeat.
 - `review_r2_ceiling`, `admit_drop` and `restart_counters` program reserves
   that add up to the whole buffer, a static partition, so the shared part of
   admission is exercised at the top level only by the `admit_*` tests and
