@@ -52,7 +52,7 @@ module tb_lfa_icred;
 
   function automatic void dump_voq(int v);
     $display("dut: avail %0d cred %0d drop %0d open %0d vs_pend %0d sync %0d", u_dut.avail[v],
-             u_dut.cred[v], u_dut.drop_q[v], u_dut.open_q[v], u_dut.vs_pend_q[v],
+             u_dut.cred[v], u_dut.drop_q[v], u_dut.u_vs.u_flags.open_q[v], u_dut.u_vs.vs_pend_q[v],
              u_dut.sync_q[voq_node(voq_t'(v))]);
     $display("dest: G %0d demand %0d expected %0d running %0d cap %0d", dest.gedge[v],
              dest.demand[v], dest.expected[v], dest.running[voq_node(voq_t'(v))],
@@ -1430,7 +1430,8 @@ module tb_lfa_icred;
     end
 
     // a resync lap of the sweep while one VOQ is dequeued in every cycle
-    if (deq_req_valid && prev_deq_valid && (deq_req_voq == prev_deq_voq) && u_dut.sweep_lap) begin
+    if (deq_req_valid && prev_deq_valid && (deq_req_voq == prev_deq_voq) &&
+        u_dut.u_vs.sweep_lap) begin
       hz_resync_deq++;
     end
 
@@ -1906,8 +1907,8 @@ module tb_lfa_icred;
       cells = 4 + int'(seq_t'(0) - ref_model.seq[v]) % 4;
     end
     // The burst starts as a resync lap ends, so the next lap comes after the loss
-    while (!u_dut.sweep_lap) @(negedge clk);
-    while (u_dut.sweep_lap) @(negedge clk);
+    while (!u_dut.u_vs.sweep_lap) @(negedge clk);
+    while (u_dut.u_vs.sweep_lap) @(negedge clk);
     // credit for the whole burst, because its reports are lost
     if (chunk_lt(dest.gedge[v], chunk_no_t'((ref_model.numbered(v) >> 2) + 4))) begin
       dest.gedge[v] = chunk_no_t'((ref_model.numbered(v) >> 2) + 4);
@@ -1942,15 +1943,15 @@ module tb_lfa_icred;
     if (race) begin
       int lead;
       lead = 6;
-      while ((cyc < limit) && !(u_dut.sweep_lap && (int'(u_dut.sweep_voq) == v - lead)))
+      while ((cyc < limit) && !(u_dut.u_vs.sweep_lap && (int'(u_dut.u_vs.sweep_voq) == v - lead)))
       @(negedge clk);
       burst_at   = cyc + longint'(lead + offset);
       burst_left = 1;
       for (int k = 0; k < lead + 20; k++) begin
         @(negedge clk);
-        if (u_dut.u_report.build && u_dut.u_report.lap_visit && (int'(u_dut.u_report.v) == v) &&
-            !u_dut.heard_q[v] && u_dut.u_report.enq_we_i &&
-            (int'(u_dut.u_report.enq_waddr_i) == v)) begin
+        if (u_dut.u_vs.u_report.build && u_dut.u_vs.u_report.lap_visit &&
+            (int'(u_dut.u_vs.u_report.v) == v) && !u_dut.u_vs.heard_q[v] && u_dut.u_vs.u_report.enq_we_i &&
+            (int'(u_dut.u_vs.u_report.enq_waddr_i) == v)) begin
           race_hits++;
         end
       end
@@ -2004,8 +2005,8 @@ module tb_lfa_icred;
     longint first_t;
     drain(20000);
     run(50);
-    while (!u_dut.sweep_lap) @(negedge clk);
-    while (u_dut.sweep_lap) @(negedge clk);
+    while (!u_dut.u_vs.sweep_lap) @(negedge clk);
+    while (u_dut.u_vs.sweep_lap) @(negedge clk);
     if (chunk_lt(dest.gedge[v], chunk_no_t'((ref_model.numbered(v) >> 2) + 4))) begin
       dest.gedge[v] = chunk_no_t'((ref_model.numbered(v) >> 2) + 4);
     end
@@ -2067,6 +2068,139 @@ module tb_lfa_icred;
     lose_voq = -1;
   endtask
 
+  // Two VOQs of different destinations use up their credit while the cells that
+  // reach the edge wait inside icred behind a stalled ltx, and then a GRANT of one
+  // more chunk comes for each. The report of each VOQ that follows its crossing
+  // cell must show the sent edge inside the new last chunk soon after the cell
+  // leaves, long before a resync lap could repeat it.
+  task automatic two_held_case(int node_a, int node_b);
+    int     voqs      [2];
+    seq_t   crossing  [2];
+    longint left_t    [2];
+    longint report_t  [2];
+    int     old_stale;
+    int     window;
+    voqs[0] = int'(voq_of(node_t'(node_a), 2'd0));
+    voqs[1] = int'(voq_of(node_t'(node_b), 2'd1));
+    // A report due takes a few cycles through the report stage, a resync lap
+    // comes every RESYNC_PERIOD (1,500 cycles or more here)
+    window = 100;
+    old_stale = dest.stale_percent;
+    dest.stale_percent = 0;
+    dest.cap[node_a] = 0;
+    dest.cap[node_b] = 0;
+    ready_percent = 100;
+    drain(20000);
+    run(int'(cfg.idle_time) + 3 * VOQS + 200);
+
+    // Each VOQ sends all but two cells of its credit while ltx takes everything
+    foreach (voqs[k]) begin
+      int v;
+      int room;
+      v = voqs[k];
+      room = int'(seq_t'({ref_model.gedge[v], 2'b00} - ref_model.numbered(v)));
+      if (room < 2) begin
+        dest.gedge[v] = ref_model.gedge[v] + chunk_no_t'(1);
+        dest.post(cyc, dest.grant_of(v));
+        run(100);
+        room = int'(seq_t'({ref_model.gedge[v], 2'b00} - ref_model.numbered(v)));
+      end
+      if (room > 2) begin
+        burst_voq  = v;
+        burst_at   = cyc;
+        burst_left = room - 2;
+        while (burst_left > 0) @(negedge clk);
+      end
+    end
+    burst_voq = -1;
+    drain(20000);
+
+    // With ltx stalled, the last two cells of credit and more behind them
+    ready_percent = 0;
+    run(4);
+    foreach (voqs[k]) begin
+      crossing[k] = {ref_model.gedge[voqs[k]], 2'b00} - seq_t'(1);
+      burst_voq   = voqs[k];
+      burst_at    = cyc;
+      burst_left  = 10;
+      while (burst_left > 0) @(negedge clk);
+      run(20);
+    end
+    burst_voq = -1;
+    foreach (voqs[k]) begin
+      if ((ref_model.numbered(
+              voqs[k]
+          ) != crossing[k] + seq_t'(1)) || seq_lt(
+              crossing[k], ref_model.seq[voqs[k]]
+          )) begin
+        $fatal(1, "[%0d] VOQ %0d: numbered %0d, at ltx %0d, crossing cell %0d", cyc, voqs[k],
+               ref_model.numbered(voqs[k]), ref_model.seq[voqs[k]], crossing[k]);
+      end
+    end
+
+    // One more chunk for each, taken while both crossing cells are still inside
+    foreach (voqs[k]) begin
+      dest.gedge[voqs[k]] = ref_model.gedge[voqs[k]] + chunk_no_t'(1);
+      dest.post(cyc + k, dest.grant_of(voqs[k]));
+    end
+    for (
+        int t = 0;
+        (t < 200) && ((ref_model.gedge[voqs[0]] != dest.gedge[voqs[0]]) ||
+                                  (ref_model.gedge[voqs[1]] != dest.gedge[voqs[1]]));
+        t++
+    ) begin
+      @(negedge clk);
+    end
+    foreach (voqs[k]) begin
+      if ((ref_model.gedge[voqs[k]] != dest.gedge[voqs[k]]) || seq_lt(
+              crossing[k], ref_model.seq[voqs[k]]
+          )) begin
+        $fatal(1, "[%0d] VOQ %0d: GRANT of edge %0d not taken before the crossing cell left", cyc,
+               voqs[k], dest.gedge[voqs[k]]);
+      end
+    end
+    run(30);
+
+    // ltx takes again: each crossing cell leaves and its report must follow
+    ready_percent = 100;
+    foreach (voqs[k]) begin
+      left_t[k]   = -1;
+      report_t[k] = -1;
+    end
+    for (int t = 0; (t < 4 * window) && ((report_t[0] < 0) || (report_t[1] < 0)); t++) begin
+      @(negedge clk);
+      foreach (voqs[k]) begin
+        if ((left_t[k] < 0) && seq_lt(crossing[k], ref_model.seq[voqs[k]])) left_t[k] = cyc;
+        if ((left_t[k] >= 0) && (report_t[k] < 0) && vs_valid && vs_ready && !vs.restart &&
+            (int'(voq_of(
+                vs.peer, vs.cls
+            )) == voqs[k]) && !seq_lt(
+                vs.sent, crossing[k] + seq_t'(1)
+            ))
+          report_t[k] = cyc;
+      end
+    end
+    foreach (voqs[k]) begin
+      if (left_t[k] < 0) $fatal(1, "[%0d] VOQ %0d: crossing cell never left", cyc, voqs[k]);
+      if ((report_t[k] < 0) || (report_t[k] - left_t[k] > longint'(window))) begin
+        $fatal(1, "[%0d] VOQ %0d: no report of sent edge %0d within %0d cycles of its cell", cyc,
+               voqs[k], crossing[k] + seq_t'(1), window);
+      end
+    end
+    $display("two VOQs held at their last chunk: reported %0d and %0d cycles after their cells",
+             report_t[0] - left_t[0], report_t[1] - left_t[1]);
+
+    // Credit for the cells left behind
+    foreach (voqs[k]) begin
+      dest.gedge[voqs[k]] = dest.gedge[voqs[k]] + chunk_no_t'(4);
+      dest.post(cyc, dest.grant_of(voqs[k]));
+    end
+    dest.cap[node_a]   = 4;
+    dest.cap[node_b]   = 4;
+    dest.stale_percent = old_stale;
+    drain(20000);
+  endtask
+
   // A class 0 to 2 VOQ stops inside a chunk and its credit return is lost, with
   // more of its repeats. Each repeat must carry the returned range, and once one
   // arrives the VOQ must stay quiet.
@@ -2076,8 +2210,8 @@ module tb_lfa_icred;
     int   cells;
     drain(20000);
     run(int'(cfg.idle_time) + 3 * VOQS + 200);
-    while (!u_dut.sweep_lap) @(negedge clk);
-    while (u_dut.sweep_lap) @(negedge clk);
+    while (!u_dut.u_vs.sweep_lap) @(negedge clk);
+    while (u_dut.u_vs.sweep_lap) @(negedge clk);
     if (chunk_lt(dest.gedge[v], chunk_no_t'((ref_model.numbered(v) >> 2) + 4))) begin
       dest.gedge[v] = chunk_no_t'((ref_model.numbered(v) >> 2) + 4);
     end
@@ -2268,6 +2402,15 @@ module tb_lfa_icred;
       end
       $display("lost emptying reports repeated in the cycle of an enqueue: %0d", race_hits);
       if (race_hits == 0) $fatal(1, "no repeat met an enqueue of its VOQ");
+    end
+
+    // Two VOQs held at their last chunk at once
+    begin
+      int other;
+      other = -1;
+      foreach (traffic_nodes[k]) if (traffic_nodes[k] != d) other = traffic_nodes[k];
+      if (other < 0) $fatal(1, "one traffic node only, no second VOQ to hold");
+      two_held_case(d, other);
     end
 
     dest.lose_ack_percent = 20;

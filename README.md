@@ -444,12 +444,6 @@ Each line names the issue and its reason.
 - `review_r8_class3_vs_class0` runs in the large build only. Run on the
   small build at seed 33, where its class 3 is offered 96.2% of the four
   links, it gives 174 cycles alone and 274 loaded, a rise of 100.
-- When a GRANT makes the chunk of a numbered cell still inside icred the
-  last granted one, the report is held until that cell leaves icred, for one
-  VOQ at a time. A second VOQ in that state meanwhile gets its report at
-  once, one cell short, as before, and is repaired only by the lap repeat.
-  lfa_icred.sv holds about 815 lines, past the 600-line split of the house
-  style.
 - `review_r2_ceiling`, `admit_drop` and `restart_counters` program reserves
   that add up to the whole buffer, a static partition, so the shared part of
   admission is exercised at the top level only by the `admit_*` tests and
