@@ -336,6 +336,10 @@ Ordering rules:
   inserted, and it has another ``tid``. Class 3 goes first. Classes 0 to 2
   share the port by weighted round robin with ``EGRESS_WEIGHT`` cells per
   turn.
+* A class 3 cell that is complete and next in its flow waits for at most
+  one class 0 to 2 cell, the one whose beats had started to leave when the
+  class 3 cell was released. It goes ahead of every other lower cell, also
+  of one released earlier.
 * Delivery is cut-through: a cell can leave as soon as it and every cell
   before it in its flow have arrived. The packet's later cells may still be
   on the fabric.
@@ -1815,6 +1819,9 @@ both.
      - the cells are discarded and counted in ``TX_RESTART_DROP``
    * - cells of two classes ready at an egress cell boundary
      - class 3 first, then weighted round robin among classes 0 to 2
+   * - a class 3 cell released while class 0 to 2 cells wait at egress
+     - the lower cell that has started finishes, then the class 3 cell
+       leaves ahead of the other lower cells
    * - a class 3 cell and a class 0 to 2 cell ready for the next cell
        boundary of one link
      - the class 3 cell starts first, also when the lower cell was ready

@@ -1077,6 +1077,39 @@ class-3 latency do not change: a class is busy while its decision is in B, and
 decisions of different classes go every cycle. The release reads no table
 for ``E``, so ``E`` needs no second copy and no forwarding on this path.
 
+Egress queues and class 3
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A committed cell waits in ``lfa_rob_out`` until the beat reader has read it
+from the cell memory. Class 3 has its own queue of two entries and classes 0
+to 2 share a queue of four. Each queue keeps its entries in commit order, and
+every entry (a cell, a null beat or a chunk free alone) goes into the queue
+of its own class. The reader chooses a queue only when it starts a cell. It
+takes the head of the class 3 queue when there is one, otherwise the head of
+the lower queue, and it reads a started cell to its last beat.
+
+The arbiter still chooses the class first. A class 3 decision goes when the
+class 3 queue has an entry free, and a class 0 to 2 decision when the lower
+queue has an entry free beyond the cell in B. A full queue holds the decision
+for that cycle in the same way as a busy class, so a lower class never goes
+ahead because the class 3 queue is full.
+
+For example, the host holds ``tready`` low while classes 0 to 2 fill their
+queue with four full cells L0 to L3, and the reader has put the first beats
+of L0 into the output FIFO. A class 3 cell C that is committed now leaves
+right after the last beat of L0, ahead of L1, L2 and L3. With ``tready``
+high, a committed class 3 cell waits for at most the rest of one lower cell
+(seven beats in the large build, fifteen in the small one) and the four beats
+of the output FIFO.
+
+The host port rules are kept. A class always uses one queue, so the packets
+of a class stay whole and in order, and a class 3 cell enters an open lower
+packet only at a cell boundary, with its own ``tid``. All cells of a context
+go through one queue, so its chunks are still freed in order. The restart
+flush pushes the null beat that ends an open packet into the queue of that
+packet's class and waits for room there. It starts only when both queues are
+empty, as before.
+
 Header check
 ~~~~~~~~~~~~
 
