@@ -17,6 +17,11 @@ Rows R36 to R40 come from the review of the shared ingress buffer
 same review worked through a class-3 burst while classes 0 to 2 hold every
 shared slot, one hot destination with the others idle, and the free count
 moving in the cycle of a decision, and found no fault beyond these rows.
+Rows R41 to R46 come from the review of the class 3 egress queue of rob
+(Unit interfaces, egress queues and class 3) before its RTL was written.
+That review also worked through a class 3 packet whose cells arrive out of
+order while class 0 drains, and the beat order of packets and null beats at
+the egress port, and found the text right in both.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -436,6 +441,64 @@ same properties in simulation.
        between threshold and ceiling gave before.
      - ``tb_lfa_ibuf`` case ``admission dynamic limit`` (``class_full``
        against the testbench's own ``F``, ``make test-unit``)
+   * - R41
+     - Eight links fill the egress of a node with a 64 KB class 0 packet,
+       and a class 3 command cell C is committed while beat 4 of lower cell
+       L0 is at the port and L1 beat 0 enters the output FIFO. L0 beats 5 to
+       7 and all of L1 leave before C, two lower cells, against the text
+       that C waits for at most the one lower cell that had started.
+     - medium
+     - The interface gives the wait as at most ``BEATS_PER_CELL + 3`` lower
+       beats (the rest of the started cell and the four FIFO beats), after
+       which C goes ahead of every other lower cell.
+     - ``tb_lfa_rob`` ``priority`` (class 3 ahead of three queued lower
+       cells, ``make test-unit``). The beat bound at the port is not
+       covered.
+   * - R42
+     - One-beat class 0 packets at line rate fill the output FIFO with four
+       whole lower cells while the reader starts a fifth, and a class 3
+       cell then waits for five lower cells.
+     - low
+     - Text: the wait is bounded in beats, and with short lower cells the
+       beats may belong to up to five cells.
+     - not covered
+   * - R43
+     - The rule was given from the release of a cell, which the ports do
+       not show and which the counter table already uses for delivery, so
+       a test could not check it.
+     - low
+     - The wait is counted from the cycle in which the cell would leave an
+       idle egress port, given the arrival of it and every cell before it
+       in its flow at the link receive ports.
+     - not covered
+   * - R44
+     - ``tready`` low while L0 is the one-beat last cell of a 4,114-byte
+       packet. The reader finishes L0 and puts L1 beats 0 to 2 into the
+       FIFO, so a class 3 cell committed then leaves after L0 and all of L1.
+     - low
+     - Inside the beat bound of R41. The units text says that the FIFO
+       beats can belong to two full lower cells or five one-beat cells.
+     - ``tb_lfa_rob`` ``priority`` for full cells (``make test-unit``), the
+       short last cell not covered
+   * - R45
+     - The text said a full queue holds the decision "in the same way as a
+       busy class", which reads as if the other classes could still
+       commit.
+     - low
+     - Text: when the chosen class is busy or its queue is full, nothing is
+       committed in that cycle.
+     - ``tb_lfa_rob`` ``priority`` and ``stream`` (``make test-unit``)
+   * - R46
+     - A restart flush waits for both egress queues to empty. If the
+       arbiter kept committing, class 3 from other sources at the egress
+       rate would keep the class 3 queue busy and delay the restart answer
+       past ``DRAIN_TIME``.
+     - medium
+     - The flush holds the arbiter from the cycle after its request, so
+       the queues only drain while it waits. Text added.
+     - ``tb_lfa_rob`` ``flush and idle`` and ``hazards`` (flushes against
+       traffic, ``make test-unit``). A class 3 stream at the egress rate
+       during a restart is not covered.
 
 Design decision
 ---------------

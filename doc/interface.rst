@@ -336,10 +336,14 @@ Ordering rules:
   inserted, and it has another ``tid``. Class 3 goes first. Classes 0 to 2
   share the port by weighted round robin with ``EGRESS_WEIGHT`` cells per
   turn.
-* A class 3 cell that is complete and next in its flow waits for at most
-  one class 0 to 2 cell, the one whose beats had started to leave when the
-  class 3 cell was released. It goes ahead of every other lower cell, also
-  of one released earlier.
+* A class 3 cell waits at egress for at most ``BEATS_PER_CELL + 3`` beats
+  of class 0 to 2 cells, which are the rest of the lower cell that egress
+  has started to read and the four beats of its output FIFO. The wait is
+  counted from the cycle in which the cell would leave on an idle egress
+  port, given the cycle in which it and every cell before it in its flow
+  had arrived at the link receive ports. After that wait the class 3 cell
+  leaves ahead of every other lower cell, also of one that arrived earlier.
+  With short lower cells the beats may belong to up to five cells.
 * Delivery is cut-through: a cell can leave as soon as it and every cell
   before it in its flow have arrived. The packet's later cells may still be
   on the fabric.
@@ -1819,9 +1823,9 @@ both.
      - the cells are discarded and counted in ``TX_RESTART_DROP``
    * - cells of two classes ready at an egress cell boundary
      - class 3 first, then weighted round robin among classes 0 to 2
-   * - a class 3 cell released while class 0 to 2 cells wait at egress
-     - the lower cell that has started finishes, then the class 3 cell
-       leaves ahead of the other lower cells
+   * - a class 3 cell ready while class 0 to 2 cells wait at egress
+     - at most ``BEATS_PER_CELL + 3`` lower beats leave first, then the
+       class 3 cell, ahead of the other lower cells
    * - a class 3 cell and a class 0 to 2 cell ready for the next cell
        boundary of one link
      - the class 3 cell starts first, also when the lower cell was ready

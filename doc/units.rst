@@ -1090,9 +1090,9 @@ the lower queue, and it reads a started cell to its last beat.
 
 The arbiter still chooses the class first. A class 3 decision goes when the
 class 3 queue has an entry free, and a class 0 to 2 decision when the lower
-queue has an entry free beyond the cell in B. A full queue holds the decision
-for that cycle in the same way as a busy class, so a lower class never goes
-ahead because the class 3 queue is full.
+queue has an entry free beyond the cell in B. When the chosen class is busy
+or its queue is full, nothing is committed in that cycle, so a lower class
+never goes ahead because the class 3 queue is full.
 
 For example, the host holds ``tready`` low while classes 0 to 2 fill their
 queue with four full cells L0 to L3, and the reader has put the first beats
@@ -1100,15 +1100,18 @@ of L0 into the output FIFO. A class 3 cell C that is committed now leaves
 right after the last beat of L0, ahead of L1, L2 and L3. With ``tready``
 high, a committed class 3 cell waits for at most the rest of one lower cell
 (seven beats in the large build, fifteen in the small one) and the four beats
-of the output FIFO.
+of the output FIFO, which is ``BEATS_PER_CELL + 3`` beats. The reader runs up
+to four beats ahead of the port, so these beats can belong to two full lower
+cells, or to five one-beat cells.
 
 The host port rules are kept. A class always uses one queue, so the packets
 of a class stay whole and in order, and a class 3 cell enters an open lower
 packet only at a cell boundary, with its own ``tid``. All cells of a context
 go through one queue, so its chunks are still freed in order. The restart
 flush pushes the null beat that ends an open packet into the queue of that
-packet's class and waits for room there. It starts only when both queues are
-empty, as before.
+packet's class and waits for room there. From the cycle after its request
+the flush holds the arbiter, so nothing is committed while it waits for both queues to
+empty, and they drain at the port rate.
 
 Header check
 ~~~~~~~~~~~~
