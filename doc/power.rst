@@ -319,8 +319,9 @@ each link or stream.
      - 128 each
      - a chunk is allocated or first written, or the sweep changes the flag
        it visits
-   * - egress queue, beat metadata and output FIFO
-     - 180, 43 and 1,196
+   * - egress queues (classes 0 to 2 and class 3), beat metadata and
+       output FIFO
+     - 180 and 90, 43 and 1,196
      - an entry is pushed, or a beat is read
    * - forwarding and edge pipeline registers
      - 25 to 69 each

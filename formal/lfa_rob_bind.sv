@@ -128,12 +128,12 @@ bind lfa_rob_flush lfa_gate_stable_props #(
     .q_i   ({state_q, src_q, cls_q, index_q, pend_q, done_q})
 );
 bind lfa_rob_out lfa_gate_stable_props #(
-    .WIDTH($bits({queue_q}))
+    .WIDTH($bits({low_queue_q, top_queue_q}))
 ) u_queue_gate_props (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  (u_queue_gate.en_i),
-    .q_i   ({queue_q})
+    .q_i   ({low_queue_q, top_queue_q})
 );
 bind lfa_rob_out lfa_gate_stable_props #(
     .WIDTH($bits({pipe_meta_q}))

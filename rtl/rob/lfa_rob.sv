@@ -128,7 +128,9 @@ module lfa_rob
   // Egress queue and free
   logic q_push;
   out_entry_t q_entry;
-  logic [2:0] q_room;
+  logic [2:0] q_low_room;
+  logic [1:0] q_top_room;
+  logic fl_room;
   logic q_idle;
   logic rd_valid;
   rslot_t rd_slot;
@@ -313,7 +315,8 @@ module lfa_rob
       .expect_i            (expect_q),
       .alloc_valid_i       (alloc_valid_i),
       .alloc_i             (alloc_i),
-      .room_i              (q_room),
+      .low_room_i          (q_low_room),
+      .top_room_i          (q_top_room),
       .pause_i             (fl_pause),
       .own_clear_i         (fl_push),
       .own_clear_cls_i     (fl_cls),
@@ -363,7 +366,8 @@ module lfa_rob
       .node_id_i      (cfg_i.node_id),
       .push_valid_i   (q_push),
       .push_i         (q_entry),
-      .room_o         (q_room),
+      .low_room_o     (q_low_room),
+      .top_room_o     (q_top_room),
       .idle_o         (q_idle),
       .rd_valid_o     (rd_valid),
       .rd_slot_o      (rd_slot),
@@ -439,6 +443,9 @@ module lfa_rob
     fl_owner = own_valid[fl_cls] && own_node[fl_cls] == fl_src;
   end
 
+  // The null beat goes into the queue of its own class
+  assign fl_room = (fl_cls == 2'd3) ? (q_top_room != '0) : (q_low_room != '0);
+
   lfa_rob_flush u_flush (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -452,7 +459,7 @@ module lfa_rob
       .index_o      (fl_index),
       .quiet_i      (fl_quiet),
       .owner_i      (fl_owner),
-      .room_i       (q_room != '0),
+      .room_i       (fl_room),
       .chunks_i     (fl_chunk.hit),
       .unreleased_i (fl_unreleased),
       .push_o       (fl_push),

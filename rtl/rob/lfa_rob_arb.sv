@@ -19,7 +19,7 @@ module lfa_rob_arb
     input  node_t [NUM_CLASSES-1:0]               own_node_i,
     input  logic  [NUM_CLASSES-1:0]               idle_expired_i,
     input  logic  [NUM_CLASSES-1:0]               class_busy_i,
-    input  logic                                  enable_i,
+    input  logic  [NUM_CLASSES-1:0]               enable_i,
     output logic                                  sel_valid_o,
     output ctx_t                                  sel_ctx_o,
     output logic                                  sel_idle_o
@@ -70,8 +70,9 @@ module lfa_rob_arb
   end
 
   // Class choice. A class is chosen whether or not its previous cell is still
-  // being committed; if it is, nothing goes this cycle. Skipping to another
-  // class instead would let a lower class overtake class 3 and spoil the weights.
+  // being committed or its egress queue is full; if so, nothing goes this cycle.
+  // Skipping to another class instead would let a lower class overtake class 3
+  // and spoil the weights.
   always_comb begin
     logic [1:0] next_class;
     next_class = wrr_class_q;
@@ -105,7 +106,7 @@ module lfa_rob_arb
         end
       end
     end
-    sel_valid_o = sel_valid_o && !class_busy_i[sel_class] && enable_i;
+    sel_valid_o = sel_valid_o && !class_busy_i[sel_class] && enable_i[sel_class];
     sel_ctx_o   = voq_of(sel_idle_o ? own_node_i[sel_class] : cand_node[sel_class], sel_class);
   end
 

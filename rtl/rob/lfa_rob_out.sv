@@ -1,7 +1,8 @@
-// Egress queue, beat reader and AXI4-Stream master of the reorder buffer.
-// Committed cells wait in a short queue; the reader issues one beat read per
-// cycle while the output FIFO has room, and a chunk whose last cell it has read
-// is handed back for freeing only then, so a freed chunk is never still being read.
+// Egress queues, beat reader and AXI4-Stream master of the reorder buffer.
+// Committed cells wait in a class 3 queue or a queue shared by classes 0 to 2;
+// at each cell boundary the reader takes class 3 first and reads one beat per
+// cycle while the output FIFO has room. A chunk whose last cell it has read is
+// handed back for freeing only then, so a freed chunk is never still being read.
 
 `include "lfa_assert.svh"
 
@@ -18,7 +19,8 @@ module lfa_rob_out
     // queue
     input  logic                            push_valid_i,
     input  out_entry_t                      push_i,
-    output logic       [               2:0] room_o,
+    output logic       [               2:0] low_room_o,
+    output logic       [               1:0] top_room_o,
     output logic                            idle_o,
     // cell memory read
     output logic                            rd_valid_o,
@@ -40,16 +42,24 @@ module lfa_rob_out
     output logic       [         CLASS_W:0] m_axis_tuser_o
 );
 
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned LOW_DEPTH = 4;
+  localparam int unsigned TOP_DEPTH = 2;
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned BYTE_IDX_W = $clog2(BEAT_BYTES);
 
-
-
-  out_entry_t [QUEUE_DEPTH-1:0] queue_q;
-  logic [1:0] queue_rd_q;
-  logic [1:0] queue_wr_q;
-  logic [2:0] queue_count_q;
+  out_entry_t [LOW_DEPTH-1:0] low_queue_q;
+  logic [1:0] low_rd_q;
+  logic [1:0] low_wr_q;
+  logic [2:0] low_count_q;
+  out_entry_t [TOP_DEPTH-1:0] top_queue_q;
+  logic top_rd_q;
+  logic top_wr_q;
+  logic [1:0] top_count_q;
+  logic push_top;
+  logic push_low;
+  logic use_top;
+  logic reading_top_q;
+  logic head_valid;
   logic queue_pop;
   out_entry_t head;
 
@@ -71,24 +81,36 @@ module lfa_rob_out
   logic fifo_pop;
   out_beat_t fifo_in;
 
-  // Queue
-  assign head   = queue_q[queue_rd_q];
-  assign room_o = 3'(QUEUE_DEPTH) - queue_count_q;
-  assign idle_o = (queue_count_q == '0);
+  // Queues
+  assign push_top = push_valid_i && (push_i.cls == 2'd3);
+  assign push_low = push_valid_i && (push_i.cls != 2'd3);
+  assign low_room_o = 3'(LOW_DEPTH) - low_count_q;
+  assign top_room_o = 2'(TOP_DEPTH) - top_count_q;
+  assign idle_o = (low_count_q == '0) && (top_count_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_rd_q <= '0;
-      queue_wr_q <= '0;
-      queue_count_q <= '0;
+      low_rd_q <= '0;
+      low_wr_q <= '0;
+      low_count_q <= '0;
+      top_rd_q <= 1'b0;
+      top_wr_q <= 1'b0;
+      top_count_q <= '0;
     end else begin
-      if (push_valid_i) begin
-        queue_wr_q <= queue_wr_q + 2'd1;
+      if (push_low) begin
+        low_wr_q <= low_wr_q + 2'd1;
       end
-      if (queue_pop) begin
-        queue_rd_q <= queue_rd_q + 2'd1;
+      if (queue_pop && !use_top) begin
+        low_rd_q <= low_rd_q + 2'd1;
       end
-      queue_count_q <= queue_count_q + 3'(push_valid_i) - 3'(queue_pop);
+      low_count_q <= low_count_q + 3'(push_low) - 3'(queue_pop && !use_top);
+      if (push_top) begin
+        top_wr_q <= !top_wr_q;
+      end
+      if (queue_pop && use_top) begin
+        top_rd_q <= !top_rd_q;
+      end
+      top_count_q <= top_count_q + 2'(push_top) - 2'(queue_pop && use_top);
     end
   end
 
@@ -105,15 +127,31 @@ module lfa_rob_out
   );
 
   always_ff @(posedge queue_clk) begin
-    if (push_valid_i) begin
-      queue_q[queue_wr_q] <= push_i;
+    if (push_low) begin
+      low_queue_q[low_wr_q] <= push_i;
+    end
+    if (push_top) begin
+      top_queue_q[top_wr_q] <= push_i;
+    end
+  end
+
+  // Queue choice, made only at a cell boundary
+  assign use_top = (beat_q == '0) ? (top_count_q != '0) : reading_top_q;
+  assign head_valid = use_top || (low_count_q != '0);
+  assign head = use_top ? top_queue_q[top_rd_q] : low_queue_q[low_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reading_top_q <= 1'b0;
+    end else if (step) begin
+      reading_top_q <= use_top;
     end
   end
 
   // Beat reader
   assign final_beat = BEAT_IDX_W'(head.len_m1 >> BYTE_IDX_W);
   assign fifo_space = (32'(fifo_count_q) + 32'(pipe_valid_q)) < FIFO_DEPTH;
-  assign step = (queue_count_q != '0) && (fifo_space || head.op == OUT_NONE);
+  assign step = head_valid && (fifo_space || head.op == OUT_NONE);
   assign final_step = (head.op != OUT_DATA) || (beat_q == final_beat);
   assign queue_pop = step && final_step;
 
@@ -215,7 +253,11 @@ module lfa_rob_out
     m_axis_tuser_o = {beat.meta.cut, beat.meta.cls};
   end
 
-  `LFA_ASSERT(a_queue_overflow, !(push_valid_i && queue_count_q == 3'(QUEUE_DEPTH)), clk_i, rst_ni)
+  `LFA_ASSERT(a_low_overflow, !(push_low && low_count_q == 3'(LOW_DEPTH)), clk_i, rst_ni)
+  `LFA_ASSERT(a_top_overflow, !(push_top && top_count_q == 2'(TOP_DEPTH)), clk_i, rst_ni)
+  `LFA_ASSERT(a_head_class, !head_valid || ((head.cls == 2'd3) == use_top), clk_i, rst_ni)
+  `LFA_COVER(c_top_overtakes, step && use_top && (beat_q == '0) && (low_count_q != '0), clk_i,
+             rst_ni)
   `LFA_ASSERT(a_fifo_overflow, !(fifo_push && !fifo_pop && fifo_count_q == 3'(FIFO_DEPTH)), clk_i,
               rst_ni)
   `LFA_ASSERT_HANDSHAKE(a_axis, m_axis_tvalid_o, m_axis_tready_i, {m_axis_tdata_o, m_axis_tkeep_o,

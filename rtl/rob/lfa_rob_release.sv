@@ -27,7 +27,8 @@ module lfa_rob_release
     input  logic                                         alloc_valid_i,
     input  chunk_alloc_t                                 alloc_i,
     // egress queue room and flush
-    input  logic         [            2:0]               room_i,
+    input  logic         [            2:0]               low_room_i,
+    input  logic         [            1:0]               top_room_i,
     input  logic                                         pause_i,
     input  logic                                         own_clear_i,
     input  class_t                                       own_clear_cls_i,
@@ -56,7 +57,8 @@ module lfa_rob_release
     output logic                                         orphan_o
 );
 
-  logic a_enable;
+  logic [NUM_CLASSES-1:0] a_enable;
+  logic b_top;
   logic a_valid;
   ctx_t a_ctx;
   logic a_idle;
@@ -92,8 +94,20 @@ module lfa_rob_release
     end
   end
 
-  assign a_enable = !pause_i && (room_i > 3'(b_valid_q));
-  assign busy_o   = b_valid_q;
+  // The cell in B still needs its entry in the queue of its class
+  assign b_top = b_valid_q && (voq_class(b_ctx_q) == 2'd3);
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (c == 3) begin
+        a_enable[c] = !pause_i && (top_room_i > 2'(b_top));
+      end else begin
+        a_enable[c] = !pause_i && (low_room_i > 3'(b_valid_q && !b_top));
+      end
+    end
+  end
+
+  assign busy_o = b_valid_q;
 
   lfa_rob_arb u_arb (
       .clk_i         (clk_i),

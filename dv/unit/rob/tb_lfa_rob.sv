@@ -255,6 +255,12 @@ module tb_lfa_rob;
   int insertions;
   bit record_cells;
   int cell_log[$];
+  bit measure_top;
+  longint top_arrival[$];
+  int top_lower_beats[$];
+  int top_idle_delay;
+  int top_worst;
+  int top_measured;
   int class_beats[NUM_CLASSES];
   int returns_in_packet;
   int packets_seen;
@@ -604,6 +610,35 @@ module tb_lfa_rob;
     end
   endfunction
 
+  // A class 3 cell is due when it would leave an idle port, top_idle_delay
+  // cycles after its last beat arrived. Lower beats after that are counted.
+  function automatic void check_top_wait(int cls);
+    if (cls != 3) begin
+      foreach (top_arrival[i]) begin
+        if (top_idle_delay >= 0 && cycle >= top_arrival[i] + longint'(top_idle_delay)) begin
+          top_lower_beats[i]++;
+        end
+      end
+      return;
+    end
+    if (class_beats[3] != 0 || top_arrival.size() == 0) return;
+    if (top_idle_delay < 0) begin
+      top_idle_delay = int'(cycle - top_arrival[0]);
+    end else begin
+      top_measured++;
+      if (top_lower_beats[0] > top_worst) top_worst = top_lower_beats[0];
+      if (top_lower_beats[0] > BEATS_PER_CELL + 3) begin
+        fail($sformatf(
+             "class 3 wait: %0d lower beats left after the cell was due, at most %0d",
+             top_lower_beats[0],
+             BEATS_PER_CELL + 3
+             ));
+      end
+    end
+    void'(top_arrival.pop_front());
+    void'(top_lower_beats.pop_front());
+  endfunction
+
   function automatic void monitor_egress();
     int cls;
     int src;
@@ -645,6 +680,7 @@ module tb_lfa_rob;
       fail($sformatf("class %0d packets interleave (source %0d inside %0d)", cls, src, open_tid[cls]
            ));
     end
+    if (measure_top) check_top_wait(cls);
     for (int b = 0; b < bytes; b++) mon_bytes[cls].push_back(tdata[8*b+:8]);
     class_beats[cls]++;
     if (record_cells && (tlast || class_beats[cls] % BEATS_PER_CELL == 0)) cell_log.push_back(cls);
@@ -686,6 +722,10 @@ module tb_lfa_rob;
     monitor_egress();
     for (int w = 0; w < WR_STREAMS; w++) begin
       if (rxs_valid[w] && rxs_ready[w]) begin
+        if (measure_top && rxs_eop[w] && voq_class(ctx_t'(stream_cell[w].ctx)) == 2'd3) begin
+          top_arrival.push_back(cycle);
+          top_lower_beats.push_back(0);
+        end
         stream_beat[w]++;
         if (stream_beat[w] == stream_cell[w].beats()) begin
           stream_cell[w] = null;
@@ -837,6 +877,9 @@ module tb_lfa_rob;
     insertions   = 0;
     record_cells = 1'b0;
     cell_log.delete();
+    measure_top = 1'b0;
+    top_arrival.delete();
+    top_lower_beats.delete();
     returns_in_packet = 0;
     packets_seen = 0;
     beats_seen = 0;
@@ -1281,8 +1324,10 @@ module tb_lfa_rob;
   // ---------------------------------------------------------------------------
 
   // Egress is held while classes 0 to 2 fill their chunks with full cells, then
-  // class 3 arrives. Four lower-class cells are already committed, so cells 4 to
-  // 7 must be class 3; after that the classes take turns of 1, 2 and 3 cells.
+  // class 3 arrives. Four lower-class cells are already committed and the first
+  // has started into the output FIFO, so only that one goes ahead: cells 1 to 4
+  // must be class 3, and the three lower cells committed before them follow.
+  // After that the classes take turns of 1, 2 and 3 cells.
   task automatic scenario_priority();
     int lower_cells;
     int remaining[NUM_CLASSES];
@@ -1305,6 +1350,9 @@ module tb_lfa_rob;
       end
       if (c == 2) begin
         run(800);
+        if (u_dut.u_out.low_count_q != 3'd4) begin
+          fail("priority: lower egress queue not full before class 3 arrives");
+        end
       end else if (c == 3) begin
         run(300);
       end
@@ -1318,9 +1366,9 @@ module tb_lfa_rob;
            ));
       return;
     end
-    for (int i = 4; i < 8; i++) begin
-      if (cell_log[i] != 3)
-        fail($sformatf("priority: cell %0d is class %0d, expected 3", i, cell_log[i]));
+    for (int i = 0; i < 8; i++) begin
+      if ((i >= 1 && i <= 4) != (cell_log[i] == 3))
+        fail($sformatf("priority: cell %0d is class %0d", i, cell_log[i]));
     end
     for (int i = 0; i < 8; i++) remaining[cell_log[i]]--;
     run_class = -1;
@@ -1373,6 +1421,49 @@ module tb_lfa_rob;
              last_beat_cycle - first_beat_cycle + 1, 100.0 * busy);
     if (beats_seen != 240 * BEATS_PER_CELL) fail("stream: beats missing");
     if (busy < 0.97) fail("stream: egress busy below 97%");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenario 5b: class 3 commands into a full-rate class 0 stream
+  // ---------------------------------------------------------------------------
+
+  // One command on an idle port gives the delay from its last arriving beat
+  // to its first egress beat. Each later command may then wait for at most
+  // BEATS_PER_CELL + 3 beats of the stream, counted from that delay on.
+  task automatic scenario_top_wait();
+    int lower_ctx;
+    int top_ctx;
+    set_config(20000, (1 << TIMER_W) - 1);
+    dut_reset();
+    lower_ctx = int'(voq_of(node_t'(6), 2'd0));
+    top_ctx   = int'(voq_of(node_t'(9), 2'd3));
+    add_context(lower_ctx);
+    add_context(top_ctx);
+    send_per_mille = 1000;
+    oldest_per_mille = 1000;
+    measure_top = 1'b1;
+    top_idle_delay = -1;
+    top_worst = 0;
+    top_measured = 0;
+    top_arrival.delete();
+    top_lower_beats.delete();
+    voq[top_ctx].push_back(fixed_cell(top_ctx, 0, 200, 1'b1, 1'b1));
+    run(200);
+    if (top_idle_delay < 0) fail("class 3 wait: the idle command did not leave");
+    for (int i = 0; i < 240; i++) begin
+      voq[lower_ctx].push_back(fixed_cell(lower_ctx, 0, 256, (i % 4) == 0, (i % 4) == 3));
+    end
+    run(100);
+    for (int i = 0; i < 40; i++) begin
+      voq[top_ctx].push_back(fixed_cell(top_ctx, 0, 200, 1'b1, 1'b1));
+      run(int'(rnd_range(20, 60)));
+    end
+    drain(20000);
+    measure_top = 1'b0;
+    check_counts("class 3 wait", 1'b1);
+    $display("class 3 wait: idle delay %0d cycles, %0d commands, at most %0d lower beats after due",
+             top_idle_delay, top_measured, top_worst);
+    if (top_measured < 30) fail("class 3 wait: too few commands met the stream");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1702,6 +1793,7 @@ module tb_lfa_rob;
     scenario_flush_idle();
     scenario_priority();
     scenario_stream();
+    scenario_top_wait();
     scenario_reset();
     scenario_hazards();
     scenario_random(cycles, wrap_chunks);
