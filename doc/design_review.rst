@@ -451,9 +451,10 @@ same properties in simulation.
      - The interface gives the wait as at most ``BEATS_PER_CELL + 3`` lower
        beats (the rest of the started cell and the four FIFO beats), after
        which C goes ahead of every other lower cell.
-     - ``tb_lfa_rob`` ``priority`` (class 3 ahead of three queued lower
-       cells, ``make test-unit``). The beat bound at the port is not
-       covered.
+     - ``tb_lfa_rob`` ``class 3 wait`` (40 commands into a class 0 stream
+       of full cells, at most ``BEATS_PER_CELL + 3`` lower beats after each
+       is due) and ``priority`` (class 3 ahead of three queued lower cells),
+       ``make test-unit``
    * - R42
      - One-beat class 0 packets at line rate fill the output FIFO with four
        whole lower cells while the reader starts a fifth, and a class 3
