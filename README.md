@@ -217,8 +217,8 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 123 cycles after the request | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, at reset values | at most 2 | met at seeds 114 and 119, 2 on both adapters from the load start (parked before it), no unpark | `make test-long` (`park_low_load`) |
-| the same after 4,000 cycles of full load on every link | at most 2 | at reset values missed at seeds 114, 117 and 118: the full-load phase runs on two parked-down links, and its backlog brings all eight back until about 13,300 to 14,300 cycles after the load fell; with the park settings written when the load falls (`+park_settings`) met at seeds 114 and 118, two links from 2,287 to 5,509 cycles after the fall | `make test-long` (`park_after_full_load`) |
-| class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | with the class 3 egress queue of rob and the present park reset values: alone 88 to 91 cycles; p99 at the worse node 136, 165, 140, 167 and SEED119 cycles at seeds 114, 115, 116, 118 and 119 (met), 225 at seed 117 (node 3) and 192 at seed 120 (node 12) (missed) | `make test-long` (`park_low_load`; seeds 115 to 118 and 120 run with the same build and arguments outside the list) |
+| the same after 4,000 cycles of full load on every link | at most 2 | at reset values missed at seeds 114, 117 and 118: the full-load phase runs on two parked-down links, and its backlog brings all eight back until about 13,300 to 14,300 cycles after the load fell; with the park settings written when the load falls (`+park_settings`) met at seeds 114 and 118, two links from 2,287 to 5,509 cycles after the fall; with the class 3 egress queue of rob, seed 114 at reset values again had eight links at node 3, and with `+park_settings` seeds 114, 117 and 118 met the link count (two links from 3,073 to 5,507 cycles after the fall), with class-3 p99 latencies of 199 (node 12), 225 (node 3) and 138 cycles against 186 | `make test-long` (`park_after_full_load`) |
+| class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | with the class 3 egress queue of rob and the present park reset values: alone 88 to 91 cycles; p99 at the worse node 136, 165, 140, 167 and 142 cycles at seeds 114, 115, 116, 118 and 119 (met), 225 at seed 117 (node 3) and 192 at seed 120 (node 12) (missed) | `make test-long` (`park_low_load`; seeds 115 to 118 and 120 run with the same build and arguments outside the list) |
 | a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,675 cycles | `make test-top` (`park_backlog_unpark`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.92% | `make power-idle` |
 | flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,557, of which 46,099 behind 238 clock gates (250 more gate the RAM macro clocks) | `make power-idle` |
