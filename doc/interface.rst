@@ -336,9 +336,10 @@ Ordering rules:
   inserted, and it has another ``tid``. Class 3 goes first. Classes 0 to 2
   share the port by weighted round robin with ``EGRESS_WEIGHT`` cells per
   turn.
-* A class 3 cell waits at egress for at most ``BEATS_PER_CELL + 3`` beats
-  of class 0 to 2 cells, which are the rest of the lower cell that egress
-  has started to read and the four beats of its output FIFO. The wait is
+* A class 3 cell waits at egress for at most 11 beats of class 0 to 2
+  cells in the large build and 19 in the small one, which are the rest of
+  the lower cell that egress has started to read and the four beats of its
+  output FIFO. The wait is
   counted from the cycle in which the cell would leave on an idle egress
   port, given the cycle in which it and every cell before it in its flow
   had arrived at the link receive ports. After that wait the class 3 cell
@@ -1824,8 +1825,8 @@ both.
    * - cells of two classes ready at an egress cell boundary
      - class 3 first, then weighted round robin among classes 0 to 2
    * - a class 3 cell ready while class 0 to 2 cells wait at egress
-     - at most ``BEATS_PER_CELL + 3`` lower beats leave first, then the
-       class 3 cell, ahead of the other lower cells
+     - at most 11 lower beats (19 in the small build) leave first, then
+       the class 3 cell, ahead of the other lower cells
    * - a class 3 cell and a class 0 to 2 cell ready for the next cell
        boundary of one link
      - the class 3 cell starts first, also when the lower cell was ready

@@ -1110,8 +1110,8 @@ packet only at a cell boundary, with its own ``tid``. All cells of a context
 go through one queue, so its chunks are still freed in order. The restart
 flush pushes the null beat that ends an open packet into the queue of that
 packet's class and waits for room there. From the cycle after its request
-the flush holds the arbiter, so nothing is committed while it waits for both queues to
-empty, and they drain at the port rate.
+the flush holds the arbiter, so nothing is committed while it waits for both
+queues to empty, and they drain at the port rate.
 
 Header check
 ~~~~~~~~~~~~
