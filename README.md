@@ -209,7 +209,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | zero-load latency of a 200-byte class-3 packet, first ingress beat to last egress beat | 90 cycles plus the switch latency | 89 cycles including the 16 of the switch | `make test-top` (`latency`) |
-| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 33 cycles (150 alone, 183 loaded), 47.6% delivered | `make test-top` (`review_r8_class3_vs_class0`) |
+| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 33 cycles (150 alone, 183 loaded), 47.6% delivered; 48 cycles (198 loaded) on the same tree without the class 3 egress queue of rob | `make test-top` (`review_r8_class3_vs_class0`) |
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.4% of line rate | `make test-top` (`case_class3_rate`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.9% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 66.9% at egress (node 3, offered 64.2% of line rate) over a window of 14,341 cycles | `make test-top` (`throughput4`) |
@@ -218,7 +218,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 123 cycles after the request | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, at reset values | at most 2 | met at seeds 114 and 119, 2 on both adapters from the load start (parked before it), no unpark | `make test-long` (`park_low_load`) |
 | the same after 4,000 cycles of full load on every link | at most 2 | at reset values missed at seeds 114, 117 and 118: the full-load phase runs on two parked-down links, and its backlog brings all eight back until about 13,300 to 14,300 cycles after the load fell; with the park settings written when the load falls (`+park_settings`) met at seeds 114 and 118, two links from 2,287 to 5,509 cycles after the fall; with the class 3 egress queue of rob, seed 114 at reset values again had eight links at node 3, and with `+park_settings` seeds 114, 117 and 118 met the link count (two links from 3,073 to 5,507 cycles after the fall), with class-3 p99 latencies of 199 (node 12), 225 (node 3) and 138 cycles against 186 | `make test-long` (`park_after_full_load`) |
-| class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | with the class 3 egress queue of rob and the present park reset values: alone 88 to 91 cycles; p99 at the worse node 136, 165, 140, 167 and 142 cycles at seeds 114, 115, 116, 118 and 119 (met), 225 at seed 117 (node 3) and 192 at seed 120 (node 12) (missed) | `make test-long` (`park_low_load`; seeds 115 to 118 and 120 run with the same build and arguments outside the list) |
+| class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | with the class 3 egress queue of rob and the present park reset values: alone 88 to 91 cycles; p99 at the worse node 136, 165, 140, 167 and 142 cycles at seeds 114, 115, 116, 118 and 119 (met), 225 at seed 117 (node 3) and 192 at seed 120 (node 12) (missed), the same two figures as on the same tree without the class 3 egress queue | `make test-long` (`park_low_load`; seeds 115 to 118 and 120 run with the same build and arguments outside the list) |
 | a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,675 cycles | `make test-top` (`park_backlog_unpark`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.92% | `make power-idle` |
 | flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,557, of which 46,099 behind 238 clock gates (250 more gate the RAM macro clocks) | `make power-idle` |
@@ -358,8 +358,9 @@ Each line names the issue and its reason.
   a node, so the p99 is the worst command or the one after it. In a trace of
   seed 120 (`+trace_links +trace_egress`), every command left the last link
   word at the destination for its last egress beat within 25 to 33 cycles,
-  so the egress side no longer adds to the outliers. The worst command left
-  the source 99 cycles after the one before it, which had waited in the
+  so the egress side no longer adds to the outliers. Without the class 3
+  egress queue, seeds 117 and 120 give the same 225 and 192. The worst
+  command left the source 99 cycles after the one before it, which had waited in the
   testbench host behind a bulk packet, so the two entered close together. The
   first took the last sequence
   number of its class-3 chunk, and the second waited about 70 cycles for a
