@@ -354,21 +354,20 @@ Each line names the issue and its reason.
   its target of 186 cycles on some seeds (`park_low_load`, `make test-long`,
   with the class 3 egress queue of rob and the present park reset values).
   Seed 117 gives 225 cycles at node 3 and seed 120 gives 192 at node 12,
-  while seeds 114 to 116, 118 and 119 meet it. Only 60 to 76 commands reach
-  a node, so the p99 is the worst command or the one after it. In a trace of
-  seed 120 (`+trace_links +trace_egress`), every command left the last link
-  word at the destination for its last egress beat within 25 to 33 cycles,
-  so the egress side no longer adds to the outliers. Without the class 3
-  egress queue, seeds 117 and 120 give the same 225 and 192. The worst
-  command left the source 99 cycles after the one before it, which had waited in the
-  testbench host behind a bulk packet, so the two entered close together. The
-  first took the last sequence
-  number of its class-3 chunk, and the second waited about 70 cycles for a
-  class-3 GRANT (VOQ_STATE out, GRANT back) before it left the source, then
-  15 more cycles at the switch behind a lower cell on the output link. The
-  class-3 standing credit therefore does not cover two commands across a
-  chunk boundary, which is a matter of the class-3 grant edge in icred and
-  egrant, not of rob.
+  while seeds 114 to 116, 118 and 119 meet it. Without the class 3 egress
+  queue the two seeds give the same figures. Only 60 to 76 commands reach a
+  node, so the p99 is the worst command or the one after it. In a trace of
+  seed 120 (`+trace_links +trace_egress`), every command took 25 to 33
+  cycles from its last link word at the destination to its last egress
+  beat, so the outliers do not arise at egress. The worst command left the
+  source 99 cycles after the one before it, which had waited in the
+  testbench host behind a bulk packet, so the two entered close together.
+  The first took the last sequence number of its class-3 chunk, and the
+  second waited about 70 cycles for a class-3 GRANT (VOQ_STATE out, GRANT
+  back) before it left the source, then 15 more cycles at the switch behind
+  a lower cell on the output link. The class-3 standing credit therefore
+  does not cover two commands across a chunk boundary, which is a matter of
+  the class-3 grant edge in icred and egrant, not of rob.
 - The class 3 transmit path lets a class-3 cell overtake each lower cell
   at most once, so a class-3 cell that finds an overtaken lower cell at the
   head of every usable link waits for one of them (up to 34 link words).
