@@ -1,6 +1,6 @@
 // Throughput traffic and admission tests, included in lfa_test
 
-localparam int ShiftReset = 'h0405;
+localparam int ShiftReset = 'h0607;
 localparam int ShiftOpen = 'h0F0F;
 localparam int RegPeerMaskLo = 'h010;
 localparam int RegPeerMaskHi = 'h014;
@@ -148,6 +148,7 @@ endtask
 // uniform random other destination per packet, 64 B to 64 KB
 task automatic run_throughput(int packets);
   int classes = 'h7;
+  int admit_shift;
   int reserve[NUM_CLASSES] = '{default: 0};
   longint window_start;
   longint window_end;
@@ -161,6 +162,9 @@ task automatic run_throughput(int packets);
   all_links();
   void'($value$plusargs("classes=%d", classes));
   void'($value$plusargs("packets=%d", packets));
+  if ($value$plusargs("admit_shift=%h", admit_shift))
+    for (int cls = 0; cls < NUM_CLASSES; cls++)
+      program_admission(cls, default_reserve(cls), admit_shift);
   env.knobs.in_order  = 1'b1;
   env.fabric.log_data = 1'b1;
   for (int port = 0; port < PORTS; port++) env.ingress[port].log_cells = 1'b1;
@@ -497,7 +501,7 @@ task run_admit();
       ghost_fill(0, ghost, 1,
                  calc_reserve[1] + (IBUF_SLOTS - calc_reserve[0] - calc_reserve[1] -
                  calc_reserve[2] - calc_reserve[3] - calc_use(
-                 0)) * 7 / 8);
+                 0)) * 15 / 16);
       $display("%s: class 1 holds %0d slots, %0d shared slots free", name, calc_occupancy[1],
                calc_free());
       ghost_packet(0, ghost, 0, packet_cells * CELL_BYTES);
