@@ -265,12 +265,21 @@ so it errs only towards refusal.
 
 For example, in the large build at reset values, class 0 alone sending to one
 destination that grants nothing fills its reserve of 32 slots, and then
-grows in the shared remainder of 864 slots. Its VOQ stops at ``count`` = 448,
-where ``F`` = 1024 - (448 + 32 + 32 + 64) = 448 stops the VOQ (factor 1). The
-class itself would stop near ``use`` = 576, where ``F`` = 288 and the factor
-is 2, so a packet to another destination of class 0 is still admitted. A
-packet admitted just below the class limit can grow by about 21 cells past
-it before ``use`` reaches ``2F + 64`` and it is ended.
+grows in the shared remainder of 864 slots. Its VOQ stops at ``count`` = 717,
+where ``F`` = 1024 - (717 + 32 + 32 + 64) = 179 and the VOQ limit ``4F`` is
+716. The class itself would stop near ``use`` = 768, where ``F`` = 96 and the
+factor is 8, so a packet to another destination of class 0 is still
+admitted. Each cell of a packet raises ``use`` by one and lowers ``F`` by
+one, so a packet admitted just below the class limit can grow by about 7
+cells past it before ``use`` reaches ``8F + 64`` and it is ended. The class
+limit is reached only when the buffer is nearly full, though. When the three
+lower classes hold equal shares, a packet is ended only once ``F`` has
+fallen to about 27.
+
+The reset factors favour throughput. The three VOQs of one busy
+destination, one of each lower class, stop at about 296 cells each, when
+``F`` has fallen to about 74. Software that wants a hot destination to
+leave more room to the others lowers the ``VOQ`` factor.
 
 A testbench can check every decision exactly while no slot is given back,
 no reserve climbs and no VOQ is dequeued or flushed, for instance while the
@@ -1442,7 +1451,7 @@ advertises the new limit in its next ``LINK_CREDIT``.
      - 3:0 ``CLASS``, the factor ``k`` of the class limit, 11:8 ``VOQ``,
        the factor ``k`` of the limit of each VOQ of class ``c`` (see
        `Admission`_)
-     - 0x0405 (factors 2 and 1)
+     - 0x0607 (factors 8 and 4)
    * - 0x040 + 4c
      - ``DWRR_QUANTUM[c]``, c = 0..2
      - RW

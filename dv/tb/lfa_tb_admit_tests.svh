@@ -11,6 +11,9 @@ lfa_packet queued[PORTS][$];
 // Egress cycles with a beat, per port, over the measuring window
 bit egress_busy[PORTS][$];
 
+// Source node of the open egress packet of classes 0 to 2 per cycle, a byte each, 0 when none
+int egress_open[PORTS][$];
+
 function void queue_packet(int port, int dest_port, int cls, int length);
   lfa_packet packet = new(env.node[dest_port], cls, length);
   env.ingress[port].push(packet);
@@ -133,14 +136,83 @@ function longint idle_with_cells(int dest_port, longint start, output longint wa
   return idle;
 endfunction
 
+// The idle cycles above by the oldest cell that waited: young when it became complete fewer
+// than 256 cycles before, else by whether its class had a packet of another source open at
+// the egress, a packet of its own source, or none
+function void idle_causes(int dest_port, longint start, output longint young,
+                          output longint behind_other, output longint behind_own,
+                          output longint not_open);
+  longint ready_cycle[$];
+  longint gone_cycle[$];
+  int cell_class[$];
+  int cell_source[$];
+  int order[$];
+  int next_ready = 0;
+  int oldest = 0;
+  young = 0;
+  behind_other = 0;
+  behind_own = 0;
+  not_open = 0;
+  for (int port = 0; port < PORTS; port++)
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      lfa_ingress_driver host = env.ingress[port];
+      longint ready[$];
+      longint gone[$];
+      foreach (host.cell_end_cycle[index])
+      if (host.cell_end_packet[index].dst == env.node[dest_port] &&
+          host.cell_end_packet[index].cls == cls &&
+          cell_admitted(host.cell_end_packet[index], host.cell_end_index[index]))
+        ready.push_back(host.cell_end_cycle[index]);
+      foreach (env.fabric.departure_cycle[port][index])
+      if (env.fabric.departure_dest[port][index] == dest_port &&
+          env.fabric.departure_class[port][index] == cls)
+        gone.push_back(env.fabric.departure_cycle[port][index]);
+      foreach (ready[index]) begin
+        ready_cycle.push_back(ready[index]);
+        gone_cycle.push_back(index < gone.size() ? gone[index] : 64'h7FFF_FFFF_FFFF);
+        cell_class.push_back(cls);
+        cell_source.push_back(env.node[port]);
+      end
+    end
+  foreach (ready_cycle[index]) order.push_back(index);
+  order.sort() with (ready_cycle[item]);
+  foreach (egress_busy[dest_port][offset]) begin
+    longint cycle = start + offset;
+    int found = -1;
+    if (egress_busy[dest_port][offset]) continue;
+    for (int index = oldest; index < order.size(); index++) begin
+      int entry = order[index];
+      if (ready_cycle[entry] >= cycle) break;
+      if (gone_cycle[entry] > cycle) begin
+        found = entry;
+        break;
+      end
+      if (index == oldest) oldest++;
+    end
+    if (found < 0) continue;
+    if (cycle - ready_cycle[found] < 256) young++;
+    else begin
+      int open = (egress_open[dest_port][offset] >> (8 * cell_class[found])) & 'hFF;
+      if (cell_class[found] > 2 || open == 0) not_open++;
+      else if (open - 1 == cell_source[found]) behind_own++;
+      else behind_other++;
+    end
+  end
+endfunction
+
 bit watching_egress;
 
 task automatic watch_egress();
   while (watching_egress) begin
     @(negedge env.apb_vif[0].clk);
     #6;
-    for (int port = 0; port < PORTS; port++)
-    egress_busy[port].push_back(env.egress[port].last_beat_cycle == env.cycle);
+    for (int port = 0; port < PORTS; port++) begin
+      int open = 0;
+      for (int cls = 0; cls < 3; cls++)
+      open |= ((env.egress[port].open_source[cls] + 1) & 'hFF) << (8 * cls);
+      egress_busy[port].push_back(env.egress[port].last_beat_cycle == env.cycle);
+      egress_open[port].push_back(open);
+    end
   end
 endtask
 
@@ -212,6 +284,10 @@ task automatic run_throughput(int packets);
     longint longest;
     longint starved;
     longint idle = idle_with_cells(port, window_start, waiting_cycles, stretches, longest, starved);
+    longint young;
+    longint behind_other;
+    longint behind_own;
+    longint not_open;
     real ingress_rate = line_share(
         admitted_in(port, window_start, window_end), window_start, window_end
     );
@@ -225,6 +301,10 @@ task automatic run_throughput(int packets);
     $display(
         "%s: node %0d egress idle for %0d of %0d cycles in which cells for it waited at a source, in %0d stretches (longest %0d), %0d of them with no cell for it leaving a source in the 64 cycles before",
         name, env.node[port], idle, waiting_cycles, stretches, longest, starved);
+    idle_causes(port, window_start, young, behind_other, behind_own, not_open);
+    $display(
+        "%s: node %0d idle cycles by the oldest waiting cell: %0d complete for under 256 cycles, older ones %0d behind another source's open packet of their class, %0d behind their own source's, %0d with their class not open",
+        name, env.node[port], young, behind_other, behind_own, not_open);
 
     // Every refusal with the buffer state just before its first beat
     foreach (queued[port][index]) begin
@@ -519,7 +599,7 @@ task run_admit();
     end
 
     "admit_voq_limit": begin
-      // One hot destination: its VOQ stops at the free shared count (factor 1), while a packet of
+      // One hot destination: its VOQ stops at four times the free shared count, while a packet of
       // the same class to the healthy peer is still admitted
       int packets = 0;
       lfa_packet other_packet;

@@ -174,6 +174,7 @@ class lfa_egress_sink;
   int own_node = -1;
   int source_node = -1;
   int open_beats[NUM_CLASSES];
+  int open_source[NUM_CLASSES] = '{default: -1};
   byte unsigned open_bytes[NUM_CLASSES][$];
   int last_class = -1;
   longint insertions;
@@ -206,6 +207,7 @@ class lfa_egress_sink;
       held = 1'b0;
       foreach (open_beats[cls]) begin
         open_beats[cls] = 0;
+        open_source[cls] = -1;
         open_bytes[cls].delete();
       end
       last_class = -1;
@@ -302,6 +304,7 @@ class lfa_egress_sink;
     class_bytes[cls] += count;
     class_last_cycle[cls] = cycle;
     open_beats[cls]++;
+    open_source[cls] = vif.out_tlast ? -1 : tid_source;
     if (vif.out_tlast) begin
       packet_done = 1'b1;
       done_class = cls;
