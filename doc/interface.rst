@@ -265,21 +265,22 @@ so it errs only towards refusal.
 
 For example, in the large build at reset values, class 0 alone sending to one
 destination that grants nothing fills its reserve of 32 slots, and then
-grows in the shared remainder of 864 slots. Its VOQ stops at ``count`` = 717,
-where ``F`` = 1024 - (717 + 32 + 32 + 64) = 179 and the VOQ limit ``4F`` is
-716. The class itself would stop near ``use`` = 768, where ``F`` = 96 and the
-factor is 8, so a packet to another destination of class 0 is still
-admitted. Each cell of a packet raises ``use`` by one and lowers ``F`` by
-one, so a packet admitted just below the class limit can grow by about 7
-cells past it before ``use`` reaches ``8F + 64`` and it is ended. The class
-limit is reached only when the buffer is nearly full, though. When the three
+grows in the shared remainder of 864 slots. Its VOQ stops at ``count`` = 598,
+where ``F`` = 1024 - (598 + 32 + 32 + 64) = 298 and the VOQ limit ``2F`` is
+596. The class itself would stop near ``use`` = 692, where ``F`` = 172 and the
+factor is 4, so a packet to another destination of class 0 is still
+admitted, and it can grow by about 138 cells before it meets the class
+ceiling. Each cell of a packet raises ``use`` by one and lowers ``F`` by one,
+so a packet admitted just below the class limit can grow by about 13 cells
+past it before ``use`` reaches ``4F + 64`` and it is ended. When the three
 lower classes hold equal shares, a packet is ended only once ``F`` has
-fallen to about 27.
+fallen to about 52.
 
-The reset factors favour throughput. The three VOQs of one busy
-destination, one of each lower class, stop at about 296 cells each, when
-``F`` has fallen to about 74. Software that wants a hot destination to
-leave more room to the others lowers the ``VOQ`` factor.
+Higher factors admit more but end more packets part way, because the class
+ceiling then falls faster as a packet grows. In the small build with factors
+of 4 for a VOQ and 8 for a class, a hot VOQ filled with 16-cell packets stops
+at 192 cells with 32 shared slots free, and a 16-cell packet of the same
+class to another destination meets the class ceiling after about 10 cells.
 
 A testbench can check every decision exactly while no slot is given back,
 no reserve climbs and no VOQ is dequeued or flushed, for instance while the
@@ -1451,7 +1452,7 @@ advertises the new limit in its next ``LINK_CREDIT``.
      - 3:0 ``CLASS``, the factor ``k`` of the class limit, 11:8 ``VOQ``,
        the factor ``k`` of the limit of each VOQ of class ``c`` (see
        `Admission`_)
-     - 0x0607 (factors 8 and 4)
+     - 0x0506 (factors 4 and 2)
    * - 0x040 + 4c
      - ``DWRR_QUANTUM[c]``, c = 0..2
      - RW

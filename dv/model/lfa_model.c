@@ -416,8 +416,8 @@ void m_init(int small, int strict, int port_count) {
   for (int port = 0; port < MAX_PORTS; port++) {
     for (int cls = 0; cls < NUM_CLASSES; cls++) {
       reserve_slots[port][cls] = cls == 3 ? (small ? 16 : 64) : (small ? 8 : 32);
-      class_shift[port][cls] = 7;
-      voq_shift[port][cls] = 6;
+      class_shift[port][cls] = 6;
+      voq_shift[port][cls] = 5;
     }
     for (int index = 0; index < 4; index++) recent_takes[port][index].cycle = -100;
   }

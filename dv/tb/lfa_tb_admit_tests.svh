@@ -1,6 +1,6 @@
 // Throughput traffic and admission tests, included in lfa_test
 
-localparam int ShiftReset = 'h0607;
+localparam int ShiftReset = 'h0506;
 localparam int ShiftOpen = 'h0F0F;
 localparam int RegPeerMaskLo = 'h010;
 localparam int RegPeerMaskHi = 'h014;
@@ -599,7 +599,7 @@ task run_admit();
     end
 
     "admit_voq_limit": begin
-      // One hot destination: its VOQ stops at four times the free shared count, while a packet of
+      // One hot destination: its VOQ stops at twice the free shared count, while a packet of
       // the same class to the healthy peer is still admitted
       int packets = 0;
       lfa_packet other_packet;

@@ -54,7 +54,7 @@ function void build_csr_map();
   add_csr('h014, ACC_RW, small_build ? 0 : -1, 0);
   for (int cls = 0; cls < NUM_CLASSES; cls++)
   add_csr('h020 + 4 * cls, ACC_RW, slot_mask, (small_build ? 8 : 32) * (cls == 3 ? 2 : 1));
-  for (int cls = 0; cls < NUM_CLASSES; cls++) add_csr('h030 + 4 * cls, ACC_RW, 'hF0F, 'h607);
+  for (int cls = 0; cls < NUM_CLASSES; cls++) add_csr('h030 + 4 * cls, ACC_RW, 'hF0F, 'h506);
   for (int cls = 0; cls < 3; cls++) add_csr('h040 + 4 * cls, ACC_RW, 'hFFFF, 2048);
   add_csr('h04C, ACC_RW, 'hFF_FFFF, 'h0001_0101);
   add_csr('h050, ACC_RW, 'hF_FFFF, 4096);

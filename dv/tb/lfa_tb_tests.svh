@@ -404,7 +404,7 @@ class lfa_test;
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
           env.apb[1].expect_read(REG_RESERVE0 + 4 * cls,
                                  (NUM_LINKS == 4 ? 8 : 32) * (cls == 3 ? 2 : 1));
-          env.apb[1].expect_read(REG_ADMIT_SHIFT0 + 4 * cls, 'h607);
+          env.apb[1].expect_read(REG_ADMIT_SHIFT0 + 4 * cls, 'h506);
           env.apb[1].expect_read(REG_CLASS_POOL0 + 4 * cls, NUM_LINKS == 4 ? 4 : 16);
         end
         for (int cls = 0; cls < 3; cls++) env.apb[1].expect_read(REG_DWRR_QUANTUM0 + 4 * cls, 2048);
