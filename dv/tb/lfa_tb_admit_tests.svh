@@ -154,26 +154,28 @@ function void idle_causes(int dest_port, longint start, output longint young,
   behind_own = 0;
   not_open = 0;
   for (int port = 0; port < PORTS; port++)
-    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      lfa_ingress_driver host = env.ingress[port];
-      longint ready[$];
-      longint gone[$];
-      foreach (host.cell_end_cycle[index])
-      if (host.cell_end_packet[index].dst == env.node[dest_port] &&
+  for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+    lfa_ingress_driver host = env.ingress[port];
+    longint ready[$];
+    longint gone[$];
+    foreach (host.cell_end_cycle[index])
+    if (host.cell_end_packet[index].dst == env.node[dest_port] &&
           host.cell_end_packet[index].cls == cls &&
-          cell_admitted(host.cell_end_packet[index], host.cell_end_index[index]))
-        ready.push_back(host.cell_end_cycle[index]);
-      foreach (env.fabric.departure_cycle[port][index])
-      if (env.fabric.departure_dest[port][index] == dest_port &&
+          cell_admitted(
+            host.cell_end_packet[index], host.cell_end_index[index]
+        ))
+      ready.push_back(host.cell_end_cycle[index]);
+    foreach (env.fabric.departure_cycle[port][index])
+    if (env.fabric.departure_dest[port][index] == dest_port &&
           env.fabric.departure_class[port][index] == cls)
-        gone.push_back(env.fabric.departure_cycle[port][index]);
-      foreach (ready[index]) begin
-        ready_cycle.push_back(ready[index]);
-        gone_cycle.push_back(index < gone.size() ? gone[index] : 64'h7FFF_FFFF_FFFF);
-        cell_class.push_back(cls);
-        cell_source.push_back(env.node[port]);
-      end
+      gone.push_back(env.fabric.departure_cycle[port][index]);
+    foreach (ready[index]) begin
+      ready_cycle.push_back(ready[index]);
+      gone_cycle.push_back(index < gone.size() ? gone[index] : 64'h7FFF_FFFF_FFFF);
+      cell_class.push_back(cls);
+      cell_source.push_back(env.node[port]);
     end
+  end
   foreach (ready_cycle[index]) order.push_back(index);
   order.sort() with (ready_cycle[item]);
   foreach (egress_busy[dest_port][offset]) begin

@@ -206,7 +206,7 @@ class lfa_egress_sink;
       if (vif.out_tvalid !== 1'b0) $fatal(1, "egress %0d: tvalid high in reset", port);
       held = 1'b0;
       foreach (open_beats[cls]) begin
-        open_beats[cls] = 0;
+        open_beats[cls]  = 0;
         open_source[cls] = -1;
         open_bytes[cls].delete();
       end

@@ -212,8 +212,8 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 40 cycles (150 alone, 190 loaded), 47.6% delivered | `make test-top` (`review_r8_class3_vs_class0`) |
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.4% of line rate | `make test-top` (`case_class3_rate`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.9% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
-| throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 66.9% at egress (node 3, offered 64.2% of line rate) over a window of 14,341 cycles | `make test-top` (`throughput4`) |
-| the same over a window of 401,731 cycles, 400 packets a host | at least 97% at ingress and egress | missed, 92.9% to 96.5% at ingress, 91.8% to 95.2% at egress, lowest at node 3's egress | `make perf` (`throughput4_long`) |
+| throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 73.5% to 99.1% at egress (lowest at node 5, offered 97.1% of line rate) over a window of 13,375 cycles, seed 44 | `make test-top` (`throughput4`) |
+| the same over a window of 401,731 cycles, 400 packets a host, seed 113 | at least 97% at ingress and egress | missed, 92.1% to 96.9% at ingress, 91.9% to 95.2% at egress, lowest at node 5's egress (per node under Known issues) | `make perf` (`throughput4_long`) |
 | loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 123 cycles after the request | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, at reset values | at most 2 | met at seeds 114 and 119, 2 on both adapters from the load start (parked before it), no unpark | `make test-long` (`park_low_load`) |
@@ -322,21 +322,63 @@ Each line names the issue and its reason.
 - A test that fails and stays in the suite is listed with its reason in
   `dv/known_issues.list`, and the top-level runner reports it as KNOWN
   without failing.
-- Throughput with four large adapters misses the 97% target. With the shared
-  buffer, `throughput4` (`make test-top`) admits 99.9% or more at every
-  ingress and refuses no packet, but over its window of 14,341 cycles the
-  egress rates are 66.9% to 99.6%. The random destinations offer the nodes
-  64.2% to 128.5% of line rate in that window, so node 3 cannot reach the
-  target there. Each egress was also idle in some cycles while complete cells
-  for it waited at a source (1,059 of 10,381 such cycles at node 3), which
-  is a loss of the design that is not explained yet. `throughput4_long`
-  (`make perf`, 400 packets a host, a window of 401,731 cycles in which the
-  nodes were offered 98.8% to 101.2% of line rate) gives 92.9% to 96.5% at
-  ingress and 91.8% to 95.2% at egress, the lowest at node 3's egress. Each
-  node refused 12 to 28 of its 400 packets at admission while 60 to 360
-  shared slots were still free, so the dynamic limits at their reset factors
-  refuse more than the space requires, and 3 to 9 packets a node were cut
-  short.
+- Throughput with four large adapters misses the 97% target.
+  `throughput4_long` (`make perf`, seed 113, 400 packets a host, a window of
+  401,731 cycles) gives these figures at the reset admission factors
+  (`ADMIT_SHIFT` 0x0506). Offered is the load the hosts sent to the node in
+  the window, and the last column counts egress cycles without a beat while
+  a complete cell for the node waited at a source.
+
+  | node | offered | admitted ingress | delivered egress | refused | cut short | idle egress cycles with cells waiting |
+  |---|---|---|---|---|---|---|
+  | 3 | 98.8% | 96.9% | 93.4% | 9 | 3 | 13,969 |
+  | 12 | 101.2% | 92.1% | 95.2% | 33 | 12 | 10,846 |
+  | 5 | 99.6% | 95.7% | 91.9% | 6 | 14 | 13,382 |
+  | 9 | 100.2% | 94.3% | 94.5% | 14 | 12 | 13,351 |
+
+  The same run at the earlier factors (0x0405) gave 92.9% to 96.5% at
+  ingress and 91.8% to 95.2% at egress, with 12 to 28 packets refused and 3
+  to 9 cut short at each node, and at 0x0607 it gave 91.8% to 98.3% and
+  92.0% to 95.8%, with 7 to 22 refused and 0 to 23 cut short. Higher factors
+  refuse less but end more packets part way, and the lowest rate stays near
+  92% at every setting. The refusals happen with 79 to 379 of the 1,024
+  slots free, so little space is left unused. The ingress loss follows from
+  the egress loss: each egress idles in 2.7% to 3.5% of the window while
+  cells for it wait, the source buffers fill, and admission must refuse.
+- The idle egress cycles are a loss of the design, not of the measure, and
+  they come from the sources and not from credit. `throughput4`
+  (`make test-top`, seed 44, window of 13,375 cycles) refuses nothing. Its
+  egress rates are 73.5% to 99.1% with 87.1% to 108.5% offered, and node 5
+  is low mostly because of the traffic itself: in 3,257 of its 3,543 idle
+  cycles no cell for it was queued or on the way anywhere. A trace of the
+  links and of the egress beats of that run puts each idle cycle of an
+  egress in one class by the state of the open packets' flows.
+
+  | node | idle cycles | nothing for it anywhere | next cell of an open packet on the fabric | open packet's cells queued at its source with credit | the same without credit | no packet open, cells queued at a source |
+  |---|---|---|---|---|---|---|
+  | 3 | 1,494 | 605 | 456 | 286 | 10 | 137 |
+  | 12 | 118 | 0 | 118 | 0 | 0 | 0 |
+  | 5 | 3,543 | 3,257 | 147 | 0 | 1 | 138 |
+  | 9 | 565 | 0 | 399 | 162 | 4 | 0 |
+
+  Packets of one class never interleave at the egress, so while a packet
+  is open, complete cells of other sources in its class must wait however
+  old they are. The egress then runs at the rate at which the open packet's
+  own source delivers. In the cycles with the open packet's cells queued
+  and in credit, all eight links of that source were busy in 274 of 286
+  cycles at node 3 and 136 of 162 at node 9, mostly with cells for other
+  destinations. A source shares its links among its VOQs by class and
+  round robin without knowing that a destination's egress waits for one of
+  them, and eight links carry about 1.9 times the host rate after the cell
+  headers, so two flows at full host rate already fill them. The cycles with
+  the next cell on the fabric have the same origin, because the egress
+  catches up with a stream that arrives slower than it drains. The
+  destination's credit is not the cause: the open packet's source lacked
+  credit in 10 idle cycles at node 3 and 4 at node 9, and a pacer rate an
+  eighth above the line rate changed the egress rates by under one point. A
+  fix needs the source to favour a flow whose destination waits for it,
+  for example from a mark in the GRANT, which changes the source scheduler
+  and the protocol.
 - The idle enable figure (3.92%, `make power-idle`) is measured with every
   link unparked and without the switch-element model, so the gating of parked
   links is not part of it.
