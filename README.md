@@ -343,13 +343,13 @@ Each line names the issue and its reason.
   refuse less but end more packets part way, and the lowest rate stays near
   92% at every setting. The refusals happen with 79 to 379 of the 1,024
   slots free, so little space is left unused. The ingress loss follows from
-  the egress loss: each egress idles in 2.7% to 3.5% of the window while
-  cells for it wait, the source buffers fill, and admission must refuse.
+  the egress loss. Each egress idles in 2.7% to 3.5% of the window while
+  cells for it wait, so the source buffers fill and admission must refuse.
 - The idle egress cycles are a loss of the design, not of the measure, and
-  they come from the sources and not from credit. `throughput4`
+  they come from the sources. `throughput4`
   (`make test-top`, seed 44, window of 13,375 cycles) refuses nothing. Its
-  egress rates are 73.5% to 99.1% with 87.1% to 108.5% offered, and node 5
-  is low mostly because of the traffic itself: in 3,257 of its 3,543 idle
+  egress rates are 73.5% to 99.1% with 87.1% to 108.5% offered. Node 5 is
+  low mostly because of the traffic itself, since in 3,257 of its 3,543 idle
   cycles no cell for it was queued or on the way anywhere. A trace of the
   links and of the egress beats of that run puts each idle cycle of an
   egress in one class by the state of the open packets' flows.
@@ -370,12 +370,16 @@ Each line names the issue and its reason.
   destinations. A source shares its links among its VOQs by class and
   round robin without knowing that a destination's egress waits for one of
   them, and eight links carry about 1.9 times the host rate after the cell
-  headers, so two flows at full host rate already fill them. The cycles with
-  the next cell on the fabric have the same origin, because the egress
-  catches up with a stream that arrives slower than it drains. The
-  destination's credit is not the cause: the open packet's source lacked
-  credit in 10 idle cycles at node 3 and 4 at node 9, and a pacer rate an
-  eighth above the line rate changed the egress rates by under one point. A
+  headers, so two flows at full host rate already fill them. In the cycles
+  with the next cell on the fabric, the source's links carried that
+  packet's own cells in about half to four fifths of their cycles, so the
+  egress had caught up with a stream still being sent. A cell is released
+  only when it has arrived whole, 34 link cycles after its first word plus
+  the switch latency, so the egress runs dry whenever such a stream falls
+  behind for a while. The destination's credit is not the cause. The open
+  packet's source lacked credit in 10 idle cycles at node 3 and 4 at node 9,
+  and a pacer rate an eighth above the line rate changed the egress rates
+  by under one point. A
   fix needs the source to favour a flow whose destination waits for it,
   for example from a mark in the GRANT, which changes the source scheduler
   and the protocol.
