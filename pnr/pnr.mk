@@ -13,6 +13,16 @@ GATE_BUILD ?= $(BUILD)/gate
 GATE_FLOW = $(GATE_BUILD)/flow
 GATE_NETLIST ?= $(GATE_FLOW)/results/asap7/lfa_top_small/base/1_2_yosys.v
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_SIM = $(GATE_BUILD)/sim
+GATE_LIBRARY = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_COMBINATIONAL = asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+GATE_SEQUENTIAL = asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+GATE_MODELS = asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+	asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v
+GATE_SEQUENTIAL_MODEL = asap7sc7p5t_SEQ_RVT_TT_220101.v
+GATE_YOSYS_ENV = GATE_LIBRARY=$(GATE_LIBRARY) GATE_COMBINATIONAL="$(GATE_COMBINATIONAL)" \
+	GATE_SEQUENTIAL=$(GATE_SEQUENTIAL) GATE_MACROS="$(wildcard rtl/macros/fake*.sv)"
 GATE_TEST ?= smoke
 GATE_SEED ?= 21
 
@@ -61,24 +71,41 @@ gate-check-netlist:
 	@test -d $(GATE_CELLS) || { echo "gate: $(GATE_CELLS) is missing"; exit 1; }
 
 # One top-level test on the netlist of the small build, two adapters, in Verilator. The
-# platform's cell models and the project's macro models stand in for the cells; the
-# formal checkers are left out, because they bind to RTL modules that the flat netlist no
-# longer has.
+# combinational cells become their Liberty functions once these are proven equal to the
+# PDK models. Flops, latches and clock gates run on the PDK models, the macros on the
+# project's models. Both adapters share one hierarchical build of the netlist. The
+# formal checkers are left out, because they bind to RTL modules that the flat netlist
+# no longer has.
 gate-sim: gate-check-netlist
 	@command -v $(VERILATOR) > /dev/null || { echo "gate: $(VERILATOR) is missing"; exit 1; }
-	@mkdir -p $(GATE_BUILD)/sim
-	@echo "gate: building the netlist testbench, log in $(GATE_BUILD)/sim/build.log"
+	@command -v $(YOSYS) > /dev/null || { echo "gate: $(YOSYS) is missing"; exit 1; }
+	@rm -rf $(GATE_SIM)/models; mkdir -p $(GATE_SIM)/models
+	@for model in $(GATE_MODELS); do \
+	  sed -e '/^\s*specify/,/^\s*endspecify/d' -e '/^primitive/,/^endprimitive/d' $(GATE_CELLS)/$$model \
+	    > $(GATE_SIM)/models/$$model; \
+	done
+	@$(GATE_YOSYS_ENV) GATE_MODELS=$(GATE_SIM)/models $(YOSYS) -q -l $(GATE_SIM)/cells.log \
+	  -c dv/gate/lfa_gate_cells.tcl > /dev/null 2>&1 || \
+	  { tail -3 $(GATE_SIM)/cells.log; \
+	    echo "gate: the cell check failed at $$(sed -n 's/^cell: //p' $(GATE_SIM)/cells.log | tail -1)"; exit 1; }
+	@sed -n "s/^cells: /gate: /p" $(GATE_SIM)/cells.log
 	@start=$$(date +%s); \
-	$(PNR_NICE) $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  -j 2 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" +define+LFA_SMALL \
-	  --x-assign unique --x-initial unique -Mdir $(GATE_BUILD)/sim/obj -o Vgate \
-	  rtl/pkg/lfa_pkg.sv $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v \
+	$(GATE_YOSYS_ENV) GATE_NETLIST=$(GATE_NETLIST) GATE_FLAT=$(GATE_SIM)/lfa_top_flat.v \
+	  $(PNR_NICE) $(YOSYS) -q -l $(GATE_SIM)/flat.log -c dv/gate/lfa_gate_flat.tcl > /dev/null 2>&1 || \
+	  { tail -5 $(GATE_SIM)/flat.log; echo "gate: flattening the netlist failed"; exit 1; }; \
+	echo "gate: flat netlist took $$(( $$(date +%s) - start )) s"
+	@echo "gate: building the netlist testbench, log in $(GATE_SIM)/build.log"
+	@start=$$(date +%s); \
+	$(PNR_NICE) $(VERILATOR) --binary --timing --hierarchical --assert -Wno-fatal -Wno-lint -Wno-style \
+	  -Wno-SPECIFYIGN -j 2 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O0 OPT_GLOBAL=-O0" +define+LFA_SMALL \
+	  --x-assign unique --x-initial unique -Mdir $(GATE_SIM)/obj -o Vgate dv/gate/lfa_gate.vlt \
+	  rtl/pkg/lfa_pkg.sv $(GATE_SIM)/lfa_top_flat.v $(GATE_CELLS)/$(GATE_SEQUENTIAL_MODEL) \
 	  $(MACRO_F) +incdir+dv/tb dv/tb/lfa_tb_if.sv dv/tb/lfa_tb_pkg.sv dv/tb/lfa_tb_top.sv \
 	  dv/model/lfa_model.c --top-module lfa_tb_top --timescale 1ns/1ps -LDFLAGS -lz \
-	  > $(GATE_BUILD)/sim/build.log 2>&1 || \
-	  { tail -20 $(GATE_BUILD)/sim/build.log; echo "gate: netlist testbench build failed"; exit 1; }; \
+	  > $(GATE_SIM)/build.log 2>&1 || \
+	  { tail -20 $(GATE_SIM)/build.log; echo "gate: netlist testbench build failed"; exit 1; }; \
 	echo "gate: build took $$(( $$(date +%s) - start )) s"
-	@cd $(GATE_BUILD)/sim && start=$$(date +%s); \
+	@cd $(GATE_SIM) && start=$$(date +%s); \
 	timeout 3600 ./obj/Vgate +test=$(GATE_TEST) +seed=$(GATE_SEED) +verilator+rand+reset+2 \
 	  +verilator+seed+$(GATE_SEED) > $(GATE_TEST).log 2>&1; status=$$?; \
 	echo "gate: $(GATE_TEST) seed $(GATE_SEED) ran $$(( $$(date +%s) - start )) s"; \
