@@ -76,6 +76,8 @@ gate-check-netlist:
 # project's models. Both adapters share one hierarchical build of the netlist. The
 # formal checkers are left out, because they bind to RTL modules that the flat netlist
 # no longer has.
+# Verilation runs as its own serial make step, because the generated rule that verilates
+# the netlist block names two targets and ran twice at once under make -j 2.
 gate-sim: gate-check-netlist
 	@command -v $(VERILATOR) > /dev/null || { echo "gate: $(VERILATOR) is missing"; exit 1; }
 	@command -v $(YOSYS) > /dev/null || { echo "gate: $(YOSYS) is missing"; exit 1; }
@@ -95,14 +97,17 @@ gate-sim: gate-check-netlist
 	  { tail -5 $(GATE_SIM)/flat.log; echo "gate: flattening the netlist failed"; exit 1; }; \
 	echo "gate: flat netlist took $$(( $$(date +%s) - start )) s"
 	@echo "gate: building the netlist testbench, log in $(GATE_SIM)/build.log"
-	@start=$$(date +%s); \
-	$(PNR_NICE) $(VERILATOR) --binary --timing --hierarchical --assert -Wno-fatal -Wno-lint -Wno-style \
-	  -Wno-SPECIFYIGN -j 2 -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O0 OPT_GLOBAL=-O0" +define+LFA_SMALL \
-	  --x-assign unique --x-initial unique -Mdir $(GATE_SIM)/obj -o Vgate dv/gate/lfa_gate.vlt \
+	@rm -rf $(GATE_SIM)/obj; start=$$(date +%s); \
+	$(PNR_NICE) $(VERILATOR) --cc --exe --main --timing --hierarchical --assert -Wno-fatal -Wno-lint \
+	  -Wno-style -Wno-SPECIFYIGN +define+LFA_SMALL --x-assign unique --x-initial unique \
+	  -Mdir $(GATE_SIM)/obj -o Vgate dv/gate/lfa_gate.vlt \
 	  rtl/pkg/lfa_pkg.sv $(GATE_SIM)/lfa_top_flat.v $(GATE_CELLS)/$(GATE_SEQUENTIAL_MODEL) \
 	  $(MACRO_F) +incdir+dv/tb dv/tb/lfa_tb_if.sv dv/tb/lfa_tb_pkg.sv dv/tb/lfa_tb_top.sv \
 	  dv/model/lfa_model.c --top-module lfa_tb_top --timescale 1ns/1ps -LDFLAGS -lz \
-	  > $(GATE_SIM)/build.log 2>&1 || \
+	  > $(GATE_SIM)/build.log 2>&1 && \
+	$(PNR_NICE) $(MAKE) -C $(GATE_SIM)/obj -f Vlfa_tb_top_hier.mk hier_verilation >> $(GATE_SIM)/build.log 2>&1 && \
+	$(PNR_NICE) $(MAKE) -j 2 -C $(GATE_SIM)/obj -f Vlfa_tb_top_hier.mk hier_build \
+	  OPT_SLOW=-O0 OPT_FAST=-O0 OPT_GLOBAL=-O0 >> $(GATE_SIM)/build.log 2>&1 || \
 	  { tail -20 $(GATE_SIM)/build.log; echo "gate: netlist testbench build failed"; exit 1; }; \
 	echo "gate: build took $$(( $$(date +%s) - start )) s"
 	@cd $(GATE_SIM) && start=$$(date +%s); \

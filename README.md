@@ -233,7 +233,8 @@ through the switch-element model, whose fixed latency is 16 cycles.
 ## Layout and gate-level checks
 
 The large build synthesizes to 457,950 cells (`make synth`) and the whole
-small build to 197,249 cells (`make gate-synth`). Both are far past 40,000
+small build to 209,251 cells (`make gate-synth`, 58 minutes on a loaded
+machine). Both are far past 40,000
 cells, above which a layout may be made unit by unit or at a reduced size, and
 one layout takes about an hour for 30,000 cells. The units are therefore laid
 out one by one, each from its own flow synthesis. A unit runs
@@ -243,21 +244,25 @@ chunks). `make pnr` runs the list below in this order, one layout at a time.
 
 | unit | size | small build after synthesis: cells, macros | why this size |
 |---|---|---|---|
-| lfa_icred | small | 24,131, 9 register files | the worst setup path of `make synth`, and hold misses into register-file pins before the clock tree |
+| lfa_icred | small | 26,054, 9 register files | the worst setup path of `make synth`, and hold misses into register-file pins before the clock tree |
 | lfa_egrant | small | 18,881, 7 register files | fits |
 | lfa_ibuf | small | 15,612, 16 single-port RAMs and 10 register files | fits, with the most macros of any unit |
 | lfa_pwr_csr | small | 18,763, none | fits |
-| lfa_seg | small | 3,412, none | fits |
+| lfa_seg | small | 3,334, none | fits |
 | lfa_rob | tiny | 40,302, 16 single-port RAMs and 9 register files | at the limit before the flow adds buffers and hold cells |
 | lfa_lrx | tiny | 43,714, 12 register files | past the limit |
 | lfa_ltx | tiny | 41,933, 8 register files | past the limit |
 
 The cell counts come from the synthesis step of `make pnr` (flow synthesis,
-area mapping as in `make synth`). The sum over the units, 206,748, is 5% above
-the flat small build, which optimizes across unit boundaries. lfa_rst_sync
+area mapping as in `make synth`). Those of lfa_icred and lfa_seg are from the
+present tree, the others from an earlier one, on which the sum over the units
+was 5% above the flat small build (197,249 cells then), because the flat
+synthesis optimizes across unit boundaries. lfa_rst_sync
 (two flops) is laid out only as part of the top level, which has no layout.
 
-The flow uses `pnr/config.mk` and `pnr/constraints.sdc`. The clock, its
+The flow uses `pnr/config.mk` and `pnr/constraints.sdc`. The platform, file
+list, macros, corners and floorplan settings are shared with `make synth`
+through `syn/asap7.mk`. The clock, its
 uncertainty and the minimum and maximum delays of every port are those of
 `syn/constraints.sdc`, the reset port included, because inside the chip a
 unit's reset comes from the flop of the reset synchroniser. The port delays are
@@ -272,28 +277,37 @@ clock tree, after the clock tree and hold repair, and after routing, and
 `pnr/report.py` checks them together with the router's DRC count and a count of
 signal nets without wires.
 
-Results of the layout runs, as `make pnr-report` prints them (slack in ps,
-failing endpoints in parentheses):
+Results of the layout runs, as the hooks write them (slack in ps, failing
+endpoints in parentheses). The first lfa_icred run is from an earlier tree.
 
 | run | stage | cells, macros | WC setup | WC hold | BC setup | BC hold | make target |
 |---|---|---|---|---|---|---|---|
-| lfa_icred small | placed, ideal clocks | 24,001, 9 | +546.7 | -13.6 (2) | +924.6 | -44.5 (612) | `make pnr` |
-| lfa_icred small | clock tree built, hold repaired (530 hold buffers) | 25,031, 9 | +224.1 | +10.4 | +858.5 | +0.0 | `make pnr` |
+| lfa_icred small, earlier tree | placed, ideal clocks | 24,001, 9 | +546.7 | -13.6 (2) | +924.6 | -44.5 (612) | `make pnr` |
+| lfa_icred small, earlier tree | clock tree built, hold repaired (530 hold buffers) | 25,031, 9 | +224.1 | +10.4 | +858.5 | +0.0 | `make pnr` |
+| lfa_seg small | placed, ideal clocks | 3,609, 0 | +473.9 | +3.9 | +820.2 | -13.4 (152) | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small` |
+| lfa_seg small | clock tree built, hold repaired (146 hold buffers) | 3,861, 0 | +315.5 | +6.2 | +752.1 | +0.1 | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small` |
 
 The hold misses before the clock tree are of the kind that `make synth`
 reports: flop outputs into the address and data pins of the register files,
-timed with ideal clocks.
-After the clock tree was built, 369 endpoints missed hold, and the flow's hold
-repair inserted 530 buffers, after which no endpoint missed setup or hold at
-either corner. Global routing finished (193,485 um of wire, 35 minutes on a
-loaded machine, 1.0 GB at most). The run then stopped in the pin access step
-of detailed routing without writing a result, so its routed figures
-(unrouted nets, router DRC violations, slack after routing) do not exist,
-and no layout has passed `make pnr-report`.
+timed with ideal clocks. lfa_seg has no register file, and its worst miss
+is at the data pin of a flop of its beat count (`pkt_beats_q`).
+In the first lfa_icred run, 369 endpoints missed hold after the clock tree
+was built, and the flow's hold repair inserted 530 buffers, after which no
+endpoint missed setup or hold at either corner. Global routing finished
+(193,485 um of wire, 35 minutes on a loaded machine, 1.0 GB at most). The run
+then stopped in the pin access step of detailed routing without writing a
+result or an error. In lfa_seg, global routing laid 17,620 um of wire
+without overflow, and detailed routing passed pin access and left 676
+violations after its first pass (24 minutes on a machine loaded about four
+times over). No run has yet reached the end of detailed routing, so the
+routed figures (unrouted nets, router DRC violations, slack after routing)
+do not exist, and no layout has passed `make pnr-report`.
 
 The gate-level checks use the netlist of `make gate-synth`: the whole small
 build (lfa_top) through the flow's synthesis step with the settings of
-`pnr/config.mk`, 197,249 cells and 87 macros. `make gate-x` runs it in Icarus
+`pnr/config.mk`, 209,251 cells and 88 macros on the present tree (197,249
+cells and 87 macros on the earlier tree of the `make gate-x` figures below).
+`make gate-x` runs it in Icarus
 with the platform's ASAP7 cell models (`*RVT*.v` and `empty.v`) and the macro
 models of `rtl/macros.f`, so every flop, latch and macro word starts unknown.
 Every input is idle and known and the links are up. Reset is held for 20
@@ -304,16 +318,27 @@ irq are known, that the sideband of a valid egress beat and the word of a valid
 link cycle are known, and that four register reads (ID, BUILD, CTRL and an
 unmapped address) return known data.
 
+`make gate-sim` builds the top-level testbench of `make test` around two
+adapters of the netlist in Verilator. With the PDK model of every cell the
+Verilator build had run for over an hour without finishing, so the netlist is
+prepared in Yosys first. Each of the 169 combinational cells of the RVT
+libraries is proven equal to its PDK Verilog model (`dv/gate/lfa_gate_cells.tcl`),
+and a flat copy of the netlist then takes the Liberty function of each
+combinational cell in its place (`dv/gate/lfa_gate_flat.tcl`). The flops,
+latches and clock gates keep the PDK models, and the macros the models of
+`rtl/macros.f`. The flat netlist is one hierarchical block in Verilator
+(`dv/gate/lfa_gate.vlt`), so the two adapters share one build of it, and the
+C++ is compiled without optimization. The formal checkers are left out,
+because they bind to RTL modules that the flat netlist no longer has.
+
 | check | measured | make target |
 |---|---|---|
-| reset of the small-build netlist from unknown values | passed: 3,012 cycles checked, 16 link words sent, no unknown value (396 s) | `make gate-x` |
+| reset of the small-build netlist from unknown values, earlier tree | passed: 3,012 cycles checked, 16 link words sent, no unknown value (396 s) | `make gate-x` |
 | the same testbench in a copy that never asserts reset, 20 idle cycles | failed as it must: 33 unknown values in 32 cycles | the `make gate-x` commands on the copy |
-| `smoke` (seed 21) on the small-build netlist, two adapters, in Verilator | not measured: the Verilator build of the netlist testbench had run for over an hour (at low priority on a loaded machine) without finishing | `make gate-sim` |
-
-`make gate-sim` builds the top-level testbench of `make test` around two copies
-of the same netlist, with the same cell and macro models, in Verilator. The
-formal checkers are left out, because they bind to RTL modules that the flat
-netlist no longer has.
+| Liberty function against PDK model, combinational RVT cells | 169 of 169 equal | `make gate-sim` |
+| the same check with AND2x2 made an OR gate in a copy of the models | failed as it must, at AND2x2_ASAP7_75t_R | `make gate-sim GATE_CELLS=` on the copy |
+| flat netlist of the small build | 504,048 two-input and inverter gates, 23,253 flops, 334 clock gates, 88 macros (667 s) | `make gate-sim` |
+| `smoke` (seed 21) on the small-build netlist, two adapters, in Verilator | not measured yet: the Verilator build of the flat netlist had not finished after 30 minutes on a machine loaded about four times over | `make gate-sim` |
 
 ## Known issues
 
@@ -420,14 +445,24 @@ Each line names the issue and its reason.
   layout of the large build exists. The unit layouts of `make pnr` run that
   repair, and in lfa_icred (small build) the 614 misses before the clock tree
   (612 at BC, 2 at WC) were gone after it (see the layout results above).
-- Layout: of the eight runs of `make pnr`, only lfa_icred (small build) has
-  been run. The other seven units have been through the synthesis step only,
-  for the cell counts of the split. The proof-size synthesis of lfa_rob was
+- Layout: of the eight runs of `make pnr`, only lfa_icred and lfa_seg (small
+  build) have been run, and neither has yet finished detailed routing, so no
+  layout has passed `make pnr-report`. On a machine loaded about four times
+  over, the floorplan step of lfa_icred took 17 minutes and one pass of the
+  detailed router on lfa_seg (3,861 cells) 24 minutes. The other six units
+  have been through the synthesis step only, for the cell counts of the
+  split. The proof-size synthesis of lfa_rob was
   stopped after 25 minutes in ABC on a loaded machine, so the cell counts of
   lfa_rob, lfa_lrx and lfa_ltx in the proof-size build, and whether they stay
   under 40,000 cells, are not known. In that build every table under 32
   entries is held in flops (`lfa_ram_1r1w`), so those runs will not place the
   register files of the three units.
+- Gate level: `smoke` has not yet run to its end on the netlist of the small
+  build (`make gate-sim`, see the gate-level results above). Verilator is a
+  two-state simulator, so unknown values are checked only by `make gate-x`,
+  which has not been run on the netlist of the present tree. The
+  combinational cells of `make gate-sim` are their Liberty functions, proven
+  equal to the PDK models, rather than the PDK models themselves.
 - The unit layouts time each port against a register of the unit, with the
   900 ps and 50 ps port delays of `syn/constraints.sdc`. Whether the paths
   between units fit these budgets is checked only by the flat timing of
