@@ -97,19 +97,21 @@ gate-sim: gate-check-netlist
 	  { tail -5 $(GATE_SIM)/flat.log; echo "gate: flattening the netlist failed"; exit 1; }; \
 	echo "gate: flat netlist took $$(( $$(date +%s) - start )) s"
 	@echo "gate: building the netlist testbench, log in $(GATE_SIM)/build.log"
-	@rm -rf $(GATE_SIM)/obj; start=$$(date +%s); \
-	$(PNR_NICE) $(VERILATOR) --cc --exe --main --timing --hierarchical --assert -Wno-fatal -Wno-lint \
+	@rm -rf $(GATE_SIM)/obj; date +%s > $(GATE_SIM)/build.start
+	@$(PNR_NICE) $(VERILATOR) --cc --exe --main --timing --hierarchical --assert -Wno-fatal -Wno-lint \
 	  -Wno-style -Wno-SPECIFYIGN +define+LFA_SMALL --x-assign unique --x-initial unique \
 	  -Mdir $(GATE_SIM)/obj -o Vgate dv/gate/lfa_gate.vlt \
 	  rtl/pkg/lfa_pkg.sv $(GATE_SIM)/lfa_top_flat.v $(GATE_CELLS)/$(GATE_SEQUENTIAL_MODEL) \
 	  $(MACRO_F) +incdir+dv/tb dv/tb/lfa_tb_if.sv dv/tb/lfa_tb_pkg.sv dv/tb/lfa_tb_top.sv \
 	  dv/model/lfa_model.c --top-module lfa_tb_top --timescale 1ns/1ps -LDFLAGS -lz \
-	  > $(GATE_SIM)/build.log 2>&1 && \
-	$(PNR_NICE) $(MAKE) -C $(GATE_SIM)/obj -f Vlfa_tb_top_hier.mk hier_verilation >> $(GATE_SIM)/build.log 2>&1 && \
-	$(PNR_NICE) $(MAKE) -j 2 -C $(GATE_SIM)/obj -f Vlfa_tb_top_hier.mk hier_build \
+	  > $(GATE_SIM)/build.log 2>&1 || \
+	  { tail -20 $(GATE_SIM)/build.log; echo "gate: netlist testbench build failed"; exit 1; }
+	@$(PNR_NICE) $(MAKE) -C $(GATE_SIM)/obj -f Vlfa_tb_top_hier.mk hier_verilation >> $(GATE_SIM)/build.log 2>&1 || \
+	  { tail -20 $(GATE_SIM)/build.log; echo "gate: verilation of the netlist testbench failed"; exit 1; }
+	@$(PNR_NICE) $(MAKE) -j 2 -C $(GATE_SIM)/obj -f Vlfa_tb_top_hier.mk hier_build \
 	  OPT_SLOW=-O0 OPT_FAST=-O0 OPT_GLOBAL=-O0 >> $(GATE_SIM)/build.log 2>&1 || \
-	  { tail -20 $(GATE_SIM)/build.log; echo "gate: netlist testbench build failed"; exit 1; }; \
-	echo "gate: build took $$(( $$(date +%s) - start )) s"
+	  { tail -20 $(GATE_SIM)/build.log; echo "gate: C++ build of the netlist testbench failed"; exit 1; }
+	@echo "gate: build took $$(( $$(date +%s) - $$(cat $(GATE_SIM)/build.start) )) s"
 	@cd $(GATE_SIM) && start=$$(date +%s); \
 	timeout 3600 ./obj/Vgate +test=$(GATE_TEST) +seed=$(GATE_SEED) +verilator+rand+reset+2 \
 	  +verilator+seed+$(GATE_SEED) > $(GATE_TEST).log 2>&1; status=$$?; \
