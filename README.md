@@ -277,15 +277,16 @@ clock tree, after the clock tree and hold repair, and after routing, and
 `pnr/report.py` checks them together with the router's DRC count and a count of
 signal nets without wires.
 
-Results of the layout runs, as the hooks write them (slack in ps, failing
-endpoints in parentheses). The first lfa_icred run is from an earlier tree.
+Results of the layout runs, as `make pnr-report` prints them from the hook
+reports (slack in ps, failing endpoints in parentheses). The first lfa_icred run is from an earlier tree.
 
 | run | stage | cells, macros | WC setup | WC hold | BC setup | BC hold | make target |
 |---|---|---|---|---|---|---|---|
 | lfa_icred small, earlier tree | placed, ideal clocks | 24,001, 9 | +546.7 | -13.6 (2) | +924.6 | -44.5 (612) | `make pnr` |
 | lfa_icred small, earlier tree | clock tree built, hold repaired (530 hold buffers) | 25,031, 9 | +224.1 | +10.4 | +858.5 | +0.0 | `make pnr` |
 | lfa_seg small | placed, ideal clocks | 3,609, 0 | +473.9 | +3.9 | +820.2 | -13.4 (152) | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small` |
-| lfa_seg small | clock tree built, hold repaired (146 hold buffers) | 3,861, 0 | +315.5 | +6.2 | +752.1 | +0.1 | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small` |
+| lfa_seg small | clock tree built, hold repaired (146 hold buffers) | 3,861, 0 | +315.5 | +6.2 | +752.0 | +0.1 | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small` |
+| lfa_seg small | routed: 12,013 um of wire, no unrouted net, 0 router DRC violations | 3,861, 0 | +322.5 | +7.9 | +779.2 | -2.0 (37) | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small`, `make pnr-report PNR_RUNS=lfa_seg:small` |
 
 The hold misses before the clock tree are of the kind that `make synth`
 reports: flop outputs into the address and data pins of the register files,
@@ -296,12 +297,13 @@ was built, and the flow's hold repair inserted 530 buffers, after which no
 endpoint missed setup or hold at either corner. Global routing finished
 (193,485 um of wire, 35 minutes on a loaded machine, 1.0 GB at most). The run
 then stopped in the pin access step of detailed routing without writing a
-result or an error. In lfa_seg, global routing laid 17,620 um of wire
-without overflow, and detailed routing passed pin access and left 676
-violations after its first pass (24 minutes on a machine loaded about four
-times over). No run has yet reached the end of detailed routing, so the
-routed figures (unrouted nets, router DRC violations, slack after routing)
-do not exist, and no layout has passed `make pnr-report`.
+result or an error. lfa_seg was routed without overflow in global routing, and detailed routing
+went from 676 violations after its first pass to none after the fourth (89
+minutes on a machine loaded about four times over, 2.0 GB at most). The whole
+run took 7,429 s. After routing, 37 endpoints miss hold at BC by at most
+2.0 ps (worst at `slot_q[11]`), because hold is repaired once, at the slow
+corner, before routing. `make pnr-report` therefore fails lfa_seg, and no
+layout has passed it yet.
 
 The gate-level checks use the netlist of `make gate-synth`: the whole small
 build (lfa_top) through the flow's synthesis step with the settings of
@@ -338,7 +340,7 @@ because they bind to RTL modules that the flat netlist no longer has.
 | Liberty function against PDK model, combinational RVT cells | 169 of 169 equal | `make gate-sim` |
 | the same check with AND2x2 made an OR gate in a copy of the models | failed as it must, at AND2x2_ASAP7_75t_R | `make gate-sim GATE_CELLS=` on the copy |
 | flat netlist of the small build | 504,048 two-input and inverter gates, 23,253 flops, 334 clock gates, 88 macros (667 s) | `make gate-sim` |
-| `smoke` (seed 21) on the small-build netlist, two adapters, in Verilator | not measured yet: the Verilator build of the flat netlist had not finished after 30 minutes on a machine loaded about four times over | `make gate-sim` |
+| `smoke` (seed 21) on the small-build netlist, two adapters, in Verilator | not measured yet: Verilator took 34 minutes for the netlist block on a machine loaded about four times over, and the C++ build (316 MB of source for the block) had not finished | `make gate-sim` |
 
 ## Known issues
 
@@ -446,10 +448,11 @@ Each line names the issue and its reason.
   repair, and in lfa_icred (small build) the 614 misses before the clock tree
   (612 at BC, 2 at WC) were gone after it (see the layout results above).
 - Layout: of the eight runs of `make pnr`, only lfa_icred and lfa_seg (small
-  build) have been run, and neither has yet finished detailed routing, so no
-  layout has passed `make pnr-report`. On a machine loaded about four times
-  over, the floorplan step of lfa_icred took 17 minutes and one pass of the
-  detailed router on lfa_seg (3,861 cells) 24 minutes. The other six units
+  build) have been run. lfa_seg is routed with no DRC violation but misses
+  hold at BC after routing by up to 2.0 ps on 37 endpoints, and the present
+  lfa_icred run had not finished placement, so no layout has passed
+  `make pnr-report`. On a machine loaded about four times over, the
+  floorplan step of lfa_icred took 17 minutes and its global placement 42. The other six units
   have been through the synthesis step only, for the cell counts of the
   split. The proof-size synthesis of lfa_rob was
   stopped after 25 minutes in ABC on a loaded machine, so the cell counts of
