@@ -1764,10 +1764,16 @@ int m_check_counters(int port, const svOpenArrayHandle values, int final) {
   if (strict_mode) {
     static const int zero[] = {CNT_HDR_FAIL, CNT_CRC_FAIL, CNT_HUNT_WORD, CNT_OVERRUN, CNT_OUT_OF_WINDOW, CNT_NO_CHUNK,
                                CNT_DUPLICATE, CNT_EPOCH_DROP, CNT_LATE_DROP, CNT_LOST_CELL, CNT_OWNER_IDLE, CNT_ORPHAN_DROP,
-                               CNT_TX_RESTART_DROP, CNT_RX_RESTART_DROP, CNT_FLUSH_DROP, CNT_RESTART_CUT};
+                               CNT_RX_RESTART_DROP, CNT_FLUSH_DROP, CNT_RESTART_CUT};
     for (unsigned index = 0; index < sizeof(zero) / sizeof(zero[0]); index++) {
       if (counter[zero[index]] != 0) return fail("node %d error counter %d is %ld in a run without faults", self->node, zero[index], counter[zero[index]]);
     }
+    // Without faults only a ghost peer disabled in PEER_MASK drops cells at the source, and the
+    // cells queued for it are all known
+    long flushed = self->predicted[CNT_TX_RESTART_DROP];
+    if (final ? counter[CNT_TX_RESTART_DROP] != flushed : counter[CNT_TX_RESTART_DROP] > flushed)
+      return fail("node %d TX_RESTART_DROP %ld, cells flushed for disabled ghost peers %ld", self->node,
+                  counter[CNT_TX_RESTART_DROP], flushed);
   }
   if (final) {
     if (counter[CNT_CUT_SHORT] != self->predicted[CNT_CUT_SHORT])

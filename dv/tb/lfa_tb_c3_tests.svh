@@ -339,6 +339,6 @@ task automatic run_c3();
         );
     end
 
-    default: $fatal(1, "unknown test %s", name);
+    default: run_c3tx();
   endcase
 endtask

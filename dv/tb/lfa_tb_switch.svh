@@ -62,6 +62,24 @@ class lfa_switch;
   int departure_dest[PORTS][$];
   int departure_class[PORTS][$];
 
+  // Every end-to-end cell as it leaves each adapter, for the class-3 order checks
+  bit log_cells;
+  longint cell_log_cycle[PORTS][$];
+  int cell_log_type[PORTS][$];
+  int cell_log_class[PORTS][$];
+  int cell_log_seq[PORTS][$];
+  int cell_log_link[PORTS][$];
+  int cell_log_dest[PORTS][$];
+
+  // Data cells as their last word reaches each adapter
+  longint arrival_cycle[PORTS][$];
+  int arrival_source[PORTS][$];
+  int arrival_class[PORTS][$];
+  int arrival_seq[PORTS][$];
+
+  // Gasket transmit ready held low on one link, the receive side running
+  bit tx_hold[PORTS][NUM_LINKS];
+
   // Transmit side, switch to adapter
   bit [15:0] sent[PORTS][NUM_LINKS][NUM_CLASSES];
   bit [15:0] committed[PORTS][NUM_LINKS][NUM_CLASSES];
@@ -372,6 +390,14 @@ class lfa_switch;
       departure_dest[port].push_back(entry.dest_port);
       departure_class[port].push_back(cls);
     end
+    if (log_cells) begin
+      cell_log_cycle[port].push_back(entry.first_cycle);
+      cell_log_type[port].push_back(ctype);
+      cell_log_class[port].push_back(int'(header[5:4]));
+      cell_log_seq[port].push_back(int'(header[39:24]));
+      cell_log_link[port].push_back(link);
+      cell_log_dest[port].push_back(entry.dest_port);
+    end
     if (pick_match(port, header, cycle)) entry.dropped = 1'b1;
     if (ctype == drop_type && (drop_source < 0 || drop_source == port) && drop_count > 0 &&
         (drop_class < 0 || drop_class == int'(header[5:4])) &&
@@ -566,7 +592,8 @@ class lfa_switch;
             ) < knobs.link_stall_permille)
           stall_until[port][link] = cycle + 1 + $urandom_range(knobs.link_stall_max);
         stalled = cycle < stall_until[port][link];
-        vif[port].tx_ready[link] = up && !stalled && $urandom_range(99) < knobs.link_ready_pct;
+        vif[port].tx_ready[link] = up && !stalled && !tx_hold[port][link] &&
+            $urandom_range(99) < knobs.link_ready_pct;
         if (!up) begin
           vif[port].rx_valid[link] = 1'b0;
           continue;
@@ -684,6 +711,12 @@ class lfa_switch;
             backlog[port][link]--;
           end
           if (++send_index[port][link] == entry.total) begin
+            if (log_cells && entry.ctype == CT_DATA) begin
+              arrival_cycle[port].push_back(cycle);
+              arrival_source[port].push_back(entry.source_port);
+              arrival_class[port].push_back(entry.cls);
+              arrival_seq[port].push_back(int'(entry.header[39:24]));
+            end
             return_credit(entry);
             sending[port][link] = null;
           end

@@ -225,6 +225,7 @@ class lfa_test;
   `include "lfa_tb_csr_tests.svh"
   `include "lfa_tb_admit_tests.svh"
   `include "lfa_tb_c3_tests.svh"
+  `include "lfa_tb_c3tx_tests.svh"
 
   task run();
     case (name)
