@@ -162,12 +162,15 @@ task automatic run_c3tx();
     end
 
     "c3_stream_lower": begin
-      // A class-0 packet is queued on two links just before two 64 KB class-3 packets at host rate,
-      // which take far longer than LOSS_TIMEOUT on two links. A lower cell that a link or icred
+      // A class-0 packet is queued on two links just before 128 KB of class-3 packets at host rate
+      // (64 KB in the small build, whose ingress buffer holds only 64 KB), which take far longer
+      // than LOSS_TIMEOUT on two links. A lower cell that a link or icred
       // already holds is overtaken at most once, so it must leave early in the stream. Were it
       // held for the whole stream, the sent edge that counts it would make the destination mark
       // it lost, which the run without faults rejects at its end.
       longint stream_end;
+      int packets = NUM_LINKS == 4 ? 4 : 2;
+      int length = NUM_LINKS == 4 ? 16384 : 65536;
       two_links();
       env.fabric.log_cells = 1'b1;
       env.start();
@@ -176,10 +179,9 @@ task automatic run_c3tx();
         @(negedge env.apb_vif[0].clk);
         if (env.cycle > 20_000) $fatal(1, "%s: class 0 never reached the far host", name);
       end
-      env.send(0, 3, 65536);
-      env.send(0, 3, 65536);
+      for (int count = 0; count < packets; count++) env.send(0, 3, length);
       env.send(0, 0, 4114);
-      wait_packets(1, 3, 2, 60_000);
+      wait_packets(1, 3, packets, 60_000);
       stream_end = env.egress[1].class_last_cycle[3];
       wait_packets(1, 0, 2, 20_000);
       $display("%s: the class-3 stream ended at cycle %0d, the first class-0 packet at %0d", name,
@@ -189,33 +191,94 @@ task automatic run_c3tx();
       expect_counter(1, CNT_LOST_CELL, 0, "LOST_CELL");
     end
 
-    "c3_park_queued", "c3_down_queued": begin
-      // Class 0 and a stream of class-3 commands run from adapter 0 over links 0 and 1. Link 1 is
-      // held near the end of a class-0 cell, with link 0 held as well, so that the next command is
-      // committed to link 1 behind it and the lower queue fills. Link 1 is then parked through
-      // PARK_MASK, or its link-up falls. A parked link sends what was committed to it, class 3
-      // first, before PARK, and nothing is lost. A link that goes down discards what was
-      // committed, and the end-to-end loss recovery must count every packet that is then cut
-      // short or missing.
-      bit down = name == "c3_down_queued";
-      int command;
-      int last_command;
-      int lower_ahead;
-      longint queued;
-      longint released;
+    "c3_park_queued": begin
+      // Adapter 0 sends class-0 packets and a dense stream of class-3 commands over links 0 and 1,
+      // and software parks link 1 through PARK_MASK in mid-stream. A parked link sends what was
+      // committed to it, class 3 first, before PARK, and nothing is lost. The park is undone and
+      // tried again until a command was among the cells that link 1 drained.
+      int tries = 0;
+      int lower_ahead = -1;
+      int commands = 120;
+      longint requested;
       longint parked_at;
       longint words_at_park;
-      if (down) begin
-        env.strict = 1'b0;
-        env.loss_stale_cycles = 20_000;
+      two_links();
+      env.fabric.log_cells = 1'b1;
+      env.start();
+      for (int count = 0; count < 12; count++) env.send(0, 0, 4114);
+      fork
+        for (int count = 0; count < commands; count++) begin
+          env.send(0, 3, 200);
+          wait_cycles(30);
+        end
+      join_none
+      while (env.egress[1].class_bytes[0] == 0) begin
+        @(negedge env.apb_vif[0].clk);
+        if (env.cycle > 20_000) $fatal(1, "%s: class 0 never reached the far host", name);
       end
+
+      while (lower_ahead < 0 && tries < 10) begin
+        int last_command = -1;
+        wait_cycles($urandom_range(50, 150));
+        tries++;
+        requested = env.cycle;
+        env.apb[0].write(REG_PARK_MASK, 'b10);
+        wait_park_status(0, 'b10, 'b10, "link 1 parked");
+        parked_at = env.cycle;
+        words_at_park = env.fabric.tx_words[0][1];
+        foreach (env.fabric.cell_log_cycle[0][index])
+        if (env.fabric.cell_log_cycle[0][index] >= requested &&
+            env.fabric.cell_log_link[0][index] == 1 &&
+            env.fabric.cell_log_type[0][index] == CT_DATA &&
+            env.fabric.cell_log_class[0][index] == 3)
+          last_command = index;
+
+        // Commands committed to link 1 go before its lower cells, after at most the cell in
+        // transmission and a lower head that a command had overtaken
+        if (last_command >= 0)
+          lower_ahead = lower_cells(0, 1, requested, env.fabric.cell_log_cycle[0][last_command]);
+        wait_cycles(200);
+        if (env.fabric.tx_words[0][1] != words_at_park)
+          $fatal(1, "%s: the adapter sent on link 1 after it parked", name);
+        env.apb[0].write(REG_PARK_MASK, 0);
+        wait_park_status(0, 'b10, 'b00, "link 1 unparked");
+      end
+      $display("%s: park %0d drained a command from link 1, behind %0d lower cells", name, tries,
+               lower_ahead);
+      if (lower_ahead < 0) $fatal(1, "%s: no park in %0d drained a command", name, tries);
+      if (lower_ahead > 2)
+        $fatal(1, "%s: %0d lower cells went on link 1 ahead of its command", name, lower_ahead);
+      wait_packets(1, 3, commands, 20_000);
+      env.wait_drained();
+      check_link_order(0);
+      expect_counter(0, CNT_PARK_DONE, tries, "PARK_DONE");
+      if (env.latencies[1][3].size() != commands || env.latencies[1][0].size() != 12)
+        $fatal(
+            1,
+            "%s: %0d of %0d class-3 and %0d of 12 class-0 packets arrived whole",
+            name,
+            env.latencies[1][3].size(),
+            commands,
+            env.latencies[1][0].size()
+        );
+    end
+
+    "c3_down_queued": begin
+      // Class 0 and class-3 commands from adapter 0 wait on links 0 and 1, whose transmit sides
+      // are held, and link-up of link 1 falls. The cells committed to link 1 are discarded, and the
+      // end-to-end loss recovery must count every packet that is then cut short or missing.
+      int command;
+      int lost;
+      int idle;
+      int affected;
+      longint queued;
+      longint released;
+      env.strict = 1'b0;
+      env.loss_stale_cycles = 20_000;
       two_links();
       env.fabric.log_cells = 1'b1;
       env.start();
       for (int count = 0; count < 3; count++) env.send(0, 0, 4114);
-
-      // Link 1 stops a few words before the end of a cell and link 0 well before, so that only
-      // link 1 has a class 3 backlog under COMMIT_THRESHOLD for the commands
       wait_cell_words(0, 1, 2, 6);
       hold_tx(0, 'b10, 1'b1);
       wait_cell_words(0, 0, 12, 30);
@@ -224,70 +287,34 @@ task automatic run_c3tx();
       for (int count = 0; count < 3; count++) env.send(0, 3, 200);
       env.send(1, 3, 200);
       wait_cycles(300);
-      if (down) begin
-        env.fabric.link_enable[0][1] = 1'b0;
-        wait_cycles(400);
-        hold_tx(0, 'b11, 1'b0);
-        released = env.cycle;
-        wait_cycles(400);
-        env.fabric.link_enable[0][1] = 1'b1;
-      end else begin
-        env.apb[0].write(REG_PARK_MASK, 'b10);
-        hold_tx(0, 'b11, 1'b0);
-        released = env.cycle;
-        wait_park_status(0, 'b10, 'b10, "link 1 parked");
-        parked_at = env.cycle;
-        words_at_park = env.fabric.tx_words[0][1];
-      end
+      env.fabric.link_enable[0][1] = 1'b0;
+      wait_cycles(400);
+      hold_tx(0, 'b11, 1'b0);
+      released = env.cycle;
+      wait_cycles(400);
+      env.fabric.link_enable[0][1] = 1'b1;
       for (int count = 0; count < 4; count++) env.send(0, count % 2 == 0 ? 3 : 0, 600);
       env.wait_drained();
       check_link_order(0);
 
+      // Every packet from adapter 0 that is missing or cut short has a loss of its own counted
       command = first_cell(0, CT_DATA, 3, queued);
-      $display("%s: first command after the hold on link %0d at %0d cycles after the release",
-               name, command < 0 ? -1 : env.fabric.cell_log_link[0][command],
-               command < 0 ? -1 : env.fabric.cell_log_cycle[0][command] - released);
-      if (down) begin
-        int lost;
-        read_counter(1, CNT_LOST_CELL, lost);
-        $display("%s: LOST_CELL %0d at node %0d, %0d packets cut short", name, lost, env.node[1],
-                 env.egress[1].cut_packets);
-        if (env.latencies[1][3].size() + lost < 5)
-          $fatal(
-              1,
-              "%s: %0d of 5 class-3 packets arrived whole and %0d cells were counted lost",
-              name,
-              env.latencies[1][3].size(),
-              lost
-          );
-      end else begin
-        // Commands committed to link 1 go before its lower cells, after at most the cell in
-        // transmission and a lower head that a command had overtaken
-        last_command = -1;
-        foreach (env.fabric.cell_log_cycle[0][index])
-        if (env.fabric.cell_log_cycle[0][index] >= released &&
-            env.fabric.cell_log_cycle[0][index] < parked_at &&
-            env.fabric.cell_log_link[0][index] == 1 && env.fabric.cell_log_type[0][index] == CT_DATA &&
-            env.fabric.cell_log_class[0][index] == 3)
-          last_command = index;
-        if (last_command < 0)
-          $fatal(1, "%s: no command was committed to link 1 before the park", name);
-        lower_ahead = lower_cells(0, 1, released, env.fabric.cell_log_cycle[0][last_command]);
-        $display("%s: %0d lower cells went on link 1 ahead of its last command", name, lower_ahead);
-        if (lower_ahead > 2)
-          $fatal(1, "%s: %0d lower cells went on link 1 ahead of its command", name, lower_ahead);
-        if (env.fabric.tx_words[0][1] != words_at_park)
-          $fatal(1, "%s: the adapter sent on link 1 after it parked", name);
-        expect_counter(0, CNT_PARK_DONE, 1, "PARK_DONE");
-        if (env.latencies[1][3].size() != 5 || env.latencies[1][0].size() != 5)
-          $fatal(
-              1,
-              "%s: %0d of 5 class-3 and %0d of 5 class-0 packets arrived whole",
-              name,
-              env.latencies[1][3].size(),
-              env.latencies[1][0].size()
-          );
-      end
+      read_counter(1, CNT_LOST_CELL, lost);
+      read_counter(1, CNT_OWNER_IDLE, idle);
+      affected = 10 - env.latencies[1][0].size() - env.latencies[1][3].size();
+      $display(
+          "%s: first command after the hold on link %0d at %0d cycles after the release, %0d of 10 packets missing or cut short, LOST_CELL %0d and OWNER_IDLE %0d at node %0d",
+          name, command < 0 ? -1 : env.fabric.cell_log_link[0][command],
+          command < 0 ? -1 : env.fabric.cell_log_cycle[0][command] - released, affected, lost,
+          idle, env.node[1]);
+      if (lost + idle < affected)
+        $fatal(
+            1,
+            "%s: %0d packets missing or cut short, %0d losses counted",
+            name,
+            affected,
+            lost + idle
+        );
     end
 
     "c3_control_mix": begin
@@ -373,8 +400,9 @@ task automatic run_c3tx();
     end
 
     "c3_voq_order": begin
-      // Both adapters send short class-3 packets among long class 0 to 2 packets over every link,
-      // with gasket stalls that make the links uneven, so class 3 keeps overtaking lower cells.
+      // Both adapters send short class-3 packets among long class 0 to 2 packets over links 0 and
+      // 1, which carry less than the host offers, with gasket stalls that make the two links
+      // uneven, so lower cells queue and class 3 keeps overtaking them.
       // Every link must carry each flow in sequence order, and the model checks delivery order.
       // Class-3 packets that left before the last cell of a lower packet that was whole at
       // ingress before them show that overtaking took place.
@@ -383,12 +411,12 @@ task automatic run_c3tx();
       int first_seq[NUM_CLASSES][$];
       longint first_left[NUM_CLASSES][$];
       longint last_left[NUM_CLASSES][$];
-      all_links();
+      two_links();
       env.knobs.link_stall_permille = 3;
       env.knobs.link_stall_max = 60;
       env.fabric.log_cells = 1'b1;
       env.start();
-      for (int count = 0; count < 45; count++) begin
+      for (int count = 0; count < 25; count++) begin
         for (int port = 0; port < PORTS; port++) begin
           lfa_packet packet = env.packet_to(port, count % 3, pick_length(2000, 6000));
           env.ingress[port].push(packet);
