@@ -355,8 +355,9 @@ same properties in simulation.
        overtaken it starts before the class 3 queue, and the link reports its
        total backlog as its class 3 backlog until then. Assertion
        ``a_overtake_once`` in ``lfa_ltx_link``.
-     - not covered by a directed test. The assertion runs in every
-       top-level test (``make test-top``).
+     - ``c3_stream_lower``, ``c3_park_queued``, ``c3_down_queued`` and
+       ``c3_voq_order`` (``make test-top``). The assertion runs in every
+       top-level test.
    * - R34
      - The same class 3 stream keeps a class 0 cell in the ``cell`` register
        of icred, because class 3 is taken first whenever a link has room.
@@ -369,8 +370,8 @@ same properties in simulation.
        output registers for the sent edge was not taken, because it changes
        what a report counts as sent. Assertion ``a_passed_first`` in
        ``lfa_ltx_dispatch``.
-     - not covered by a directed test. The assertion runs in every
-       top-level test (``make test-top``).
+     - ``c3_overtake_presented`` and ``c3_stream_lower`` (``make
+       test-top``). The assertion runs in every top-level test.
    * - R35
      - GRANT G, VOQ_STATE V and class 3 data D1 and D2 wait on four idle
        links with the data turn first and the control turn at VOQ_STATE.
@@ -379,7 +380,7 @@ same properties in simulation.
      - low
      - One round robin over GRANT, VOQ_STATE and class 3 data. Each waits
        for at most one cell of each other kind.
-     - not covered by a directed test
+     - ``c3_control_mix`` (``make test-top``)
    * - R36
      - A flush takes a class below its reserve. With ``F`` at 0 and the free
        list holding only class 3's 64 reserve slots, a flush of 100 class-0

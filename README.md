@@ -358,14 +358,24 @@ Each line names the issue and its reason.
   changes together have not been run on the long list. Class 3 no longer waits behind a lower-class cell on the transmit
   side. Where the remaining delay arises is not yet known. The egress queue
   of rob keeps committed cells in commit order whatever their class, so a
-  class-3 cell can wait there behind up to three lower-class cells.
+  class-3 cell can wait there behind lower-class cells. `c3_egress_overtake`
+  (`make test-top`) measures this wait from the arrival of a command cell at
+  the far adapter to its last egress beat. It took 25 cycles on an idle
+  fabric and up to 69 while a 64 KB class-0 packet drained (large build,
+  seed 180), and 37 and 99 cycles in the small build (seed 181), against the
+  idle figure plus the rest of one lower cell and the four beats of the
+  egress output FIFO. The test is a listed known issue.
 - The class 3 transmit path lets a class-3 cell overtake each lower cell
   at most once, so a class-3 cell that finds an overtaken lower cell at the
   head of every usable link waits for one of them (up to 34 link words).
   `review_r8_two_links` (links 2 and up parked) misses the 80-cycle rise on
   both builds and is a listed known issue. The rules that rows R33 to R35 of
-  the design review added are checked by assertions in every top-level test,
-  not by directed tests.
+  the design review added are checked by assertions in every top-level test
+  and by the directed tests `c3_overtake_presented`, `c3_stream_lower`,
+  `c3_park_queued`, `c3_down_queued`, `c3_control_mix` and `c3_voq_order`
+  (`make test-top`, both builds). In `c3_down_queued` the commands did not
+  land in the queue of the link that goes down on the seeds run, so only
+  lower cells were discarded there.
 - When a GRANT makes the chunk of a numbered cell still inside icred the
   last granted one, the report is held until that cell leaves icred, for one
   VOQ at a time. A second VOQ in that state meanwhile gets its report at
