@@ -373,9 +373,9 @@ Each line names the issue and its reason.
   the design review added are checked by assertions in every top-level test
   and by the directed tests `c3_overtake_presented`, `c3_stream_lower`,
   `c3_park_queued`, `c3_down_queued`, `c3_control_mix` and `c3_voq_order`
-  (`make test-top`, both builds). `c3_voq_order`, `c3_stream_lower` and
-  `c3_park_queued` are listed as known issues, because their last versions
-  have not been run on both builds. In `c3_down_queued` the commands did not
+  (`make test-top`, both builds). `c3_voq_order` is a listed known issue,
+  because its check of overtaking found none although its order checks
+  passed. In `c3_down_queued` the commands did not
   land in the queue of the link that goes down on the seeds run, so only
   lower cells were discarded there.
 - When a GRANT makes the chunk of a numbered cell still inside icred the
