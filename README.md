@@ -497,8 +497,15 @@ Each line names the issue and its reason.
 - The class 3 transmit path lets a class-3 cell overtake each lower cell
   at most once, so a class-3 cell that finds an overtaken lower cell at the
   head of every usable link waits for one of them (up to 34 link words).
-  The rules that rows R33 to R35 of the design review added are checked by
-  assertions in every top-level test, not by directed tests.
+  The rules that rows R33 to R35 of
+  the design review added are checked by assertions in every top-level test
+  and by the directed tests `c3_overtake_presented`, `c3_stream_lower`,
+  `c3_park_queued`, `c3_down_queued`, `c3_control_mix` and `c3_voq_order`
+  (`make test-top`, both builds). `c3_voq_order` is a listed known issue,
+  because its check of overtaking found none although its order checks
+  passed. In `c3_down_queued` the commands did not
+  land in the queue of the link that goes down on the seeds run, so only
+  lower cells were discarded there.
 - With links 2 and up parked, `review_r8_two_links` (`make test-top`) misses
   the 80-cycle rise. At large seed 150 the class-3 p99 latency is 140 cycles
   alone and 222 under class-0 load, a rise of 82 (88 at small seed 151). The
