@@ -125,128 +125,75 @@ zlib (`zlib1g-dev`), rumur for `make model`, the OpenROAD flow scripts for
 
 ### CI budget
 
-CI must finish within 100 minutes on two cores, which allows at most
-12,000 CPU seconds, and aims at 30 minutes on eight. The table gives the CPU
-seconds of each target on the shared eight-core machine (load between 35 and
-50, so the figures are high), and says which were measured and which were
-derived. No target has been run on two cores, and the full `.ci/run` has not
-been run on the present scripts, so every wall-clock figure below is derived
-as the CPU seconds divided by the jobs that can run at once, plus the longest
-chain that cannot be split.
+CI must finish within 100 minutes on two cores and aims at 30 minutes on
+eight. One full `.ci/run` was timed on two cores (pinned with `taskset` to
+two cores of the eight-core machine, `LFA_JOBS` 2, an empty home, build
+folder and compiler cache), on the tree before the testbench changes below,
+while the other six cores ran layouts, a flat synthesis and simulations
+(load 25 to 37). All six targets passed, in 6,349 s (105.8 minutes) and
+11,564 CPU seconds, over the limit.
 
-| target | CPU seconds | how it was found | wall on 8 cores, derived | wall on 2 cores, derived |
-|---|---|---|---|---|
-| `make lint` | 45 | measured (`make lint`) | about 50 s (serial) | about 50 s |
-| `make test` | about 8,300 | derived: unit builds 2,050, top-level builds 2,600 and runs 3,620, from the measured figures below | about 1,050 s | about 4,150 s |
-| `make elab` | 52 | measured (`make elab`, two builds side by side) | about 30 s | about 30 s |
-| `make coverage` | under 30 | measured on the data of five top-level runs; it only merges | 30 s | 30 s |
-| `make formal` | 230 | measured: the sum of the eleven tasks run one by one at the CI depths, the longest `lfa_rob` `core` at 44 s and `reach` at 71 s | 110 s | 130 s |
-| `make mutants` | about 2,700 | derived from the rows run: a unit row takes 17 to 129 s to build and 0 to 28 s to run (about 70 s in all), a top-level row 75 to 247 s to build and 0 to 25 s to run; 23 unit rows and 7 top-level rows | about 400 s | about 1,350 s |
-| total | about 11,350 | | about 28 min | about 96 min |
+| target | wall on two cores |
+|---|---|
+| `make lint` | 58 s |
+| `make test` | 4,206 s |
+| `make elab` | 63 s |
+| `make coverage` | 25 s |
+| `make formal` | 166 s |
+| `make mutants` | 1,827 s |
 
-One `make test` of the present tree, from an empty build folder and
-compiler cache with 8 jobs, took 1,207 s of wall time and 7,674 CPU seconds
-(the shell's time of the target), on the eight-core machine while a flat
-synthesis and a layout ran beside it. That is close to the derived figure
-of the table. The formal line of the table leaves out the solver time (see
-the proofs under Known issues). With the wall times of one `make formal` run
-at a load near 12 (954 s summed over the eleven tasks), formal takes up to
-about 8 minutes on two cores instead of 130 s, so the two-core estimate
-rises from about 96 minutes to about 100, at or just past the limit. A
-second `make test` took 1,113 s and 7,148 CPU seconds, and `make mutants`
-on its builds 688 s and 3,530 CPU seconds (against about 2,700 derived), so
-the measured total is about 11,800 CPU seconds, 98 minutes on two cores with
-perfect packing. CI has not been run on two cores.
+The CPU seconds that `.ci/run` printed per target in that run were 0,
+because it read the `times` builtin inside a command substitution, a subshell
+that sees none of the finished children. It now reads them in its own shell.
+The runners' own lines give the split. Of `make test`, the builds took 5,870
+CPU seconds (unit testbenches 2,944, of which lfa_ibuf 1,242 and lfa_rob 728;
+top-level builds small 649, large 901 and large4 1,376) and the runs about
+1,960 (the longest `loss4` at 106 s). Of `make mutants`, the builds took 3,103
+CPU seconds and the runs 241.
 
-The measured pieces of `make test` are these, from before the build size
-changes described below. Builds without coverage (the
-last full build of the present tree, empty compiler cache): unit testbenches
-2,788 CPU seconds (lfa_rob 550 and 589, lfa_ibuf 323 and 621, the others 65
-to 133 each), top-level builds 355 (small), 503 (large), 631 (small4) and 876
-(large4). The test runs of that `make test` were not measured, so they are
-taken as the rest of its 7,900 CPU seconds, about 2,750. With coverage on,
-the top-level builds took 1.5 times as long (543 against 355 for small, 740
-against 503 for large, the latter before the testbench was taken out of the
-counters), the unit builds 1.15 to 1.43 times (lfa_icred 124 against 93, link
-153 against 133, registers 100 against 70), and two small-build runs 1.33 times (`mixed_classes` 9
-against 6.7 s, `reset_mid` 11 against 8.4 s). Unit builds without C++
-optimisation were cheaper (lfa_ibuf 200 against 323), but the lfa_icred unit
-run then took over 90 s against 13 s, so the unit builds stay at `-O1`. The
-derived `make test` figure applies these ratios (1.3 for unit builds) to the
-builds that CI keeps and to the runs, with the moved runs still counted. It
-misses the aim of 8,000 to 9,000 CPU seconds for all six targets by about
-2,500, and two cores would need about 96 of the 100 minutes, so the next test
-that lands with a build or a long run of its own breaks the two-core limit.
-
-Changes that fit the budget:
-
-- The small-build testbenches of lfa_rob and lfa_ibuf run in
-  `make test-long` instead of `make test` (`UNIT_RUNS` in the `Makefile`),
-  because their builds took 589 and 621 CPU seconds before coverage, the most
-  of any unit build, while their large-build testbenches and the small-build
-  top-level tests stay in CI. With the cycle process described below they
-  took 161 and 148 CPU seconds with coverage (the builds of
-  `make test-long`, two jobs on the loaded machine), and both passed at
-  seeds 1 and 2.
-- Coverage counts the RTL only (`scripts/lfa_coverage.vlt`), so the
-  testbench classes and the bound checkers carry no counters.
-- A mutant build starts from the objects of its reference build, so it
-  verilates again but compiles only the C++ files whose text changed (3 of
-  22 files for a unit testbench, 27 of 166 for a top-level fault in lfa_seg).
-- Seven mutant rows are judged by cheaper tests that were run against them
-  and seen to kill them: M01, M14, M24 and M30 by the link park unit
-  testbench (1 s against 6 to 25 s of the top-level test and a unit build
-  instead of a top-level one), M16 by the register unit testbench, and M26
-  and M28 by `smoke` instead of `mixed_classes`.
-- Moved from `dv/tests.list` to `dv/tests_long.list` because the budget
-  needs it: the four tests of the small four-adapter build (`spray4`,
-  `loss4`, `restart4` and `link_flap4` on `small4`), whose build alone takes
-  631 CPU seconds before coverage while the same four tests run on `large4` in
-  CI, and whose long variant (`loss4_long` on `small4`) already runs in
-  `make test-long`.
-
-Most of a build's CPU time goes into compiling the C++ that Verilator writes.
-Verilator copies a task into every place that calls it, and the lfa_ibuf unit
-testbench carried 255 copies of its per-cycle checks. In the lfa_ibuf and
-lfa_rob unit testbenches the work of a cycle (drive, checks, model update) now
-runs in one process of its own, and the tests hand each cycle over to it.
+Most of that build time went into the two unit testbenches. Verilator copies
+a task into every place that calls it, and the lfa_ibuf unit testbench
+carried 255 copies of its per-cycle checks, the lfa_rob one about 43 copies
+of its cycle step. In both, the work of a cycle (drive, checks, model update)
+now runs in one process of its own, and the tests hand each cycle to it.
 Seeds 1 and 2 of both give the same log as before and hit the same line,
-branch and cover points, compared on the coverage data of the runs with
-`verilator_coverage`. Only the counts of combinational blocks grow, because
-the hand-over adds evaluation passes.
+branch and cover points (compared with `verilator_coverage`).
 
-The figures below were measured while the machine was heavily loaded (load
-near 27 on eight cores), so the CPU seconds are inflated and vary with the
-load, while the size of the C++ does not. The builds before are those of a
-timing run of `.ci/run` on the previous tree, the builds after were made with
-`LFA_JOBS=2 scripts/run_unit_tests.sh` on six cores.
-
-| lfa unit testbench, large build (`make test`) | C++ written | Verilator CPU | build CPU | run CPU, seed 1 |
+| lfa unit testbench, large build | C++ written | Verilator CPU | build CPU | run CPU, seed 1 |
 |---|---|---|---|---|
 | lfa_ibuf before | 49.2 MB in 74 files | 354 s | 1,242 s | 1.9 s |
 | lfa_ibuf after | 8.4 MB in 27 files | 7 s | 159 s | 3.1 s |
 | lfa_rob before | 28.3 MB in 54 files | 148 s | 728 s | 54 s |
 | lfa_rob after | 7.3 MB in 35 files | 6 s | 129 s | 63 s |
 
-The run times before and after were taken side by side under the same load.
-The builds after shared a compiler cache that may already have held the
-objects of the Verilator library, which the builds before compiled. The two
-builds save about 1,680 CPU seconds of `make test`. The extra evaluation
-passes of the hand-over cost about 3 CPU seconds over the two seeds of
-lfa_ibuf and about 19 over those of lfa_rob (17% of a run). Each of the four
-mutant rows judged by the lfa_rob unit testbench verilates it again, which
-took 132 to 141 CPU seconds per row in the same timing run, so
-`make mutants` gains as well.
+These figures come from the loaded machine, so the CPU seconds are inflated,
+while the size of the C++ is not. The change saves about 1,680 CPU seconds
+of `make test`, and each of the five mutant rows judged by these two
+testbenches no longer verilates for 130 to 350 CPU seconds. The two-core
+time after the change has not been measured. From the figures above it is
+about 83 minutes on the same loaded machine, before the directed class 3
+tests (14 runs of 3 to 20 CPU seconds each) were added.
 
-The top-level builds are mostly the RTL itself, with its evaluation code
-written out once for each adapter (the four-adapter build holds four copies
-of the evaluation functions of lfa_top). Keeping loops of more than
-eight passes as loops (`--unroll-count 8`) cut the C++ of the large
-top-level build from 133.3 MB to 103.7 MB, mainly the header CRC that was
-unrolled at each call of `hdr_seal` and `hdr_ok`. It also adds line and
-branch points in package functions that run only during elaboration, so the
-coverage figures would change, and the option is not used.
+Other choices that keep the budget:
 
+- The small-build testbenches of lfa_rob and lfa_ibuf and the four tests of
+  the small four-adapter build (`spray4`, `loss4`, `restart4` and
+  `link_flap4` on `small4`) run in `make test-long`, because their builds
+  were the most costly, while the same tests run on the large builds in CI.
+  The long variant `loss4_long` on `small4` also runs there.
+- Coverage counts the RTL only (`scripts/lfa_coverage.vlt`), so the
+  testbench classes and the bound checkers carry no counters.
+- A mutant build starts from the objects of its reference build and
+  compiles only the C++ files whose text changed.
+- Seven mutant rows are judged by cheaper tests that were seen to kill them:
+  M01, M14, M24 and M30 by the link park unit testbench, M16 by the register
+  unit testbench, and M26 and M28 by `smoke` instead of `mixed_classes`.
+- The top-level builds are mostly the RTL itself. Keeping loops of more than
+  eight passes as loops (`--unroll-count 8`) cut the C++ of the large build
+  from 133.3 MB to 103.7 MB, mainly the header CRC unrolled at each call of
+  `hdr_seal` and `hdr_ok`, but it adds line and branch points in package
+  functions that run only during elaboration, which changes the coverage
+  figures, so the option is not used.
 
 ## Results
 
@@ -638,15 +585,11 @@ Each line names the issue and its reason.
   properties to depth 19 (pick bounds 26). `make formal-deep` runs them to
   depths 12, 21 and 32 outside CI. The rob checks leave out the restart
   flush. The RAM clock gates lie outside the proofs, whose RAM models are
-  abstract. On the present sources one run of `make formal` at a machine load
-  of about 12 passed ten of the eleven tasks and the gate check (18 of 18
-  gates in rob, 17 of 17 in egrant); lfa_rob `reach` reached all its cover
-  points but hit its 600 s timeout while writing the trace files, so the
-  cover tasks now write none, and `reach` then passed alone in 65 s. The
-  longest task was lfa_rob `core`, 533 s of wall time. The CPU seconds that
-  sby and GNU time report for a task leave out the solver processes, so the
-  formal line of the CI budget table is too low, and its wall times are the
-  better measure.
+  abstract. In the two-core timing run of `.ci/run` all eleven tasks and the
+  gate check (18 of 18 gates in rob, 17 of 17 in egrant) passed in 166 s,
+  the longest lfa_rob `core` at 83 s of wall time. The CPU seconds that sby
+  and GNU time report for a task leave out the solver processes, so the
+  wall times are the better measure.
 - The hold proofs of the two forwarding registers in lfa_rob_check and
   lfa_rob_edge cover only what a read can see, because the proof model loads
   their payload while the valid bit is low. That every read checks the valid
