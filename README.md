@@ -204,7 +204,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 |---|---|---|---|
 | zero-load latency of a 200-byte class-3 packet, first ingress beat to last egress beat | 90 cycles plus the switch latency | 89 cycles including the 16 of the switch | `make test-top` (`latency`) |
 | rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 33 cycles (150 alone, 183 loaded), 47.6% delivered; 48 cycles (198 loaded) on the same tree without the class 3 egress queue of rob | `make test-top` (`review_r8_class3_vs_class0`) |
-| the same rise with links 2 and up parked through `PARK_MASK` (class 3 at 24% of the two links) | at most 80 cycles | missed, 82 cycles (140 alone, 222 loaded) at large seed 150 and 88 cycles (155 alone, 243 loaded) at small seed 151, with class 0 delivering 40.5% and 37.9% of the two links | `make test-top` (`review_r8_two_links`) |
+| the same rise with links 2 and up parked through `PARK_MASK` (class 3 at 24% of the two links) | at most 80 cycles | missed at large seed 150, 82 cycles (140 alone, 222 loaded); met at small seed 151, 73 cycles (155 alone, 228 loaded), with class 0 delivering 40.5% and 37.9% of the two links | `make test-top` (`review_r8_two_links`) |
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.4% of line rate | `make test-top` (`case_class3_rate`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.9% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 73.5% to 99.1% at egress (lowest at node 5, offered 97.1% of line rate) over a window of 13,375 cycles, seed 44 | `make test-top` (`throughput4`) |
@@ -449,13 +449,24 @@ Each line names the issue and its reason.
   and by the directed tests `c3_overtake_presented`, `c3_stream_lower`,
   `c3_park_queued`, `c3_down_queued`, `c3_control_mix` and `c3_voq_order`
   (`make test-top`, both builds). `c3_voq_order` is a listed known issue,
-  because its check of overtaking found none although its order checks
-  passed. In `c3_down_queued` the commands did not
+  because in the small build (two links) its check of overtaking found none
+  although its order checks passed, while the large build passes. In `c3_down_queued` the commands did not
   land in the queue of the link that goes down on the seeds run, so only
   lower cells were discarded there.
+- `c3_egress_overtake` (`make test-top`) measures the time from the arrival
+  of a class-3 command cell at the far adapter to its last egress beat while
+  a 64 KB class-0 packet drains there, against the idle figure plus the rest
+  of one lower cell and the four beats of the egress output FIFO. With the
+  class 3 egress queue of rob it took at most 45 cycles against 25 alone and
+  a bound of 36 in the large build (69 before), and 58 against 37 and 56 in
+  the small build (99 before). The rob unit testbench sees at most 7 lower
+  beats at the port against its bound of 11, so the extra cycles arise
+  before the egress queue or in the test's idle reference, which is not yet
+  known. The test is a listed known issue.
 - With links 2 and up parked, `review_r8_two_links` (`make test-top`) misses
   the 80-cycle rise. At large seed 150 the class-3 p99 latency is 140 cycles
-  alone and 222 under class-0 load, a rise of 82 (88 at small seed 151). The
+  alone and 222 under class-0 load, a rise of 82. The small build meets it
+  since the class 3 egress queue of rob (rise 73 at seed 151, 88 before). The
   slow packets are mostly the first cells of chunks (22 of the 33 loaded
   packets above 190 cycles at seed 150) and the cells just behind them. At
   the reset value of `STANDING` (one chunk of four cells) the destination
