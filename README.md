@@ -335,7 +335,7 @@ because they bind to RTL modules that the flat netlist no longer has.
 | Liberty function against PDK model, combinational RVT cells | 169 of 169 equal | `make gate-sim` |
 | the same check with AND2x2 made an OR gate in a copy of the models | failed as it must, at AND2x2_ASAP7_75t_R | `make gate-sim GATE_CELLS=` on the copy |
 | flat netlist of the small build | 504,048 two-input and inverter gates, 23,253 flops, 334 clock gates, 88 macros (667 s) | `make gate-sim` |
-| `smoke` (seed 21) on the small-build netlist, two adapters, in Verilator | not measured yet: Verilator took 34 minutes for the netlist block on a machine loaded about four times over, and the C++ build (316 MB of source for the block) had not finished | `make gate-sim` |
+| `smoke` (seed 21) on the small-build netlist, two adapters, in Verilator | failed: in cycle 88 the reference model found that the first link header sent by node 3 on link 0 fails its header check (verilation of the netlist block 34 minutes, C++ build 1,376 s, run 3 s) | the commands of `make gate-sim`, run in two steps after an interrupted build |
 
 ## Known issues
 
@@ -553,8 +553,11 @@ Each line names the issue and its reason.
   under 40,000 cells, are not known. In that build every table under 32
   entries is held in flops (`lfa_ram_1r1w`), so those runs will not place the
   register files of the three units.
-- Gate level: `smoke` has not yet run to its end on the netlist of the small
-  build (`make gate-sim`, see the gate-level results above). Verilator is a
+- Gate level: `smoke` fails on the netlist of the small build (`make
+  gate-sim`, see the gate-level results above) at the first link header,
+  whose check fails. Whether the netlist or its simulation is at fault (the
+  clock gates are latch-based cells, which a two-state simulator evaluates in
+  its own order, or the bit order of a flattened port) is not yet known. Verilator is a
   two-state simulator, so unknown values are checked only by `make gate-x`,
   which has not been run on the netlist of the present tree. The
   combinational cells of `make gate-sim` are their Liberty functions, proven
