@@ -217,17 +217,17 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,682 cycles, five links back (large build, seed 130), and 8,869 cycles, three of four links back (small build, seed 130, run outside the list) | `make test-top` (`park_backlog_unpark`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.92% | `make power-idle` |
 | flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,557, of which 46,099 behind 238 clock gates (250 more gate the RAM macro clocks) | `make power-idle` |
-| synthesis of the large build on ASAP7 (flat, area mapping, library clock-gate cells) | | 457,950 cells, 197 macros, 46,844 flop bits, no latch, 227,176 um2 | `make synth` |
-| worst setup slack at 3.0 ns, slow corner (WC) | no negative slack | +41.5 ps, lfa_icred enqueue address to the report register file | `make synth` |
-| worst setup slack at 3.0 ns, fast corner (BC) | no negative slack | +746.4 ps | `make synth` |
-| worst hold slack before placement, ideal clocks | no negative slack | -2.1 ps at WC (488 endpoints), -51.9 ps at BC (11,798 endpoints), flop to register-file write data | `make synth` |
-| OpenSTA power, idle (registers test after synchronisation) | reported | 270.1 mW at WC (3.2 mW in standard cells), 321.0 mW at BC (4.4 mW) | `make synth` |
-| OpenSTA power, full load (`throughput_pair`, a beat every cycle at ingress and egress) | reported | 309.3 mW at WC (39.1 mW in standard cells), 391.6 mW at BC (67.9 mW) | `make synth` |
+| synthesis of the large build on ASAP7 (flat, area mapping, library clock-gate cells) | | 481,461 cells, 199 macros, 49,253 flop bits, no latch, 230,580 um2 (RTL before the class 3 egress queue, the host-load unpark, the admission factors and the icred split) | `make synth` |
+| worst setup slack at 3.0 ns, slow corner (WC) | no negative slack | missed, -30.8 ps on 157 endpoints (TNS -2,634.7 ps), from the input port `link_up_i` through link ready, the ltx dispatcher and the icred commit into `vs_pend_q` of lfa_icred (same RTL) | `make synth` |
+| worst setup slack at 3.0 ns, fast corner (BC) | no negative slack | +760.5 ps (same RTL) | `make synth` |
+| worst hold slack before placement, ideal clocks | no negative slack | -2.1 ps at WC (488 endpoints), -51.9 ps at BC (11,590 endpoints), flop to register-file write data (same RTL) | `make synth` |
+| OpenSTA power, idle (registers test after synchronisation) | reported | 34.9 mW at WC, of which 31.1 mW in the macros (25.7 mW of it leakage) and 3.8 mW in standard cells; 35.9 mW at BC (31.1 mW in the macros, 4.8 mW in standard cells) (same RTL) | `make synth` |
+| OpenSTA power, full load (`throughput_pair`, a beat every cycle at ingress and egress) | reported | 108.1 mW at WC, of which 67.3 mW in the macros and 40.8 mW in standard cells; BC not finished (same RTL) | `make synth` |
 | line and branch coverage of the RTL over the unit tests and the CI list | 90% of lines and of branches in each build | not measured on the present target; the earlier version, which merged both builds, gave 99.8% of lines (3,792 of 3,798) and 98.2% of branches (1,589 of 1,618) | `make coverage` |
 
 ## Layout and gate-level checks
 
-The large build synthesizes to 457,950 cells (`make synth`) and the whole
+The large build synthesizes to 481,461 cells (`make synth`) and the whole
 small build to 209,251 cells (`make gate-synth`, 58 minutes on a loaded
 machine). Both are far past 40,000
 cells, above which a layout may be made unit by unit or at a reduced size, and
@@ -523,17 +523,17 @@ Each line names the issue and its reason.
   decides it at the header, so a cell whose header arrives just before
   `NODE_ID` is written is counted by the model and not by the design.
 - The synthesis, timing and power figures (`make synth`) come from the RTL
-  before the last changes to lfa_icred (the resync repeat fields of the
-  report register file, and the confirmed and returned bitmaps of 256 bits
-  each in the large build), lfa_egrant (the GRANT queue's copy of the sent
-  edges, two more register-file macros in the large build), lfa_pwr_csr
-  (the backlog score, the flush count of `TX_RESTART_DROP` and the short
-  load average) and lfa_lrx (the allocation check and the misroute count).
-  The flop and idle-enable figures (`make power-idle`) were not measured
-  again after these changes either. A flat run takes
-  about 40 minutes of synthesis and 30 minutes of simulation and OpenSTA, and
-  it was not repeated on the present RTL.
-- Hold before placement: 11,798 endpoints at the fast corner (worst
+  before the class 3 egress queue of rob, the host-load backlog unpark, the
+  admission reset factors and the lfa_icred split with its held-report
+  marks. A flat run took 8,604 s of synthesis on the loaded machine and
+  about 30 minutes of simulation and OpenSTA. Setup misses at WC by 30.8 ps
+  on 157 endpoints, all on paths from the input port `link_up_i` (900 ps of
+  input delay) through the link ready of ltx, the dispatcher and the commit
+  stage of lfa_icred into its `vs_pend_q` bits. The fix is in the RTL (a
+  link ready that does not depend on the port in the same cycle, or a
+  register on the way into icred) and has not been made. The flop and
+  idle-enable figures of `make power-idle` were not measured again.
+- Hold before placement: 11,590 endpoints at the fast corner (worst
   -51.9 ps) and 488 at the slow corner (worst -2.1 ps) miss hold, all of them
   flop outputs into register-file write pins, timed with ideal clocks. They
   are left to the hold repair of the flow after clock-tree synthesis. No
@@ -573,12 +573,9 @@ Each line names the issue and its reason.
   reached the clock-gate enables, which hold the clock open during reset,
   and setup missed by 1,271 ps at the slow corner (`make synth`).
 - The power figures are dominated by the register-file and RAM macros,
-  whose library models charge a fixed energy on every clock edge whether
-  the macro is enabled or not (267 of 270 mW at idle, WC). The standard
-  cells alone take 3.2 mW at idle and 39.1 mW at full load. These figures
-  come from before the RAM wrappers gated the macro clocks; `make synth` has
-  not been run since, so the saving and the timing of the gate enables are
-  not measured.
+  whose library models charge a fixed energy on every clock edge. With the
+  RAM wrappers gating the macro clocks, idle power at WC fell from 270.1 mW
+  to 34.9 mW (`make synth`), of which 25.7 mW is macro leakage.
 - Mutants: M20, M25 and M29 left the table because their lines are gone, and
   later draws added M31, M32 and M33, so it holds 30 rows. M32 (the reset value
   of `cur_drop_q` in lfa_egrant_restart) is waived: the register is read only
