@@ -527,8 +527,8 @@ Each line names the issue and its reason.
   admission reset factors and the lfa_icred split with its held-report
   marks. A flat run took 8,604 s of synthesis on the loaded machine and
   about 30 minutes of simulation and OpenSTA. Setup misses at WC by 30.8 ps
-  on 157 endpoints, all on paths from the input port `link_up_i` (900 ps of
-  input delay) through the link ready of ltx, the dispatcher and the commit
+  on 157 endpoints. The ten worst, which the report lists, are all paths
+  from the input port `link_up_i` (900 ps of input delay) through the link ready of ltx, the dispatcher and the commit
   stage of lfa_icred into its `vs_pend_q` bits. The fix is in the RTL (a
   link ready that does not depend on the port in the same cycle, or a
   register on the way into icred) and has not been made. The flop and
