@@ -408,9 +408,11 @@ Fabric links
 
 A word moves in a cycle where valid and ready are both high, and valid never
 waits for ready. The words of a cell go in order and may be separated by idle
-cycles. While ``link_up_i[l]`` is low the adapter keeps ``link_tx_valid_o[l]``
-low, ignores the receive side of the link, and abandons any cell in progress
-in either direction. Out of reset and initialisation, ``link_rx_ready_o`` is
+cycles. From the first clock edge at which ``link_up_i[l]`` is low,
+``link_tx_valid_o[l]`` is low, so it can still be high in the cycle in which
+``link_up_i[l]`` falls. While ``link_up_i[l]`` is low the adapter ignores the
+receive side of the link and abandons any cell in progress in either
+direction. Out of reset and initialisation, ``link_rx_ready_o`` is
 always high. The receiver never back-pressures a link, and link credit keeps
 its buffer from overrunning.
 
