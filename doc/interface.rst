@@ -1252,8 +1252,10 @@ less than two resync periods at the reset values.
 
 After a lost cell, the context drops its cells up to the next cell with
 ``first`` set, and counts them in ``ORPHAN_DROP``. If the context's packet
-had started on egress, it ends with a null beat and ``cut_short``. A cell
-that arrives for a slot already marked lost is dropped as late.
+had started on egress, it ends with a null beat and ``cut_short``. Marking a
+slot lost moves ``E`` past it, so a cell that arrives for that slot later
+fails the window check and counts in ``OUT_OF_WINDOW``. ``LATE_DROP`` counts
+only a cell that meets the mark in the race given under `Concurrent events`_.
 
 Missing cells in a row are marked one at a time, because the wait starts
 again when ``E`` moves. Each is marked after its own timeout and counted in
