@@ -1222,9 +1222,15 @@ drops it and counts it:
      - ``DUPLICATE``
 
 A dropped cell never touches another cell's slot. The egress releases
-cells of a context in sequence order. Returned slots are stepped over. When
-``E`` passes the end of a chunk and no slot of that chunk is filling, the
-chunk is freed.
+cells of a context in sequence order, and ``E`` moves past a cell in the
+cycle in which egress releases it into its output queue. That queue holds up
+to four cells of classes 0 to 2 and two of class 3, counting the cell being
+read, and up to four more beats lie between the buffer and the port, so
+``E`` can lead the port by that much. A second copy of a cell that has been
+released but has not yet left the port therefore counts in
+``OUT_OF_WINDOW``, not in ``DUPLICATE``. Returned slots are stepped over.
+When ``E`` passes the end of a chunk and no slot of that chunk is filling,
+the chunk is freed once the output queue has finished with its last slot.
 
 Loss timeout
 ~~~~~~~~~~~~
