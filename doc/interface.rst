@@ -1328,7 +1328,9 @@ Normal restart
 1. The source zeroes its sequence counters and grant edges for ``d``, drops
    at dequeue the rest of every packet it had started towards ``d``
    (counted in ``TX_RESTART_DROP``), and sends VOQ_STATE with ``restart``,
-   again every ``RESYNC_PERIOD`` cycles until it is answered.
+   again at every visit of the resync sweep (see `Source side`_, item e)
+   until it is answered, so the first repeat can come less than
+   ``RESYNC_PERIOD`` cycles after the first message.
    ``RESTART_SENT`` counts every one sent.
 2. The destination that receives it flushes the four contexts of ``s``: the
    open egress packets from ``s`` end with a null beat and ``cut_short``
