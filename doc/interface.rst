@@ -1278,10 +1278,16 @@ Owner idle timeout
 ~~~~~~~~~~~~~~~~~~
 
 The context whose packet holds an egress class is its owner. If the owner
-has released no beat for ``OWNER_IDLE`` cycles while its next cell has not
+has released no cell for ``OWNER_IDLE`` cycles while its next cell has not
 arrived, the packet ends with a null beat and ``cut_short``, ``OWNER_IDLE``
 counts it, the class is free for other packets, and the context drops its
-cells up to the next first cell (``ORPHAN_DROP``). Back-pressure on
+cells up to the next first cell (``ORPHAN_DROP``). The timer runs from the
+release of the owner's last cell into the output queue (see `Reorder and
+delivery`_), which leads that cell's last beat at the port by its own beats
+and the beats queued ahead of it. The null beat therefore leaves at least
+``OWNER_IDLE`` cycles after that release, which can be fewer than
+``OWNER_IDLE`` cycles after the last data beat at the port, by up to that
+lead. Back-pressure on
 ``m_axis_tready_i`` never starts this timer, because the next cell has
 arrived. The reset value is the largest, far longer than any host pause.
 
