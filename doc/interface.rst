@@ -656,8 +656,9 @@ The receiver frames cells in band. It takes the header at the start of a
 cell, and when the check passes it knows the cell's length from ``ctype`` and
 ``len_m1``. A header whose check fails, or whose ``ctype`` is 11 or above, is
 counted in ``HDR_FAIL``. The receiver then hunts word by word for the next
-word pair that forms a passing header, and every word discarded in the hunt
-counts in ``HUNT_WORD``. A cell whose CRC-32 fails is discarded and counted
+word pair that forms a passing header. ``HUNT_WORD`` counts the words from
+the first word of the failed header up to the first word of the next passing
+header, which is not counted. A cell whose CRC-32 fails is discarded and counted
 in ``CRC_FAIL``. A cell that passes but names another node in ``dst`` is
 discarded and counted in ``HDR_FAIL``. The data and end-to-end control cells
 of a class are held in that class's receive buffer until they move on, and a
