@@ -665,7 +665,9 @@ of a class are held in that class's receive buffer until they move on, and a
 cell that arrives with no room left in its class is discarded and counted in
 ``OVERRUN``. Link credit (below) prevents that unless the far end breaks it.
 
-The receiver compares ``dst`` with ``NODE_ID`` when it takes the header. A
+The receiver compares ``dst`` with ``NODE_ID`` when it takes the header, one
+cycle after the header's second word moves at the port, so a ``NODE_ID``
+write whose access cycle is that cycle already applies to the header. A
 cell whose header arrives before ``NODE_ID`` is written is therefore
 misrouted (``HDR_FAIL``), even when its last word arrives after the write.
 This holds for ``DATA``, ``VOQ_STATE`` and ``GRANT`` alike, so after a reset

@@ -506,9 +506,11 @@ Each line names the issue and its reason.
 - lrx counts a cell that names another node in `HDR_FAIL`, in the cycle
   after its last word when its CRC passes, and the reference model follows
   the `NODE_ID` writes it sees at the APB port (`reset_ports` passes on both
-  builds). The model takes a header that arrives in the cycle of the write
-  as compared with the old value. If the receiver compares a cycle later,
-  an exact `HDR_FAIL` count could differ by one in rare runs.
+  builds). The receiver compares one cycle after the header's second word,
+  so a write in that word's cycle applies to the header, as the interface
+  specification states, while the model compares such a header with the old
+  value. An exact `HDR_FAIL` count can therefore differ by one in a run where
+  a header's second word meets the access cycle of a `NODE_ID` write.
 - A VOQ whose sent edge the destination has not confirmed in a GRANT is
   reported again at every resync lap, however many of its reports are lost.
   A credit return that is lost and followed by a new cell of its VOQ before
