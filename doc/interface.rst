@@ -1815,8 +1815,9 @@ two links failing a CRC in one cycle add 2.
      - none
    * - 55
      - ``RESTART_CUT``
-     - egress packets ended with ``cut_short`` by a restart flush (each also
-       counts in ``CUT_SHORT``)
+     - egress packets ended with ``cut_short`` by a restart flush or by the
+       flush of a peer disabled in ``PEER_MASK`` (each also counts in
+       ``CUT_SHORT``)
      - none
    * - 56 + c
      - ``PKT_OUT0`` + c
