@@ -1147,7 +1147,8 @@ Per context the destination keeps ``G``, the demand edge ``D`` and the sent
 edge. A received VOQ_STATE of the current epoch raises ``D`` and the sent
 edge to the received values when those are newer in serial arithmetic, so a
 late VOQ_STATE never lowers them. Every VOQ_STATE is answered with a GRANT
-carrying the current ``G`` of its class. Every GRANT of a flow, answer or
+carrying the current ``G`` of its class, and VOQ_STATEs of one context that
+arrive before that answer is built may share one GRANT. Every GRANT of a flow, answer or
 not, carries in ``sent_edge`` the sent edge held for the flow when the GRANT
 is built (0 before the first VOQ_STATE of the epoch). A VOQ_STATE of another
 epoch from a synchronised source is dropped and counted in ``STALE_VS``. A
