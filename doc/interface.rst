@@ -896,7 +896,9 @@ links stay up while ``A`` catches up with the load. ``B`` is cleared once no
 cell has waited for ``UNPARK_WAIT`` cycles, and then ``T`` can fall at the
 next edge.
 
-Links that are down count as parked. The available links have ``link_up_i``
+Links that are down count as parked for ``T`` only. ``PARK_STATUS`` shows a
+down link as neither parked nor usable, so an active link that goes down
+sets no ``PARK`` cause. The available links have ``link_up_i``
 set and their ``PARK_MASK`` bit clear, and the ``T`` lowest-numbered
 available links are kept. At every edge the park request of link ``l``
 becomes ``link_up_i[l]`` and not kept, from ``T`` and the inputs before the
