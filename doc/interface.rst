@@ -936,7 +936,10 @@ The handshake follows these rules, which the park model checks:
   ``UNPARK_ACK`` it sends ``LINK_CREDIT`` before any data.
 * A repeat is sent when no answer has come for between ``LINK_INIT_TIMEOUT``
   and twice ``LINK_INIT_TIMEOUT`` cycles, and is repeated in the same way
-  until answered. The far end answers every ``PARK`` and ``UNPARK`` it
+  until answered. A repeat whose time-out falls in the cycle in which the
+  answer is taken may still be sent (for example a ``PARK`` that starts one
+  cycle after the last word of the ``PARK_ACK`` that was taken), and its own
+  answer is then ignored. The far end answers every ``PARK`` and ``UNPARK`` it
   receives, in the order received, and parks or unparks again each time. In
   ``INIT`` it discards them.
 * The adapter takes ``PARK_ACK`` only while it waits for one, and
