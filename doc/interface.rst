@@ -1072,7 +1072,9 @@ e. from a background sweep, once every ``RESYNC_PERIOD`` cycles for every
    or when a restart is pending.
 
 Only the first of (a) and (b) in a chunk sends a message, so a steady flow
-costs at most one VOQ_STATE per chunk plus the sweep. The sweep starts a lap
+costs at most one VOQ_STATE per chunk of demand or of the sent edge,
+whichever moved more, plus the sweep. When the host writes faster than the
+links carry, that is more than one per chunk sent. The sweep starts a lap
 over all VOQs at most once every ``RESYNC_PERIOD`` cycles and sends at most
 one VOQ_STATE per VOQ in each lap, so one VOQ's visits are at most
 ``RESYNC_PERIOD + 4 x NUM_VOQ`` cycles apart.
