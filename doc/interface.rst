@@ -720,6 +720,17 @@ initialisation carries 32. A full data cell (17 granules) then leaves 15. If
 that cell fails its CRC, the next ``LINK_SYNC`` carries 17, the receiver
 finds ``rcvd`` at 0, credits 17, and its next ``LINK_CREDIT`` carries 49.
 
+The allocation sets how fast one class can go on a link. A class has at most
+``n = floor(LINK_ALLOC[c] / 17)`` full cells in flight on a link, and the
+credit of each comes back one credit round trip ``R`` after the cell starts
+(from its first word to the ``LINK_CREDIT`` that returns it). One class in
+full cells therefore fills a link only while ``R`` is at most ``34n`` cycles,
+and carries the full host rate spread over all links (17/32 of a word per
+link and cycle) only while ``R`` is at most ``64n`` cycles. At the reset
+allocation of 32 granules ``n`` is 1, so one class fills a link only while
+``R`` is at most 34 cycles and gets ``34 / R`` of the link's words beyond
+that. These figures are worked out from the rules above, not measured.
+
 An adapter chooses a link for every data and end-to-end control cell. It
 uses only usable links (up, initialised, not parked and not draining for a
 park) with credit for the class and prefers the one with the least backlog.
