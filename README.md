@@ -206,9 +206,11 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 33 cycles (150 alone, 183 loaded), 47.6% delivered; 48 cycles (198 loaded) on the same tree without the class 3 egress queue of rob | `make test-top` (`review_r8_class3_vs_class0`) |
 | the same rise with links 2 and up parked through `PARK_MASK` (class 3 at 24% of the two links) | at most 80 cycles | missed at large seed 150, 82 cycles (140 alone, 222 loaded); met at small seed 151, 73 cycles (155 alone, 228 loaded), with class 0 delivering 40.5% and 37.9% of the two links | `make test-top` (`review_r8_two_links`) |
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.4% of line rate | `make test-top` (`case_class3_rate`) |
+| class-3 rate with one flow at full rate each way at once | none is promised | not measured, no test runs it | none |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.9% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 73.5% to 99.1% at egress (lowest at node 5, offered 97.1% of line rate) over a window of 13,375 cycles, seed 44 | `make test-top` (`throughput4`) |
 | the same over a window of 401,731 cycles, 400 packets a host, seed 113 | at least 97% at ingress and egress | missed, 92.1% to 96.9% at ingress, 91.9% to 95.2% at egress, lowest at node 5's egress (per node under Known issues) | `make perf` (`throughput4_long`) |
+| throughput of the small build | none, the target covers four large adapters only | not measured | none |
 | loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 66 cycles after the request (large build, seed 74), 240 in the small build (seed 74, run outside the list) | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, at reset values | at most 2 | met at seeds 114 and 119, 2 on both adapters from the load start (parked before it), no unpark | `make test-long` (`park_low_load`) |
