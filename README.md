@@ -212,6 +212,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | the same over a window of 401,731 cycles, 400 packets a host, seed 113 | at least 97% at ingress and egress | missed, 92.1% to 96.9% at ingress, 91.9% to 95.2% at egress, lowest at node 5's egress (per node under Known issues) | `make perf` (`throughput4_long`) |
 | throughput of the small build | none, the target covers four large adapters only | not measured | none |
 | one class-0 flow on a single link at the reset `LINK_ALLOC` (32 granules a class) | | not measured. A class then has one full cell in flight per link, so it fills a link only while the link's credit round trip is at most 34 cycles, and carries the full host rate spread over all links only while it is at most 64 (worked out in the interface specification, section Link credit). `throughput_pair` above runs at this allocation on every link | none |
+| one source of single-cell packets to one destination, at reset pools | | not measured. Such a source never owns its egress class, so it holds at most `CLASS_POOL[c] - OWNER_RESERVE` chunks (2 in the small build, 8 in the large) of four cells, 256 payload bytes with 64-byte packets, per grant round trip. That keeps the egress busy only while the round trip from grant to chunk free is at most 32 cycles in the small build and 64 in the large one (worked out from the interface specification, section Destination side, not run) | none |
 | loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 66 cycles after the request (large build, seed 74), 240 in the small build (seed 74, run outside the list) | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, at reset values | at most 2 | met at seeds 114 and 119, 2 on both adapters from the load start (parked before it), no unpark | `make test-long` (`park_low_load`) |
