@@ -408,9 +408,11 @@ Fabric links
 
 A word moves in a cycle where valid and ready are both high, and valid never
 waits for ready. The words of a cell go in order and may be separated by idle
-cycles. While ``link_up_i[l]`` is low the adapter keeps ``link_tx_valid_o[l]``
-low, ignores the receive side of the link, and abandons any cell in progress
-in either direction. Out of reset and initialisation, ``link_rx_ready_o`` is
+cycles. From the first clock edge at which ``link_up_i[l]`` is low,
+``link_tx_valid_o[l]`` is low, so it can still be high in the cycle in which
+``link_up_i[l]`` falls. While ``link_up_i[l]`` is low the adapter ignores the
+receive side of the link and abandons any cell in progress in either
+direction. Out of reset and initialisation, ``link_rx_ready_o`` is
 always high. The receiver never back-pressures a link, and link credit keeps
 its buffer from overrunning.
 
@@ -654,15 +656,18 @@ The receiver frames cells in band. It takes the header at the start of a
 cell, and when the check passes it knows the cell's length from ``ctype`` and
 ``len_m1``. A header whose check fails, or whose ``ctype`` is 11 or above, is
 counted in ``HDR_FAIL``. The receiver then hunts word by word for the next
-word pair that forms a passing header, and every word discarded in the hunt
-counts in ``HUNT_WORD``. A cell whose CRC-32 fails is discarded and counted
+word pair that forms a passing header. ``HUNT_WORD`` counts the words from
+the first word of the failed header up to the first word of the next passing
+header, which is not counted. A cell whose CRC-32 fails is discarded and counted
 in ``CRC_FAIL``. A cell that passes but names another node in ``dst`` is
 discarded and counted in ``HDR_FAIL``. The data and end-to-end control cells
 of a class are held in that class's receive buffer until they move on, and a
 cell that arrives with no room left in its class is discarded and counted in
 ``OVERRUN``. Link credit (below) prevents that unless the far end breaks it.
 
-The receiver compares ``dst`` with ``NODE_ID`` when it takes the header. A
+The receiver compares ``dst`` with ``NODE_ID`` when it takes the header, one
+cycle after the header's second word moves at the port, so a ``NODE_ID``
+write whose access cycle is that cycle already applies to the header. A
 cell whose header arrives before ``NODE_ID`` is written is therefore
 misrouted (``HDR_FAIL``), even when its last word arrives after the write.
 This holds for ``DATA``, ``VOQ_STATE`` and ``GRANT`` alike, so after a reset
@@ -714,6 +719,17 @@ For example, with ``LINK_ALLOC`` 32 the first ``LINK_CREDIT`` after
 initialisation carries 32. A full data cell (17 granules) then leaves 15. If
 that cell fails its CRC, the next ``LINK_SYNC`` carries 17, the receiver
 finds ``rcvd`` at 0, credits 17, and its next ``LINK_CREDIT`` carries 49.
+
+The allocation sets how fast one class can go on a link. A class has at most
+``n = floor(LINK_ALLOC[c] / 17)`` full cells in flight on a link, and the
+credit of each comes back one credit round trip ``R`` after the cell starts
+(from its first word to the ``LINK_CREDIT`` that returns it). One class in
+full cells therefore fills a link only while ``R`` is at most ``34n`` cycles,
+and carries the full host rate spread over all links (17/32 of a word per
+link and cycle) only while ``R`` is at most ``64n`` cycles. At the reset
+allocation of 32 granules ``n`` is 1, so one class fills a link only while
+``R`` is at most 34 cycles and gets ``34 / R`` of the link's words beyond
+that. These figures are worked out from the rules above, not measured.
 
 An adapter chooses a link for every data and end-to-end control cell. It
 uses only usable links (up, initialised, not parked and not draining for a
@@ -891,7 +907,9 @@ links stay up while ``A`` catches up with the load. ``B`` is cleared once no
 cell has waited for ``UNPARK_WAIT`` cycles, and then ``T`` can fall at the
 next edge.
 
-Links that are down count as parked. The available links have ``link_up_i``
+Links that are down count as parked for ``T`` only. ``PARK_STATUS`` shows a
+down link as neither parked nor usable, so an active link that goes down
+sets no ``PARK`` cause. The available links have ``link_up_i``
 set and their ``PARK_MASK`` bit clear, and the ``T`` lowest-numbered
 available links are kept. At every edge the park request of link ``l``
 becomes ``link_up_i[l]`` and not kept, from ``T`` and the inputs before the
@@ -929,7 +947,10 @@ The handshake follows these rules, which the park model checks:
   ``UNPARK_ACK`` it sends ``LINK_CREDIT`` before any data.
 * A repeat is sent when no answer has come for between ``LINK_INIT_TIMEOUT``
   and twice ``LINK_INIT_TIMEOUT`` cycles, and is repeated in the same way
-  until answered. The far end answers every ``PARK`` and ``UNPARK`` it
+  until answered. A repeat whose time-out falls in the cycle in which the
+  answer is taken may still be sent (for example a ``PARK`` that starts one
+  cycle after the last word of the ``PARK_ACK`` that was taken), and its own
+  answer is then ignored. The far end answers every ``PARK`` and ``UNPARK`` it
   receives, in the order received, and parks or unparks again each time. In
   ``INIT`` it discards them.
 * The adapter takes ``PARK_ACK`` only while it waits for one, and
@@ -1062,7 +1083,9 @@ e. from a background sweep, once every ``RESYNC_PERIOD`` cycles for every
    or when a restart is pending.
 
 Only the first of (a) and (b) in a chunk sends a message, so a steady flow
-costs at most one VOQ_STATE per chunk plus the sweep. The sweep starts a lap
+costs at most one VOQ_STATE per chunk of demand or of the sent edge,
+whichever moved more, plus the sweep. When the host writes faster than the
+links carry, that is more than one per chunk sent. The sweep starts a lap
 over all VOQs at most once every ``RESYNC_PERIOD`` cycles and sends at most
 one VOQ_STATE per VOQ in each lap, so one VOQ's visits are at most
 ``RESYNC_PERIOD + 4 x NUM_VOQ`` cycles apart.
@@ -1142,7 +1165,8 @@ Per context the destination keeps ``G``, the demand edge ``D`` and the sent
 edge. A received VOQ_STATE of the current epoch raises ``D`` and the sent
 edge to the received values when those are newer in serial arithmetic, so a
 late VOQ_STATE never lowers them. Every VOQ_STATE is answered with a GRANT
-carrying the current ``G`` of its class. Every GRANT of a flow, answer or
+carrying the current ``G`` of its class, and VOQ_STATEs of one context that
+arrive before that answer is built may share one GRANT. Every GRANT of a flow, answer or
 not, carries in ``sent_edge`` the sent edge held for the flow when the GRANT
 is built (0 before the first VOQ_STATE of the epoch). A VOQ_STATE of another
 epoch from a synchronised source is dropped and counted in ``STALE_VS``. A
@@ -1220,9 +1244,15 @@ drops it and counts it:
      - ``DUPLICATE``
 
 A dropped cell never touches another cell's slot. The egress releases
-cells of a context in sequence order. Returned slots are stepped over. When
-``E`` passes the end of a chunk and no slot of that chunk is filling, the
-chunk is freed.
+cells of a context in sequence order, and ``E`` moves past a cell in the
+cycle in which egress releases it into its output queue. That queue holds up
+to four cells of classes 0 to 2 and two of class 3, counting the cell being
+read, and up to four more beats lie between the buffer and the port, so
+``E`` can lead the port by that much. A second copy of a cell that has been
+released but has not yet left the port therefore counts in
+``OUT_OF_WINDOW``, not in ``DUPLICATE``. Returned slots are stepped over.
+When ``E`` passes the end of a chunk and no slot of that chunk is filling,
+the chunk is freed once the output queue has finished with its last slot.
 
 Loss timeout
 ~~~~~~~~~~~~
@@ -1250,8 +1280,10 @@ less than two resync periods at the reset values.
 
 After a lost cell, the context drops its cells up to the next cell with
 ``first`` set, and counts them in ``ORPHAN_DROP``. If the context's packet
-had started on egress, it ends with a null beat and ``cut_short``. A cell
-that arrives for a slot already marked lost is dropped as late.
+had started on egress, it ends with a null beat and ``cut_short``. Marking a
+slot lost moves ``E`` past it, so a cell that arrives for that slot later
+fails the window check and counts in ``OUT_OF_WINDOW``. ``LATE_DROP`` counts
+only a cell that meets the mark in the race given under `Concurrent events`_.
 
 Missing cells in a row are marked one at a time, because the wait starts
 again when ``E`` moves. Each is marked after its own timeout and counted in
@@ -1268,10 +1300,16 @@ Owner idle timeout
 ~~~~~~~~~~~~~~~~~~
 
 The context whose packet holds an egress class is its owner. If the owner
-has released no beat for ``OWNER_IDLE`` cycles while its next cell has not
+has released no cell for ``OWNER_IDLE`` cycles while its next cell has not
 arrived, the packet ends with a null beat and ``cut_short``, ``OWNER_IDLE``
 counts it, the class is free for other packets, and the context drops its
-cells up to the next first cell (``ORPHAN_DROP``). Back-pressure on
+cells up to the next first cell (``ORPHAN_DROP``). The timer runs from the
+release of the owner's last cell into the output queue (see `Reorder and
+delivery`_), which leads that cell's last beat at the port by its own beats
+and the beats queued ahead of it. The null beat therefore leaves at least
+``OWNER_IDLE`` cycles after that release, which can be fewer than
+``OWNER_IDLE`` cycles after the last data beat at the port, by up to that
+lead. Back-pressure on
 ``m_axis_tready_i`` never starts this timer, because the next cell has
 arrived. The reset value is the largest, far longer than any host pause.
 
@@ -1318,7 +1356,9 @@ Normal restart
 1. The source zeroes its sequence counters and grant edges for ``d``, drops
    at dequeue the rest of every packet it had started towards ``d``
    (counted in ``TX_RESTART_DROP``), and sends VOQ_STATE with ``restart``,
-   again every ``RESYNC_PERIOD`` cycles until it is answered.
+   again at every visit of the resync sweep (see `Source side`_, item e)
+   until it is answered, so the first repeat can come less than
+   ``RESYNC_PERIOD`` cycles after the first message.
    ``RESTART_SENT`` counts every one sent.
 2. The destination that receives it flushes the four contexts of ``s``: the
    open egress packets from ``s`` end with a null beat and ``cut_short``
@@ -1794,8 +1834,9 @@ two links failing a CRC in one cycle add 2.
      - none
    * - 55
      - ``RESTART_CUT``
-     - egress packets ended with ``cut_short`` by a restart flush (each also
-       counts in ``CUT_SHORT``)
+     - egress packets ended with ``cut_short`` by a restart flush or by the
+       flush of a peer disabled in ``PEER_MASK`` (each also counts in
+       ``CUT_SHORT``)
      - none
    * - 56 + c
      - ``PKT_OUT0`` + c
