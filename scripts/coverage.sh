@@ -11,10 +11,12 @@ misses=dv/cover_misses.list
 cov_root=$build_root/coverage
 target=90
 source "$LFA_ROOT/scripts/lfa_build.sh"
+source "$LFA_ROOT/scripts/known_issues.sh"
 command -v verilator_coverage > /dev/null || { echo "FAIL: verilator_coverage is not installed"; exit 1; }
 for file in "$list" "$known" "$misses"; do
   [ -f "$file" ] || { echo "FAIL: $file is missing"; exit 1; }
 done
+known_lines "$known" > /dev/null || exit 1
 status=0
 
 # Every run that make test makes: build folder, data file, and whether a failure is a known issue
@@ -31,7 +33,7 @@ runs() {
     done
   done
   awk '!/^#/ && NF {print $1, $2, $3}' "$list" | while read -r name seed build; do
-    echo "top-$build $name-$seed.log.dat ${build%4} top:$name:$seed:$build $name"
+    echo "top-$build $name-$seed.log.dat ${build%4} top:$name:$seed:$build $name $build $seed"
   done
 }
 
@@ -54,15 +56,16 @@ if [ $found -eq 0 ]; then
   cat "$build_root/coverage-unit.out"
 fi
 
-# A run that left no data fails, unless it is a known issue that failed (Verilator writes the
-# data only at a normal finish)
+# A run that left no data fails, unless its test, build and seed are a known issue, which
+# run_top_tests.sh has matched to its failure (Verilator writes the data only at a normal finish)
 rm -rf "$cov_root"
 mkdir -p "$cov_root"
 declare -A data
 while read -r dir file build run name; do
   if current_data "$dir" "$file"; then
     data[$build]="${data[$build]:-} $build_root/$dir/$file"
-  elif [ "$name" != - ] && awk -v n="$name" '$1 == n {found = 1} END {exit !found}' "$known"; then
+  elif [ "$name" != - ] && known_lines "$known" |
+    awk -F '\t' -v k="$name" '$1 " " $2 " " $3 == k {found = 1} END {exit !found}'; then
     echo "KNOWN: no coverage data from $run, listed in $known"
   else
     echo "FAIL: no coverage data from $run of the present tree"

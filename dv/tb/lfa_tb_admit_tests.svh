@@ -347,7 +347,9 @@ task automatic run_throughput(int packets);
   $display("%s: offered load per node from %.1f%% to %.1f%% of line rate", name,
            100.0 * lowest_offer, 100.0 * highest_offer);
   if (worst < 0.97)
-    $fatal(1, "%s: lowest rate %.1f%% of line rate, target at least 97%%", name, 100.0 * worst);
+    env.missed_target(
+        $sformatf("%s: lowest rate %.1f%% of line rate, target at least 97%%", name, 100.0 * worst
+        ));
 endtask
 
 

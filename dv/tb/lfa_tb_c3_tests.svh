@@ -114,12 +114,11 @@ task automatic run_c3();
             commands
         );
       if (loaded_p99 > alone_p99 + 80)
-        $fatal(
-            1,
-            "%s: class-3 p99 latency rose by %0d cycles under class-0 load on two links, the target is at most 80",
-            name,
-            loaded_p99 - alone_p99
-        );
+        env.missed_target($sformatf(
+                          "%s: class-3 p99 latency rose by %0d cycles under class-0 load on two links, the target is at most 80",
+                          name,
+                          loaded_p99 - alone_p99
+                          ));
     end
 
     "lost_reports_1", "lost_reports_2", "lost_reports_3", "lost_report_enqueue": begin

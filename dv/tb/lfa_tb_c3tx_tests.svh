@@ -467,7 +467,8 @@ task automatic run_c3tx();
       $display(
           "%s: %0d of %0d class-3 packets of node %0d left ahead of the last cell of an earlier lower-class packet",
           name, overtakes, sent[3].size(), env.node[0]);
-      if (overtakes == 0) $fatal(1, "%s: no class-3 packet overtook a lower one", name);
+      if (overtakes == 0)
+        env.missed_target($sformatf("%s: no class-3 packet overtook a lower one", name));
     end
 
     "c3_egress_overtake": begin
@@ -536,7 +537,8 @@ task automatic run_c3tx();
       if (env.egress[1].class_last_cycle[0] < last_command)
         $fatal(1, "%s: the class-0 packet ended before the last command", name);
       if (worst > bound)
-        $fatal(1, "%s: a command waited %0d cycles at egress, bound %0d", name, worst, bound);
+        env.missed_target(
+            $sformatf("%s: a command waited %0d cycles at egress, bound %0d", name, worst, bound));
     end
 
     default: $fatal(1, "unknown test %s", name);

@@ -43,6 +43,8 @@ class lfa_env;
   int link_alloc = 32;
   int idle_time = 1024;
   bit settle_check;
+  // Targets a test missed, printed at once and failed after the end-of-run checks
+  string missed[$];
   int extra_addr[$];
   int extra_data[$];
   // PARK_CTRL written at configuration, or -1 to keep the reset value. Parking is
@@ -444,6 +446,13 @@ class lfa_env;
     end
   endtask
 
+  // A missed target is printed in one line, which the known-issues list quotes. The run goes on
+  // to its end-of-run checks and fails after them.
+  function void missed_target(string line);
+    missed.push_back(line);
+    $display("MISSED: %s", line);
+  endfunction
+
   task finish();
     int values[NUM_COUNTERS];
     wait_drained();
@@ -511,6 +520,10 @@ class lfa_env;
     for (int port = 0; port < PORTS; port++)
       if (apb[port].mismatches != 0)
         $fatal(1, "%0d register reads differed from the expected values", apb[port].mismatches);
+    if (missed.size() != 0) begin
+      foreach (missed[index]) $display("MISSED: %s", missed[index]);
+      $fatal(1, "TEST FAILED: %0d missed targets, end-of-run checks passed", missed.size());
+    end
     $display("TEST PASSED");
     $finish;
   endtask

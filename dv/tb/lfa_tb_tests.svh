@@ -466,7 +466,8 @@ class lfa_test;
         $display("latency: 200-byte class-3 packet took %0d cycles (switch latency %0d)", elapsed,
                  env.knobs.switch_latency);
         if (elapsed > 90 + env.knobs.switch_latency)
-          $fatal(1, "latency: %0d cycles, target %0d", elapsed, 90 + env.knobs.switch_latency);
+          env.missed_target(
+              $sformatf("latency: %0d cycles, target %0d", elapsed, 90 + env.knobs.switch_latency));
       end
 
       "review_r2_ceiling": begin
@@ -628,12 +629,11 @@ class lfa_test;
               1, "%s: class 3 delivered %.2f B/cycle of %.2f offered", name, rate, 200.0 / period
           );
         if (loaded_p99 > alone_p99 + 80)
-          $fatal(
-              1,
-              "%s: class-3 p99 latency rose by %0d cycles under class-0 load, the target is at most 80",
-              name,
-              loaded_p99 - alone_p99
-          );
+          env.missed_target($sformatf(
+                            "%s: class-3 p99 latency rose by %0d cycles under class-0 load, the target is at most 80",
+                            name,
+                            loaded_p99 - alone_p99
+                            ));
       end
 
       "review_r10_tid": begin
@@ -1427,13 +1427,12 @@ class lfa_test;
           $display("%s: node %0d class-3 p99 latency %0d cycles over %0d packets, target %0d",
                    name, env.node[port], p99, env.first_beat_latencies[port][3].size(), loaded);
           if (most[port] > 2)
-            $fatal(
-                1,
-                "%s: node %0d had %0d links active after 20 us, target at most 2",
-                name,
-                env.node[port],
-                most[port]
-            );
+            env.missed_target($sformatf(
+                              "%s: node %0d had %0d links active after 20 us, target at most 2",
+                              name,
+                              env.node[port],
+                              most[port]
+                              ));
           if (env.first_beat_latencies[port][3].size() < 50)
             $fatal(
                 1,
@@ -1443,17 +1442,17 @@ class lfa_test;
                 env.first_beat_latencies[port][3].size()
             );
           if (p99 > loaded)
-            $fatal(
-                1,
-                "%s: node %0d class-3 p99 latency %0d cycles, target %0d",
-                name,
-                env.node[port],
-                p99,
-                loaded
-            );
+            env.missed_target($sformatf(
+                              "%s: node %0d class-3 p99 latency %0d cycles, target %0d",
+                              name,
+                              env.node[port],
+                              p99,
+                              loaded
+                              ));
         end
         if (worst > zero_load)
-          $fatal(1, "%s: a command alone took %0d cycles, target %0d", name, worst, zero_load);
+          env.missed_target(
+              $sformatf("%s: a command alone took %0d cycles, target %0d", name, worst, zero_load));
       end
 
       "park_backlog_unpark": begin
@@ -1519,9 +1518,9 @@ class lfa_test;
         if (env.ingress[0].idle())
           $fatal(1, "%s: the host had sent everything before a third link came back", name);
         if (third_at > bound)
-          $fatal(
-              1, "%s: a third link came back after %0d cycles, target %0d", name, third_at, bound
-          );
+          env.missed_target(
+              $sformatf(
+              "%s: a third link came back after %0d cycles, target %0d", name, third_at, bound));
         env.wait_drained();
         read_counter(0, CntParkDone + 1, unparks);
         if (unparks == 0) $fatal(1, "%s: UNPARK_DONE did not count the unpark", name);

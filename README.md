@@ -341,9 +341,16 @@ because they bind to RTL modules that the flat netlist no longer has.
 
 Each line names the issue and its reason.
 
-- A test that fails and stays in the suite is listed with its reason in
-  `dv/known_issues.list`, and the top-level runner reports it as KNOWN
-  without failing.
+- A top-level run that fails and stays in the suite is listed in
+  `dv/known_issues.list` by test, build and seed, with the line it fails
+  with and the reason (the format is at the top of the file). The runner
+  reports it as KNOWN only when it fails with exactly its listed lines. A
+  test that misses a target prints the target line, runs its end-of-run
+  checks (counters against the model, link credit back, nothing left
+  undelivered) and only then fails, so a listed miss cannot hide a data
+  error. A listed run that passes, or no longer prints one of its lines, is
+  reported at the end of the runner's output so that its line can be taken
+  off, and does not fail the runner.
 - Throughput with four large adapters misses the 97% target.
   `throughput4_long` (`make perf`, seed 113, 400 packets a host, a window of
   401,731 cycles) gives these figures at the reset admission factors
