@@ -518,6 +518,16 @@ proofs:
 * The rob unit testbench races an edge ahead of the allocation it covers, so
   it compiles the checker with ``LFA_TB_ROB_UNIT``, which leaves out
   ``m_edge_granted``.
+* Software may break the register rules that the proofs assume
+  (``m_weights`` in rob, ``m_cfg_pools`` and ``m_cfg_reserve`` in egrant),
+  and a set of register writes can pass through a broken rule on the way to
+  a legal one. In simulation a broken rule turns off only the properties
+  that rest on it, and only in the cycles in which it is broken:
+  ``p_rob_release_bound`` rests on ``m_weights``, ``p_eg_owner_reserve`` on
+  ``m_cfg_reserve``, and ``p_eg_pick_bound`` and ``p_eg_top_pick_bound`` on
+  both egrant rules. The wait counters of the bounds start again from zero
+  once the rule holds. The checker prints every change of a rule, and a
+  rule still broken when the run ends fails it with an error.
 
 We found these sets by running the testbenches, not by proofs without the
 rules, so a property left on may still rest on a rule left out; none has

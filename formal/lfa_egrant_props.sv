@@ -212,7 +212,7 @@ module lfa_egrant_props
 
       // pick waits, not counting cycles in which a free takes the record port
       for (int i = 0; i < NUM_CTX; i++) begin
-        if (!other_req[i] || top_valid || owner_valid || take_inject
+        if (!other_req[i] || !cfg_ok || top_valid || owner_valid || take_inject
             || (commit_valid_q && commit_ctx_q == ctx_t'(i))) begin
           wait_q[i] <= '0;
         end else if (wait_q[i] != '1 && !free_valid_i) begin
@@ -220,7 +220,7 @@ module lfa_egrant_props
         end
       end
       for (int n = 0; n < NUM_NODES; n++) begin
-        if (!top_req[n] || take_inject || (commit_valid_q && commit_ctx_q == voq_of(
+        if (!top_req[n] || !cfg_ok || take_inject || (commit_valid_q && commit_ctx_q == voq_of(
                 node_t'(n), TOP
             ))) begin
           top_wait_q[n] <= '0;
@@ -236,7 +236,8 @@ module lfa_egrant_props
   // ---------------------------------------------------------------------------
 
   // Registers follow the software rules for pools. One phase of the egrant unit testbench sets
-  // every pool to the whole buffer.
+  // every pool to the whole buffer. The owner reserve property rests on the reserve rule, and
+  // the pick bounds on both.
   logic cfg_pools_ok;
   logic cfg_reserve_ok;
   assign cfg_pools_ok = 32'(cfg_i.class_pool[0]) + 32'(cfg_i.class_pool[1]) +
@@ -390,23 +391,25 @@ module lfa_egrant_props
   // class pools and owner reserve
   for (genvar c = 0; c < NUM_CLASSES - 1; c++) begin : g_class
     `LFA_PROVE(p_eg_class_pool, class_held[c] <= count_t'(cfg_i.class_pool[c]))
-    `LFA_PROVE(p_eg_owner_reserve,
-               !(alloc_valid_o && alloc_class == class_t'(c)
+    `LFA_PROVE_IF(p_eg_owner_reserve, cfg_reserve_ok,
+                  !(alloc_valid_o && alloc_class == class_t'(c)
                && owner_steady[c]
                && !(owner_valid_i[c] && voq_of(
-               owner_node_i[c], class_t'(c)
-               ) == alloc_ctx)) || other_held[c] + count_t'(1) + count_t'(cfg_i.owner_reserve) <=
-                   count_t'(cfg_i.class_pool[c]))
+                  owner_node_i[c], class_t'(c)
+                  ) == alloc_ctx)) || other_held[c] + count_t'(1) + count_t'(cfg_i.owner_reserve) <=
+                      count_t'(cfg_i.class_pool[c]))
   end
   `LFA_PROVE(p_eg_top_pool, top_extra <= count_t'(cfg_i.class_pool[TOP]))
 `endif
 
-  // progress of a hungry context that has a chunk, tokens and pool room
+  // Progress of a hungry context that has a chunk, tokens and pool room. Both register rules
+  // are needed for the chunk and the pool room, so the bounds and their waits pause while one
+  // is broken.
   for (genvar i = 0; i < NUM_CTX; i++) begin : g_wait
-    `LFA_PROVE(p_eg_pick_bound, wait_q[i] < WAIT_W'(PICK_BOUND))
+    `LFA_PROVE_IF(p_eg_pick_bound, cfg_ok, wait_q[i] < WAIT_W'(PICK_BOUND))
   end
   for (genvar n = 0; n < NUM_NODES; n++) begin : g_top_wait
-    `LFA_PROVE(p_eg_top_pick_bound, top_wait_q[n] < TOP_WAIT_W'(TOP_BOUND))
+    `LFA_PROVE_IF(p_eg_top_pick_bound, cfg_ok, top_wait_q[n] < TOP_WAIT_W'(TOP_BOUND))
   end
 
 endmodule

@@ -8,6 +8,8 @@
 `ifdef FORMAL
 `define LFA_PROVE(name, expr) \
   name: assert property (@(posedge clk_i) !rst_ni || !live_q || (expr));
+`define LFA_PROVE_IF(name, rule, expr) \
+  name: assert property (@(posedge clk_i) !rst_ni || !live_q || (expr));
 `define LFA_ASSUME(name, expr) \
   name: assume property (@(posedge clk_i) !rst_ni || (expr));
 `define LFA_ASSUME_CFG(name, expr) \
@@ -18,13 +20,36 @@
 `define LFA_PROVE(name, expr) \
   name: assert property (@(posedge clk_i) disable iff (!rst_ni || !live_q) (expr)) \
     else $error("%m: %s", `"name`");
+`define LFA_PROVE_IF(name, rule, expr) \
+  name: assert property (@(posedge clk_i) disable iff (!rst_ni || !live_q || !(rule)) (expr)) \
+    else $error("%m: %s", `"name`");
 // In simulation an assumption checks the stimulus
 `define LFA_ASSUME(name, expr) \
   name: assert property (@(posedge clk_i) disable iff (!rst_ni) (expr)) \
     else $error("%m: stimulus broke %s", `"name`");
-// Register values outside a proof's contract are legal for software to write, so in
-// simulation they switch the checker off (cfg_ok) until the next reset instead of failing
-`define LFA_ASSUME_CFG(name, expr)
+// Software may write registers outside a proof's rules, and one register at a time a legal
+// set can pass through illegal values. In simulation a broken rule turns off only the
+// properties that name it (LFA_PROVE_IF), and only while it is broken. Each change is printed,
+// and a rule still broken at the end fails the run, because its properties went unchecked.
+`define LFA_ASSUME_CFG(name, expr) \
+  logic name``_held_q; \
+  always_ff @(posedge clk_i or negedge rst_ni) begin \
+    if (!rst_ni) begin \
+      name``_held_q <= 1'b1; \
+    end else begin \
+      if (name``_held_q && !(expr)) \
+        $display("%m: register rule %s broken at %0t, its properties are off", `"name`", $time); \
+      if (!name``_held_q && (expr)) \
+        $display("%m: register rule %s holds again at %0t, its properties are on", `"name`", \
+                 $time); \
+      name``_held_q <= (expr); \
+    end \
+  end \
+  final begin \
+    if (rst_ni === 1'b1 && !(expr)) \
+      $error("%m: register rule %s is broken at the end of the run, so its properties were off", \
+             `"name`"); \
+  end
 `define LFA_REACH(name, expr) \
   name: cover property (@(posedge clk_i) disable iff (!rst_ni || !live_q) (expr));
 `endif
@@ -47,15 +72,9 @@
 `else
 `define LFA_CHECKER_LIVE \
   logic live_q; \
-  logic cfg_left_q; \
   always_ff @(posedge clk_i or negedge rst_ni) begin \
-    if (!rst_ni) begin \
-      live_q <= 1'b0; \
-      cfg_left_q <= 1'b0; \
-    end else begin \
-      live_q <= !cfg_left_q && cfg_ok; \
-      cfg_left_q <= cfg_left_q || !cfg_ok; \
-    end \
+    if (!rst_ni) live_q <= 1'b0; \
+    else live_q <= 1'b1; \
   end
 `endif
 

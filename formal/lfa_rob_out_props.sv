@@ -13,8 +13,6 @@ module lfa_rob_out_props (
 
   localparam int unsigned FIFO_DEPTH = 4;
 
-  logic cfg_ok;
-  assign cfg_ok = 1'b1;
   `LFA_CHECKER_LIVE
 
   // The beat in flight from the cell memory always has a FIFO entry waiting for it,

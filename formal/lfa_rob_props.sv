@@ -225,7 +225,7 @@ module lfa_rob_props
 
       // release waits
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (!wait_on[c] || (b_step && b_ctx == ctx_t'(c))) begin
+        if (!wait_on[c] || !cfg_ok || (b_step && b_ctx == ctx_t'(c))) begin
           wait_q[c] <= '0;
         end else if (wait_q[c] != '1) begin
           wait_q[c] <= wait_q[c] + 8'd1;
@@ -278,7 +278,7 @@ module lfa_rob_props
   // in-order release: every commit is of the next number, counted from zero
   `LFA_PROVE(p_rob_expected_steps, !b_step || b_e == commits_q[b_ctx])
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
-    `LFA_PROVE(p_rob_release_bound, wait_q[c] < 8'(RELEASE_BOUND))
+    `LFA_PROVE_IF(p_rob_release_bound, cfg_ok, wait_q[c] < 8'(RELEASE_BOUND))
   end
 
   `LFA_PROVE(

@@ -69,8 +69,9 @@ task automatic run_loss();
       env.loss_stale_cycles = 8000;
       env.fate_checks = 1'b1;
       env.settle_check = 1'b1;
-      env.extra_addr = '{REG_LOSS_TIMEOUT, REG_CLASS_POOL0, REG_OWNER_RESERVE};
-      env.extra_data = '{loss_timeout, 2, 1};
+      // The reserve goes down before the pool, so that it stays below every pool
+      env.extra_addr = '{REG_LOSS_TIMEOUT, REG_OWNER_RESERVE, REG_CLASS_POOL0};
+      env.extra_data = '{loss_timeout, 1, 2};
       env.start();
       foreach (classes[index]) begin
         base[index] = m_flow_next_seq(0, 1, classes[index]);

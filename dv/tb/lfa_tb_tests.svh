@@ -200,16 +200,17 @@ class lfa_test;
     return 1'b1;
   endfunction
 
-  // Most of the reorder buffer to class 0, within the software rules on pools and owner reserve
+  // Most of the reorder buffer to class 0, within the software rules on pools and owner reserve.
+  // The small pools are written first, so that the pools never add up to more than the buffer.
   function int wide_pool();
     int rest = NUM_LINKS == 4 ? 3 : 9;
     int pool = ROB_CHUNKS - 3 * rest - rest - 1;
-    env.extra_addr.push_back(REG_CLASS_POOL0);
-    env.extra_data.push_back(pool);
     for (int cls = 1; cls < NUM_CLASSES; cls++) begin
       env.extra_addr.push_back(REG_CLASS_POOL0 + 4 * cls);
       env.extra_data.push_back(rest);
     end
+    env.extra_addr.push_back(REG_CLASS_POOL0);
+    env.extra_data.push_back(pool);
     return pool;
   endfunction
 

@@ -614,9 +614,20 @@ Each line names the issue and its reason.
   bit first was found by reading the sources, not proved.
 - The proof checkers run in the rob and egrant unit testbenches and the
   top-level tests, with the properties whose assumptions a testbench breaks
-  switched off there (listed in `doc/formal.rst`). Two checks that grow with
-  the square of the chunk count run only up to 32 chunks, so not in the large
-  build.
+  switched off there (listed in `doc/formal.rst`). A property that rests on
+  a register rule is off only in the cycles in which software has broken the
+  rule, and a rule still broken at the end fails the run. Two checks that
+  grow with the square of the chunk count run only up to 32 chunks, so not
+  in the large build.
+- `csr_map` fails on both builds (large seed 120, small seed 121) at
+  `p_eg_pool_one` of the egrant checker, in the part of the test that writes
+  every read-write register of a disabled, idle adapter. When `CLASS_POOL0`
+  goes from all ones to 0, the pool flag `class_one_q` of lfa_egrant still
+  says for one cycle that one more chunk fits, while the pool now holds none. The flag follows the pool register a cycle late. No
+  grant can use it while the block is disabled, and the interface
+  specification lets software change the pools only then, but whether the
+  design or the property should change is not decided, and the rest of
+  `csr_map` does not run until it is.
 - lfa_ibuf: a VOQ flush waits while dequeues run in every cycle, and a
   dequeue of a long VOQ reads the link RAM in every cycle.
 - lfa_lrx: a GRANT or VOQ_STATE held at the head of a link's queue (icred or
