@@ -43,6 +43,8 @@ class lfa_env;
   int link_alloc = 32;
   int idle_time = 1024;
   bit settle_check;
+  // First cycle of the stretch in which every credit balance has been settled, or 0
+  longint settled_since;
   // Targets a test missed, printed at once and failed after the end-of-run checks
   string missed[$];
   int extra_addr[$];
@@ -135,6 +137,12 @@ class lfa_env;
       end
 
       if (loss_stale_cycles != 0 && cycle % 128 == 0) model_check(m_resolve_gaps());
+      if (settle_check) begin
+        bit settled = 1'b1;
+        for (int port = 0; port < PORTS; port++) if (m_check_settled(port, 1) != 0) settled = 1'b0;
+        if (!settled) settled_since = 0;
+        else if (settled_since == 0) settled_since = cycle;
+      end
 
       // Watchdog
       if (progress() != progress_mark) begin
@@ -453,17 +461,41 @@ class lfa_env;
     $display("MISSED: %s", line);
   endfunction
 
+  function longint last_delivery();
+    longint last = 0;
+    for (int port = 0; port < PORTS; port++)
+    if (egress[port].last_beat_cycle > last) last = egress[port].last_beat_cycle;
+    return last;
+  endfunction
+
+  // Credit balances must be back within two resync periods of the last delivery. A flow that
+  // stopped inside a granted chunk returns the rest only once its VOQ has been empty for
+  // IDLE_TIME, so that time is allowed on top. We wait out the bound, and if the balances have
+  // not settled by then, as long again, so that a late settle is still measured.
+  task settle();
+    longint idle = programmed(REG_IDLE_TIME, 1024);
+    longint bound = 2 * resync_period + idle;
+    longint last = last_delivery();
+    longint figure;
+    while (cycle < last + bound || (settled_since == 0 && cycle < last + 2 * bound))
+      @(negedge apb_vif[0].clk);
+    for (int port = 0; port < PORTS; port++) model_check(m_check_settled(port, 1));
+    figure = settled_since > last ? settled_since - last : 0;
+    $display(
+        "credit settled %0d cycles after the last delivery (settled from cycle %0d, last delivery at cycle %0d), bound %0d (two resync periods of %0d and IDLE_TIME %0d)",
+        figure, settled_since, last, bound, resync_period, idle);
+    if (figure > bound)
+      missed_target($sformatf(
+                    "credit settled %0d cycles after the last delivery, target %0d (two resync periods and IDLE_TIME)",
+                    figure,
+                    bound
+                    ));
+  endtask
+
   task finish();
     int values[NUM_COUNTERS];
     wait_drained();
-
-    // Credit balances must be back within two resync periods once the idle VOQs have returned credit
-    if (settle_check) begin
-      repeat (idle_time + 2 * resync_period) @(negedge apb_vif[0].clk);
-      for (int port = 0; port < PORTS; port++) model_check(m_check_settled(port, 1));
-      $display("credit settled within %0d cycles of the last delivery",
-               idle_time + 2 * resync_period);
-    end
+    if (settle_check) settle();
 
     // Faults stop here, so that control cells of an idle fabric cannot keep moving the last
     // fault and the recovery wait ends

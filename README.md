@@ -209,7 +209,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.9% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 73.5% to 99.1% at egress (lowest at node 5, offered 97.1% of line rate) over a window of 13,375 cycles, seed 44 | `make test-top` (`throughput4`) |
 | the same over a window of 401,731 cycles, 400 packets a host, seed 113 | at least 97% at ingress and egress | missed, 92.8% to 96.1% at ingress, 92.1% to 94.9% at egress, lowest at node 5's egress (per node under Known issues) | `make perf` (`throughput4_long`) |
-| loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
+| loss, four large adapters, the switch dropping one cell in 1,000 and corrupting one in 1,000 (ten times the rate of the requirement), `RESYNC_PERIOD` 1,024, seed 41 | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: 15 cells dropped and 12 corrupted, the 4 packets affected each counted in `LOST_CELL` and ended cut short, and the credit balances settled at cycle 14,912, 400 cycles before the last delivery (cycle 15,312), against a bound of 3,072 cycles after it (two resync periods and the 1,024 cycles of `IDLE_TIME`, after which an idle VOQ returns its credit) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 66 cycles after the request (large build, seed 74), 240 in the small build (seed 74, run outside the list) | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, at reset values | at most 2 | met at seeds 114 and 119, 2 on both adapters from the load start (parked before it), no unpark | `make test-long` (`park_low_load`) |
 | the same after 4,000 cycles of full load on every link | at most 2 | at reset values the full-load phase runs on two parked-down links and leaves a backlog. Met at seeds 114 and 117 on both adapters, two links throughout and no unpark. Missed at seed 118, where the backlog report came during a burst, 2,054 to 3,078 cycles after the fall, and brought back four links until 13,318 to 14,342 cycles after it. With the park settings written when the load falls (`+park_settings`, older tree, not rerun) met at seeds 114 and 118 | `make test-long` (`park_after_full_load`) |
