@@ -36,17 +36,18 @@ exclusion needs a reason.
 A cover point is named by its file and label (``rtl/seg/lfa_seg.sv:admit_drop``),
 and its count is summed over every instance, run and build. Every
 ``LFA_COVER`` in the RTL sources must appear in the data and be hit at least
-once, unless it is listed in ``dv/cover_misses.list`` with the reason that
-no test reaches it.
+once, unless it is excluded in ``dv/cover_misses.list`` with the reason
+that no stimulus can reach it. A point that the tests merely miss is not
+excluded, and it fails the target until a test reaches it.
 
 The target is 90% of lines and 90% of branches in each build.
 ``make coverage`` fails when a run of the present tree left no data file,
 when a unit has no points, when either figure of either build is under the
 target, when a line of the data or of its lcov export does not parse, and
-when a cover point has no data or is never hit without being listed. A test
-of the known-issues list that fails writes no data, because Verilator
-writes its data only at a normal finish, and the target then reports it and
-leaves it out of the figure.
+when a cover point has no data or is never hit without being excluded. A
+run of the known-issues list (the same test, build and seed) that fails
+writes no data, because Verilator writes its data only at a normal finish,
+and the target then reports it and leaves it out of the figure.
 
 Results are in ``$(BUILD)/coverage``: ``large-per-unit.txt``,
 ``small-per-unit.txt`` and the per-file reports hold the figures,
@@ -64,7 +65,7 @@ five top-level tests of the large build (``smoke``, ``registers``,
 (3,791 of 3,898) and 95.0% of branches (1,550 of 1,631) for the large build,
 and hit 52 of the 74 cover points. Which cover points the whole suite leaves
 unhit is therefore not known yet, and ``make coverage`` fails on each of
-them until a test reaches it or it is listed with its reason.
+them until a test reaches it.
 
 The table below comes from the earlier version of the target, which merged
 both builds into one figure: the 24 unit testbench runs and the 67 runs of
@@ -125,10 +126,6 @@ states are all named (``lfa_lrx_frame``, ``lfa_egrant_restart``). No test
 can reach these. They are listed, not excluded. The points that a test
 should reach are these:
 
-* The register file of the source cap queue (``lfa_egrant_cap``). The
-  queue never holds more than its two buffered entries, so the register file
-  is never written or read. It needs ``SOURCE_CAP`` above 2 with three or
-  more sources granted within one cap interval.
 * A ``LINK_CREDIT`` whose limit is below the one held (``lfa_ltx_link_state``), so
   a stale credit limit is never dropped.
 * A restart flush of a source that owns an egress class while the cut-short

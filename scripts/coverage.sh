@@ -161,7 +161,8 @@ for build in large small; do
     }' "$merged.points" || status=1
 done
 
-# Cover points of the RTL (LFA_COVER): each must be hit in some run, or be listed with a reason
+# Cover points of the RTL (LFA_COVER): each must be hit in some run, or be excluded in the list
+# with the reason it cannot be reached
 awk '$1 == "cover" {hits[$2] += $3} END {for (point in hits) print point, hits[point]}' \
   "$cov_root"/*.points 2> /dev/null | sort > "$cov_root/cover-points.txt"
 grep -rnoE 'LFA_COVER\([A-Za-z0-9_]+' rtl --include='*.sv' |
@@ -176,9 +177,9 @@ while read -r point; do
     status=1
   elif [ "$count" -gt 0 ]; then
     hit=$((hit + 1))
-    [ -n "$reason" ] && echo "cover point $point is hit $count times and is still listed in $misses"
+    [ -n "$reason" ] && echo "cover point $point is hit $count times and is still excluded in $misses"
   elif [ -n "$reason" ]; then
-    echo "KNOWN: cover point $point never hit, listed in $misses: $reason"
+    echo "EXCLUDED: cover point $point cannot be reached: $reason"
   else
     echo "FAIL: cover point $point is never hit"
     status=1

@@ -286,6 +286,18 @@ class lfa_test;
         $display("egress insertions %0d", m_insertions());
       end
 
+      "class_interleave_cells": begin
+        // Every class sends packets of one full cell and one beat, with a class switch at
+        // every beat. The held cells of several classes then close in consecutive beats, each
+        // with the one-beat cell behind it, so seg pushes two cells a cycle into its enqueue
+        // FIFO, which drains one a cycle.
+        env.knobs.class_switch_pct = 100;
+        env.start();
+        for (int count = 0; count < 30; count++)
+        for (int cls = 0; cls < NUM_CLASSES; cls++)
+        env.send(count % 2, cls, CELL_BYTES + pick_length(1, BEAT_BYTES));
+      end
+
       "backpressure": begin
         stall_everywhere(60);
         env.knobs.class_switch_pct = 30;

@@ -1092,6 +1092,70 @@ module tb_lfa_egrant;
     finish_directed();
   endtask
 
+  // Three sources want more than a long cap allows, so three grants land within one cap
+  // interval and the third cap end goes past the two-entry head buffer into the register file.
+  task automatic case_cap_sources();
+    cfg_t c;
+    ctx_t x[3];
+    int cap = 60;
+    int window = 1200;
+    int allocs_start;
+    int granted;
+    c = directed_cfg();
+    c.source_cap = timer_t'(cap);
+    c.class_pool[0] = PCHUNK_CNT_W'(ROB_CHUNKS / 4);
+    start_directed("cap_sources", 3, c);
+    foreach (x[k]) begin
+      x[k] = voq_of(node_t'(active_nodes[k]), 2'd0);
+      set_demand(x[k], 4 * 4000);
+    end
+    allocs_start = model.n_alloc;
+    for (int t = 0; t < window; t++) begin
+      foreach (x[k])
+      if (rob_chunks[x[k]].size() > 1 && free_plan.size() < 3) free_plan.push_back(x[k]);
+      ctrl_step(1);
+    end
+    granted = model.n_alloc - allocs_start;
+    $display("    %0d grants to three sources in %0d cycles at a cap of %0d", granted, window, cap);
+    if (granted < 3 * (window / cap - 2) || granted > 3 * (window / cap + 1)) begin
+      model.error($sformatf("cap_sources: %0d grants in %0d cycles, cap %0d", granted, window, cap
+                  ));
+    end
+    foreach (x[k]) free_all(x[k], 2);
+    finish_directed();
+  endtask
+
+  // The egress owners of classes 0 and 1 change in one cycle, and class 1 changes again one to
+  // three cycles later. The count fetch of class 1 waits a cycle behind class 0, so at a gap of
+  // two it returns for a context that no longer owns the class and must be dropped.
+  task automatic case_owner_swap();
+    cfg_t c;
+    c = directed_cfg();
+    c.class_pool[0] = PCHUNK_CNT_W'(ROB_CHUNKS / 8);
+    c.class_pool[1] = PCHUNK_CNT_W'(ROB_CHUNKS / 8);
+    start_directed("owner_swap", 3, c);
+    foreach (active_nodes[k]) begin
+      set_demand(voq_of(node_t'(active_nodes[k]), 2'd0), 4 * 2);
+      set_demand(voq_of(node_t'(active_nodes[k]), 2'd1), 4 * 2);
+    end
+    ctrl_step(200);
+    for (int round = 0; round < 12; round++) begin
+      rob_owner_valid[0] = 1'b1;
+      rob_owner_node[0]  = node_t'(active_nodes[round%3]);
+      rob_owner_valid[1] = 1'b1;
+      rob_owner_node[1]  = node_t'(active_nodes[(round+2)%3]);
+      ctrl_step(1 + round % 3);
+      rob_owner_node[1] = node_t'(active_nodes[(round+1)%3]);
+      ctrl_step(20);
+    end
+    for (int cls = 0; cls < 2; cls++) rob_owner_valid[cls] = 1'b0;
+    foreach (active_nodes[k]) begin
+      free_all(voq_of(node_t'(active_nodes[k]), 2'd0), 2);
+      free_all(voq_of(node_t'(active_nodes[k]), 2'd1), 2);
+    end
+    finish_directed();
+  endtask
+
   // GRANTs are lost while resyncs of the same contexts race new grants and ltx holds the
   // queue. Once losses stop, one resync per context must bring every source to the G placed.
   task automatic case_grant_loss();
@@ -1418,6 +1482,8 @@ module tb_lfa_egrant;
     case_grant_loss();
     case_source_cap();
     case_repeat_vs();
+    case_cap_sources();
+    case_owner_swap();
 
     if (total_errors == 0) begin
       $display("TEST PASSED");

@@ -1030,6 +1030,84 @@ module tb_lfa_ibuf;
     idle_cycles(IBUF_SLOTS / 4);
   endtask
 
+  // Both read streams end a cell and a dequeued cell is released in every cycle of a long
+  // flush walk, so four slot returns meet at the free list in one cycle. The pairs read
+  // together never share a macro, so that both streams are granted.
+  task automatic case_returns_in_walk();
+    localparam int LONG_CELLS = 24;
+    localparam int TRIPLES = 6;
+    cell_t item;
+    cell_t out[$];
+    cell_t pair[$];
+    op_t op;
+    res_t res;
+    voq_t long_voq = voq_of(node_t'(11), class_t'(0));
+    voq_t out_voq = voq_of(node_t'(12), class_t'(2));
+
+    for (int n = 0; n < 3 * TRIPLES; n++) begin
+      prepare_cell(out_voq, 1, item);
+      op = enq_op(item);
+      cycle(op, res);
+      out.push_back(item);
+    end
+    foreach (out[n]) begin
+      op = '{default: '0};
+      deq_voq(out_voq, op);
+      cycle(op, res);
+    end
+    for (int n = 0; n < LONG_CELLS; n++) begin
+      prepare_cell(long_voq, 1, item);
+      op = enq_op(item);
+      cycle(op, res);
+    end
+    idle_cycles(DEQ_LAT + 1);
+
+    op = '{default: '0};
+    op.flush = 1;
+    op.flush_voq = long_voq;
+    cycle(op, res);
+    if (!res.flushed) fail("returns case: flush of the long VOQ not accepted");
+    for (int waited = 0; u_dut.walk_valid !== 1'b1; waited++) begin
+      if (waited > 50) fail("returns case: the walk of the long VOQ never started");
+      idle_cycles(1);
+    end
+
+    for (int n = 0; n < TRIPLES; n++) begin
+      cell_t first = out.pop_front();
+      int other = -1;
+      foreach (out[k]) begin
+        bit apart = bank_of(out[k].slot) != bank_of(first.slot);
+        apart |= col_of(out[k].slot, 0) != col_of(first.slot, 0);
+        if (apart) begin
+          other = k;
+          break;
+        end
+      end
+      if (other < 0) begin
+        fail("returns case: no two dequeued cells in different macro columns");
+        break;
+      end
+      pair = '{first, out[other]};
+      out.delete(other);
+      item = out.pop_front();
+      op   = '{default: '0};
+      foreach (pair[s]) begin
+        op.rd[s] = 1;
+        op.rd_slot[s] = pair[s].slot;
+        op.rd_beat[s] = 0;
+        op.rd_last[s] = 1;
+        op.rd_cls[s] = voq_class(out_voq);
+      end
+      op.rel = 1;
+      op.rel_slot = item.slot;
+      op.rel_cls = voq_class(out_voq);
+      cycle(op, res);
+      if (!res.granted[0] || !res.granted[1]) fail("returns case: a read stream was not granted");
+    end
+    idle_cycles(LONG_CELLS + 8);
+    release_all_out();
+  endtask
+
   // Three chains queued behind a long walk, then a flush offered while D1 holds a dequeue.
   // The long chain keeps the walker busy, one slot a cycle at most, for the whole case.
   task automatic case_flush_chain_full();
@@ -1699,6 +1777,7 @@ module tb_lfa_ibuf;
     case_flush_after_enq();
     case_flush_chain_full();
     case_column_meeting();
+    case_returns_in_walk();
     $display("directed cases: done at cycle %0d", cyc);
     admission_cases();
 
