@@ -274,6 +274,8 @@ static int strict_mode = 1;
 static int num_ports = 2;
 // In a run with fabric loss, a cell still in flight after this many cycles is taken as lost
 static long loss_stale;
+// Granules of class 0 credit the switch model may take beyond what an adapter advertised
+static int switch_overdraw;
 static port_t ports[MAX_PORTS];
 static flow_t flows[MAX_PORTS][MAX_NODES][NUM_CLASSES];
 static long packet_number;
@@ -386,6 +388,7 @@ static void free_cells(flow_t *flow) {
 void m_init(int small, int strict, int port_count) {
   num_ports = port_count;
   loss_stale = 0;
+  switch_overdraw = 0;
   small_build = small;
   beat_bytes = small ? 16 : 32;
   node_bits = small ? 4 : 6;
@@ -1449,7 +1452,8 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
   if (misrouted) self->rx_misrouted++;
   if (cost) {
     state->switch_sent[cls] += cost;
-    if (state->advertised_valid && !count_le(state->switch_sent[cls], state->adapter_advertised[cls]))
+    uint16_t allowed = (uint16_t)(state->adapter_advertised[cls] + (cls == 0 ? switch_overdraw : 0));
+    if (state->advertised_valid && !count_le(state->switch_sent[cls], allowed))
       return fail("switch model overran node %d link %d class %d credit", self->node, link, cls);
   }
   switch (header.type) {
@@ -2054,6 +2058,7 @@ int m_all_synced(void) {
 }
 
 void m_set_loss_mode(int stale_cycles) { loss_stale = stale_cycles; }
+void m_set_overdraw(int granules) { switch_overdraw = granules; }
 
 // Packets towards this adapter that were cut short or never delivered in a run with fabric loss
 long long m_loss_affected(int port) { return ports[port].loss_cut + ports[port].loss_missing; }

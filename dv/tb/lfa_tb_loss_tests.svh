@@ -51,6 +51,30 @@ endfunction
 
 task automatic run_loss();
   case (name)
+    "link_overrun": begin
+      // The switch takes one full cell of class 0 credit more than the adapters advertise. The
+      // receive buffer of a class holds one full cell and part of another at the LINK_ALLOC of
+      // the testbench, so a full cell that follows another on a link finds it still there and
+      // is discarded as an overrun, and the loss is recovered like any other.
+      int overruns;
+      longint start;
+      lossy_fabric(0);
+      env.knobs.credit_overdraw = 1 + CELL_GRANULES;
+      env.start();
+      m_set_overdraw(env.knobs.credit_overdraw);
+      for (int count = 0; count < 4; count++) env.send(0, 0, 4 * CELL_BYTES);
+      start = env.cycle;
+      do begin
+        wait_cycles(200);
+        read_counter(1, CNT_OVERRUN, overruns);
+        if (env.cycle - start > 20_000) $fatal(1, "%s: no cell overran the receive buffer", name);
+      end while (overruns == 0);
+      env.knobs.credit_overdraw = 0;
+      $display("%s: %0d overruns at node %0d", name, overruns, env.node[1]);
+      env.send(0, 0, 3000);
+      env.send(1, 0, 3000);
+    end
+
     "lost_last_cell", "lost_last_cell_alone": begin
       // Class 3 and class 0 each send one packet of four cells from sequence 0, so each flow stops
       // on a chunk boundary and no credit return follows. The switch drops the last cell of each

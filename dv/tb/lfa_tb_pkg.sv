@@ -27,6 +27,7 @@ package lfa_tb_pkg;
     int ports
   );
   import "DPI-C" function void m_set_loss_mode(int stale_cycles);
+  import "DPI-C" function void m_set_overdraw(int granules);
   import "DPI-C" function longint m_reorder_stat(int kind);
   import "DPI-C" function int m_resolve_gaps();
   import "DPI-C" function void m_snapshot(int port);
@@ -187,6 +188,8 @@ package lfa_tb_pkg;
     int link_stall_max = 0;
     int drop_one_in = 0;
     int error_one_in = 0;
+    // Granules of class 0 credit the switch takes beyond the limit an adapter advertises
+    int credit_overdraw = 0;
     bit error_header_only = 1'b0;
     bit class3_first = 1'b0;
     // Packets go out in the order they were queued, whatever their class

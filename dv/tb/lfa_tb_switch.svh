@@ -469,6 +469,7 @@ class lfa_switch;
     bit [15:0] after = sent[port][link][entry.cls] + committed[port][link][entry.cls] +
         16'(entry.cost);
     bit [15:0] room = limit[port][link][entry.cls] - after;
+    if (entry.cls == 0) room += 16'(knobs.credit_overdraw);
     return !room[15];
   endfunction
 
@@ -566,6 +567,8 @@ class lfa_switch;
       error_mask[port][link] = longint'(1) << (error_index[port][link] == 1 &&
           knobs.error_header_only ? $urandom_range(31) : $urandom_range(63));
     end
+    // A cell sent while credit is overdrawn may be discarded as an overrun, which is a loss
+    if (entry.cls == 0 && knobs.credit_overdraw != 0) last_fault_cycle = cycle;
     sending[port][link] = entry;
   endfunction
 

@@ -644,8 +644,15 @@ Each line names the issue and its reason.
   times) are still in flops.
 - Coverage counts lines, branches and the cover points of the RTL (no
   toggle or expression coverage), over the unit tests and the CI list, not
-  the long list. The present target, with a figure per build and the cover
-  points, has been run only on the data of five top-level tests, so the
-  cover points that the whole suite leaves unhit are not known yet; each
-  fails `make coverage` until a test reaches it or it is listed with a
-  reason in `dv/cover_misses.list` (`doc/coverage.rst`).
+  the long list. Every cover point must be hit in some run, and
+  `dv/cover_misses.list` may exclude only a point that no stimulus can
+  reach, with the reason (it excludes none). The five points that the runs
+  of `make test` left unhit now have directed tests, each seen to hit its
+  point in a run of its own: `c_cap_ram` and `c_owner_fetch_dropped` in the
+  egrant unit testbench (three sources under a long `SOURCE_CAP`, and egress
+  owners that change in consecutive cycles), `three_returns` in the ibuf
+  unit testbench (both read streams and a release during a flush walk),
+  `fifo_three` in `class_interleave_cells` and `c_overrun` in
+  `link_overrun`. The whole target has not been run on the present tree,
+  because it needs the data of every run of `make test`, so the line and
+  branch figures per build are not measured yet (`doc/coverage.rst`).
