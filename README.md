@@ -353,10 +353,10 @@ Each line names the issue and its reason.
   off, and does not fail the runner.
 - Throughput with four large adapters misses the 97% target.
   `throughput4_long` (`make perf`, seed 113, 400 packets a host, a window of
-  401,731 cycles) gave these figures on an earlier tree, at the reset admission factors
-  (`ADMIT_SHIFT` 0x0506). Offered is the load the hosts sent to the node in
-  the window, and the last column counts egress cycles without a beat while
-  a complete cell for the node waited at a source.
+  401,731 cycles) gave these figures on an earlier tree, at the reset
+  admission factors (`ADMIT_SHIFT` 0x0506). Offered is the load the hosts
+  sent to the node in the window, and the last column counts egress cycles
+  without a beat while a complete cell for the node waited at a source.
 
   | node | offered | admitted ingress | delivered egress | refused | cut short | idle egress cycles with cells waiting |
   |---|---|---|---|---|---|---|
@@ -365,9 +365,9 @@ Each line names the issue and its reason.
   | 5 | 99.6% | 95.7% | 91.9% | 6 | 14 | 13,382 |
   | 9 | 100.2% | 94.3% | 94.5% | 14 | 12 | 13,351 |
 
-  On the present tree the same run admits 92.8% to 96.1% and delivers 92.1% to 94.9%, with 9 to 20 packets
-  refused and 8 to 14 cut short at each node. The same run at the earlier
-  factors (0x0405) gave 92.9% to 96.5% at
+  On the present tree the same run admits 92.8% to 96.1% and delivers 92.1%
+  to 94.9%, with 9 to 20 packets refused and 8 to 14 cut short at each node.
+  The same run at the earlier factors (0x0405) gave 92.9% to 96.5% at
   ingress and 91.8% to 95.2% at egress, with 12 to 28 packets refused and 3
   to 9 cut short at each node, and at 0x0607 it gave 91.8% to 98.3% and
   92.0% to 95.8%, with 7 to 22 refused and 0 to 23 cut short. Higher factors
@@ -625,11 +625,11 @@ Each line names the issue and its reason.
   `p_eg_pool_one` of the egrant checker, in the part of the test that writes
   every read-write register of a disabled, idle adapter. When `CLASS_POOL0`
   goes from all ones to 0, the pool flag `class_one_q` of lfa_egrant still
-  says for one cycle that one more chunk fits, while the pool now holds none. The flag follows the pool register a cycle late. No
-  grant can use it while the block is disabled, and the interface
-  specification lets software change the pools only then, but whether the
-  design or the property should change is not decided, and the rest of
-  `csr_map` does not run until it is.
+  says for one cycle that one more chunk fits, while the pool now holds
+  none. The flag follows the pool register a cycle late. No grant can use it
+  while the block is disabled, and the interface specification lets software
+  change the pools only then, but whether the design or the property should
+  change is not decided, and the rest of `csr_map` does not run until it is.
 - lfa_ibuf: a VOQ flush waits while dequeues run in every cycle, and a
   dequeue of a long VOQ reads the link RAM in every cycle.
 - lfa_lrx: a GRANT or VOQ_STATE held at the head of a link's queue (icred or
