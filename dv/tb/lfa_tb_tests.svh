@@ -200,16 +200,17 @@ class lfa_test;
     return 1'b1;
   endfunction
 
-  // Most of the reorder buffer to class 0, within the software rules on pools and owner reserve
+  // Most of the reorder buffer to class 0, within the software rules on pools and owner reserve.
+  // The small pools are written first, so that the pools never add up to more than the buffer.
   function int wide_pool();
     int rest = NUM_LINKS == 4 ? 3 : 9;
     int pool = ROB_CHUNKS - 3 * rest - rest - 1;
-    env.extra_addr.push_back(REG_CLASS_POOL0);
-    env.extra_data.push_back(pool);
     for (int cls = 1; cls < NUM_CLASSES; cls++) begin
       env.extra_addr.push_back(REG_CLASS_POOL0 + 4 * cls);
       env.extra_data.push_back(rest);
     end
+    env.extra_addr.push_back(REG_CLASS_POOL0);
+    env.extra_data.push_back(pool);
     return pool;
   endfunction
 
@@ -283,6 +284,18 @@ class lfa_test;
         env.wait_drained();
         if (m_insertions() == 0) $fatal(1, "class_interleave: no packet was inserted at egress");
         $display("egress insertions %0d", m_insertions());
+      end
+
+      "class_interleave_cells": begin
+        // Every class sends packets of one full cell and one beat, with a class switch at
+        // every beat. The held cells of several classes then close in consecutive beats, each
+        // with the one-beat cell behind it, so seg pushes two cells a cycle into its enqueue
+        // FIFO, which drains one a cycle.
+        env.knobs.class_switch_pct = 100;
+        env.start();
+        for (int count = 0; count < 30; count++)
+        for (int cls = 0; cls < NUM_CLASSES; cls++)
+        env.send(count % 2, cls, CELL_BYTES + pick_length(1, BEAT_BYTES));
       end
 
       "backpressure": begin
@@ -466,7 +479,8 @@ class lfa_test;
         $display("latency: 200-byte class-3 packet took %0d cycles (switch latency %0d)", elapsed,
                  env.knobs.switch_latency);
         if (elapsed > 90 + env.knobs.switch_latency)
-          $fatal(1, "latency: %0d cycles, target %0d", elapsed, 90 + env.knobs.switch_latency);
+          env.missed_target(
+              $sformatf("latency: %0d cycles, target %0d", elapsed, 90 + env.knobs.switch_latency));
       end
 
       "review_r2_ceiling": begin
@@ -628,12 +642,11 @@ class lfa_test;
               1, "%s: class 3 delivered %.2f B/cycle of %.2f offered", name, rate, 200.0 / period
           );
         if (loaded_p99 > alone_p99 + 80)
-          $fatal(
-              1,
-              "%s: class-3 p99 latency rose by %0d cycles under class-0 load, the target is at most 80",
-              name,
-              loaded_p99 - alone_p99
-          );
+          env.missed_target($sformatf(
+                            "%s: class-3 p99 latency rose by %0d cycles under class-0 load, the target is at most 80",
+                            name,
+                            loaded_p99 - alone_p99
+                            ));
       end
 
       "review_r10_tid": begin
@@ -1427,13 +1440,12 @@ class lfa_test;
           $display("%s: node %0d class-3 p99 latency %0d cycles over %0d packets, target %0d",
                    name, env.node[port], p99, env.first_beat_latencies[port][3].size(), loaded);
           if (most[port] > 2)
-            $fatal(
-                1,
-                "%s: node %0d had %0d links active after 20 us, target at most 2",
-                name,
-                env.node[port],
-                most[port]
-            );
+            env.missed_target($sformatf(
+                              "%s: node %0d had %0d links active after 20 us, target at most 2",
+                              name,
+                              env.node[port],
+                              most[port]
+                              ));
           if (env.first_beat_latencies[port][3].size() < 50)
             $fatal(
                 1,
@@ -1443,17 +1455,17 @@ class lfa_test;
                 env.first_beat_latencies[port][3].size()
             );
           if (p99 > loaded)
-            $fatal(
-                1,
-                "%s: node %0d class-3 p99 latency %0d cycles, target %0d",
-                name,
-                env.node[port],
-                p99,
-                loaded
-            );
+            env.missed_target($sformatf(
+                              "%s: node %0d class-3 p99 latency %0d cycles, target %0d",
+                              name,
+                              env.node[port],
+                              p99,
+                              loaded
+                              ));
         end
         if (worst > zero_load)
-          $fatal(1, "%s: a command alone took %0d cycles, target %0d", name, worst, zero_load);
+          env.missed_target(
+              $sformatf("%s: a command alone took %0d cycles, target %0d", name, worst, zero_load));
       end
 
       "park_backlog_unpark": begin
@@ -1519,9 +1531,9 @@ class lfa_test;
         if (env.ingress[0].idle())
           $fatal(1, "%s: the host had sent everything before a third link came back", name);
         if (third_at > bound)
-          $fatal(
-              1, "%s: a third link came back after %0d cycles, target %0d", name, third_at, bound
-          );
+          env.missed_target(
+              $sformatf(
+              "%s: a third link came back after %0d cycles, target %0d", name, third_at, bound));
         env.wait_drained();
         read_counter(0, CntParkDone + 1, unparks);
         if (unparks == 0) $fatal(1, "%s: UNPARK_DONE did not count the unpark", name);

@@ -209,14 +209,14 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | class-3 rate with one flow at full rate each way at once | none is promised | not measured, no test runs it | none |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.9% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 73.5% to 99.1% at egress (lowest at node 5, offered 97.1% of line rate) over a window of 13,375 cycles, seed 44 | `make test-top` (`throughput4`) |
-| the same over a window of 401,731 cycles, 400 packets a host, seed 113 | at least 97% at ingress and egress | missed, 92.1% to 96.9% at ingress, 91.9% to 95.2% at egress, lowest at node 5's egress (per node under Known issues) | `make perf` (`throughput4_long`) |
+| the same over a window of 401,731 cycles, 400 packets a host, seed 113 | at least 97% at ingress and egress | missed, 92.8% to 96.1% at ingress, 92.1% to 94.9% at egress, lowest at node 5's egress (per node under Known issues) | `make perf` (`throughput4_long`) |
 | throughput of the small build | none, the target covers four large adapters only | not measured | none |
 | one class-0 flow on a single link at the reset `LINK_ALLOC` (32 granules a class) | | not measured. A class then has one full cell in flight per link, so it fills a link only while the link's credit round trip is at most 34 cycles, and carries the full host rate spread over all links only while it is at most 64 (worked out in the interface specification, section Link credit). `throughput_pair` above runs at this allocation on every link | none |
 | one source of single-cell packets to one destination, at reset pools | | not measured. Such a source never owns its egress class, so it holds at most `CLASS_POOL[c] - OWNER_RESERVE` chunks (2 in the small build, 8 in the large) of four cells, 256 payload bytes with 64-byte packets, per grant round trip. That keeps the egress busy only while the round trip from grant to chunk free is at most 32 cycles in the small build and 64 in the large one (worked out from the interface specification, section Destination side, not run) | none |
-| loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
+| loss, four large adapters, the switch dropping one cell in 1,000 and corrupting one in 1,000 (ten times the rate of the requirement), `RESYNC_PERIOD` 1,024, seed 41 | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: 15 cells dropped and 12 corrupted, the 4 packets affected each counted in `LOST_CELL` and ended cut short, and the credit balances settled at cycle 14,912, 400 cycles before the last delivery (cycle 15,312), against a bound of 3,072 cycles after it (two resync periods and the 1,024 cycles of `IDLE_TIME`, after which an idle VOQ returns its credit) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 66 cycles after the request (large build, seed 74), 240 in the small build (seed 74, run outside the list) | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, at reset values | at most 2 | met at seeds 114 and 119, 2 on both adapters from the load start (parked before it), no unpark | `make test-long` (`park_low_load`) |
-| the same after 4,000 cycles of full load on every link | at most 2 | at reset values the full-load phase runs on two parked-down links and leaves a backlog. Met at seed 114 on both adapters and at seed 117 on node 3 (node 12 is not checked because the run stops at node 3's class-3 latency), two links throughout and no unpark. Missed at seed 118, where the backlog report came during a burst, 2,054 to 3,078 cycles after the fall, and brought back four links until 13,318 to 14,342 cycles after it. With the park settings written when the load falls (`+park_settings`, older tree, not rerun) met at seeds 114 and 118 | `make test-long` (`park_after_full_load`) |
+| the same after 4,000 cycles of full load on every link | at most 2 | at reset values the full-load phase runs on two parked-down links and leaves a backlog. Met at seeds 114 and 117 on both adapters, two links throughout and no unpark. Missed at seed 118, where the backlog report came during a burst, 2,054 to 3,078 cycles after the fall, and brought back four links until 13,318 to 14,342 cycles after it. With the park settings written when the load falls (`+park_settings`, older tree, not rerun) met at seeds 114 and 118 | `make test-long` (`park_after_full_load`) |
 | class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | with the class 3 egress queue of rob and the present park reset values: alone 88 to 91 cycles; p99 at the worse node 136, 165, 140, 167 and 142 cycles at seeds 114, 115, 116, 118 and 119 (met), 225 at seed 117 (node 3) and 192 at seed 120 (node 12) (missed), the same two figures as on the same tree without the class 3 egress queue | `make test-long` (`park_low_load`; seeds 115 to 118 and 120 run with the same build and arguments outside the list) |
 | a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,682 cycles, five links back (large build, seed 130), and 8,869 cycles, three of four links back (small build, seed 130, run outside the list) | `make test-top` (`park_backlog_unpark`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.92% | `make power-idle` |
@@ -345,15 +345,22 @@ because they bind to RTL modules that the flat netlist no longer has.
 
 Each line names the issue and its reason.
 
-- A test that fails and stays in the suite is listed with its reason in
-  `dv/known_issues.list`, and the top-level runner reports it as KNOWN
-  without failing.
+- A top-level run that fails and stays in the suite is listed in
+  `dv/known_issues.list` by test, build and seed, with the line it fails
+  with and the reason (the format is at the top of the file). The runner
+  reports it as KNOWN only when it fails with exactly its listed lines. A
+  test that misses a target prints the target line, runs its end-of-run
+  checks (counters against the model, link credit back, nothing left
+  undelivered) and only then fails, so a listed miss cannot hide a data
+  error. A listed run that passes, or no longer prints one of its lines, is
+  reported at the end of the runner's output so that its line can be taken
+  off, and does not fail the runner.
 - Throughput with four large adapters misses the 97% target.
   `throughput4_long` (`make perf`, seed 113, 400 packets a host, a window of
-  401,731 cycles) gives these figures at the reset admission factors
-  (`ADMIT_SHIFT` 0x0506). Offered is the load the hosts sent to the node in
-  the window, and the last column counts egress cycles without a beat while
-  a complete cell for the node waited at a source.
+  401,731 cycles) gave these figures on an earlier tree, at the reset
+  admission factors (`ADMIT_SHIFT` 0x0506). Offered is the load the hosts
+  sent to the node in the window, and the last column counts egress cycles
+  without a beat while a complete cell for the node waited at a source.
 
   | node | offered | admitted ingress | delivered egress | refused | cut short | idle egress cycles with cells waiting |
   |---|---|---|---|---|---|---|
@@ -362,6 +369,8 @@ Each line names the issue and its reason.
   | 5 | 99.6% | 95.7% | 91.9% | 6 | 14 | 13,382 |
   | 9 | 100.2% | 94.3% | 94.5% | 14 | 12 | 13,351 |
 
+  On the present tree the same run admits 92.8% to 96.1% and delivers 92.1%
+  to 94.9%, with 9 to 20 packets refused and 8 to 14 cut short at each node.
   The same run at the earlier factors (0x0405) gave 92.9% to 96.5% at
   ingress and 91.8% to 95.2% at egress, with 12 to 28 packets refused and 3
   to 9 cut short at each node, and at 0x0607 it gave 91.8% to 98.3% and
@@ -613,9 +622,20 @@ Each line names the issue and its reason.
   bit first was found by reading the sources, not proved.
 - The proof checkers run in the rob and egrant unit testbenches and the
   top-level tests, with the properties whose assumptions a testbench breaks
-  switched off there (listed in `doc/formal.rst`). Two checks that grow with
-  the square of the chunk count run only up to 32 chunks, so not in the large
-  build.
+  switched off there (listed in `doc/formal.rst`). A property that rests on
+  a register rule is off only in the cycles in which software has broken the
+  rule, and a rule still broken at the end fails the run. Two checks that
+  grow with the square of the chunk count run only up to 32 chunks, so not
+  in the large build.
+- `csr_map` fails on both builds (large seed 120, small seed 121) at
+  `p_eg_pool_one` of the egrant checker, in the part of the test that writes
+  every read-write register of a disabled, idle adapter. When `CLASS_POOL0`
+  goes from all ones to 0, the pool flag `class_one_q` of lfa_egrant still
+  says for one cycle that one more chunk fits, while the pool now holds
+  none. The flag follows the pool register a cycle late. No grant can use it
+  while the block is disabled, and the interface specification lets software
+  change the pools only then, but whether the design or the property should
+  change is not decided, and the rest of `csr_map` does not run until it is.
 - lfa_ibuf: a VOQ flush waits while dequeues run in every cycle, and a
   dequeue of a long VOQ reads the link RAM in every cycle.
 - lfa_lrx: a GRANT or VOQ_STATE held at the head of a link's queue (icred or
@@ -630,8 +650,15 @@ Each line names the issue and its reason.
   times) are still in flops.
 - Coverage counts lines, branches and the cover points of the RTL (no
   toggle or expression coverage), over the unit tests and the CI list, not
-  the long list. The present target, with a figure per build and the cover
-  points, has been run only on the data of five top-level tests, so the
-  cover points that the whole suite leaves unhit are not known yet; each
-  fails `make coverage` until a test reaches it or it is listed with a
-  reason in `dv/cover_misses.list` (`doc/coverage.rst`).
+  the long list. Every cover point must be hit in some run, and
+  `dv/cover_misses.list` may exclude only a point that no stimulus can
+  reach, with the reason (it excludes none). The five points that the runs
+  of `make test` left unhit now have directed tests, each seen to hit its
+  point in a run of its own: `c_cap_ram` and `c_owner_fetch_dropped` in the
+  egrant unit testbench (three sources under a long `SOURCE_CAP`, and egress
+  owners that change in consecutive cycles), `three_returns` in the ibuf
+  unit testbench (both read streams and a release during a flush walk),
+  `fifo_three` in `class_interleave_cells` and `c_overrun` in
+  `link_overrun`. The whole target has not been run on the present tree,
+  because it needs the data of every run of `make test`, so the line and
+  branch figures per build are not measured yet (`doc/coverage.rst`).
