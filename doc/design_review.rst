@@ -24,7 +24,9 @@ order while class 0 drains, and the beat order of packets and null beats at
 the egress port, and found the text right in both.
 Row R47 comes from a top-level test that missed its target, not from a
 review. It is kept here because the fault lies in the class 3 credit loop
-of the plan.
+of the plan. Row R48 comes from top-level runs that hung or cut packets, and
+its fix changes the credit rules of the destination, so it went through the
+same review before its RTL was changed.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -521,6 +523,26 @@ same properties in simulation.
        standing chunk per peer, so a second standing chunk, or a renewal
        before the chunk has drained, has to be paid for in pool chunks.
      - ``review_r8_two_links`` (``make test-top``), a known issue
+   * - R48
+     - The owner of an open egress packet is left without a chunk. With
+       ``OWNER_RESERVE`` 0 and ``CLASS_POOL[0]`` 2, a paused class 0 owner
+       holds no chunk and another source takes both chunks of the pool, so
+       the owner is answered with its old edge for ever. With ``STANDING`` 0
+       other sources fill ``CLASS_POOL[3]`` behind the open class 3 packet in
+       the same way. With ``STANDING`` 1, the host holds ``tready`` low in
+       the last cell of the owner's standing chunk. The chunk stayed held
+       until its cells were read out, so the renewal waited for the host,
+       and the owner idle timeout cut the packet.
+     - high
+     - A chunk stops being held when ``E`` passes it (rob reports the pass
+       apart from the free), so the standing renewal follows ``G - (E >>
+       2)``. Other contexts leave the owner the last chunk of its pool
+       (class 3 only with ``STANDING`` 0). An owner with no held chunk may
+       take one of ``SPARE_CHUNKS`` (12) free chunks that every other grant
+       leaves, which covers the space of passed chunks still in the egress
+       queues. The software rules are unchanged.
+     - ``tb_lfa_egrant`` cases ``owner_reserve_zero``, ``standing_zero``
+       and ``renew_stalled`` (``make test-unit``)
 
 Design decision
 ---------------

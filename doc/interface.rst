@@ -1159,6 +1159,8 @@ context only when all of these hold:
 
 * a chunk of the reorder buffer is free, so granted space never exceeds free
   reorder space and no cell is ever dropped for lack of room,
+* more than ``SPARE_CHUNKS`` (12) chunks of the reorder buffer are free,
+  unless the grant is an owner's next chunk (below),
 * the pacer allows it (below),
 * at least ``SOURCE_CAP`` cycles have passed since the last grant to the
   same source (0 means no cap),
@@ -1169,6 +1171,14 @@ context only when all of these hold:
 Contexts are served in this order: class 3 first, then the owners of the open
 egress packets of classes 0 to 2, then every other context round robin.
 
+Held chunks. A context holds the chunks from ``E >> 2`` up to ``G``, so it
+holds ``G - (E >> 2)`` chunks. A chunk is granted with ``G`` and stops being
+held when ``E`` passes its end, or when a restart flushes the context. The
+pools and the standing credit below count held chunks. The space of a chunk
+in the reorder buffer comes back later than that, once the last of its
+released cells has left for the egress port. While ``m_axis_tready_i`` is
+low, a chunk can thus be no longer held and still take space.
+
 Class 3 keeps ``STANDING`` chunks of standing credit per enabled peer,
 outside the pools. It is granted without a request and renewed while
 ``G - (E >> 2)`` is below ``STANDING``, where ``E`` is the next sequence
@@ -1177,15 +1187,43 @@ demand like the other classes, from ``CLASS_POOL[3]``, ahead of the other
 classes and inside the source cap. A babbling class 3 source is thus held to
 what its demand and the cap allow.
 
+For example, with ``STANDING`` 1 a class 3 packet of 10 cells starts on the
+standing chunk 0 (cells 0 to 3). When cell 3 is released, ``E`` becomes 4,
+the context holds no chunk, and chunk 1 is granted at once. This holds also
+when the host has stopped the egress port in the middle of cell 3, because
+the renewal does not wait for the space of chunk 0.
+
 Pools: the contexts of class ``c`` together hold at most ``CLASS_POOL[c]``
 chunks beyond the standing credit. For classes 0 to 2, the contexts that do
 not own the class's open egress packet together hold at most
 ``CLASS_POOL[c] - OWNER_RESERVE``, so an owner never waits for a chunk behind
-contexts that cannot drain before its packet ends. A chunk is held from its
-grant until the destination frees it.
+contexts that cannot drain before its packet ends. While the class has an
+owner they also never take the last chunk of the pool, which matters when
+``OWNER_RESERVE`` is 0. The same holds for class 3 while ``STANDING`` is 0:
+the contexts that do not own the open class 3 packet hold at most
+``CLASS_POOL[3] - 1`` chunks. With ``STANDING`` above 0 the owner of class
+3 needs no pool chunk, because its standing credit is renewed.
 
-Pacing: a grant costs 1,024 bytes of tokens, and when the chunk is freed the
-bytes it did not carry are refunded. Tokens accrue at ``PACER_RATE / 16``
+Owner's next chunk. The owner of an open egress packet whose ``G`` equals
+``E >> 2`` holds no chunk, so its next cell has no credit. For classes 0 to
+2, and for class 3 with ``STANDING`` 0, it is granted when it has demand. For
+class 3 with ``STANDING`` above 0 it is granted by the standing rule. The
+pool always has room for this grant, because the other contexts leave one
+chunk of the pool to the owner, and it is exempt from the ``SPARE_CHUNKS``
+condition. The spare chunks cover the space of chunks that are no longer held
+but still wait for the egress port. At most 8 such chunks exist at a time,
+and each of the four owners can need one next chunk on top of them, hence 12.
+So with the software rules below met, an owner always gets the chunk its next
+cell needs, host back-pressure alone never ends a packet, and a grant never
+exceeds free reorder space.
+
+For example, with ``OWNER_RESERVE`` 0 and ``CLASS_POOL[0]`` 2, the owner of
+class 0 pauses at a chunk boundary and holds no chunk. Another source asks for
+8 cells of class 0 and is granted one chunk only. When the owner asks again,
+the second chunk of the pool goes to the owner.
+
+Pacing: a grant costs 1,024 bytes of tokens, and when the space of the chunk
+comes back the bytes it did not carry are refunded. Tokens accrue at ``PACER_RATE / 16``
 bytes per cycle. Over any window of ``W`` cycles the bytes granted minus the
 bytes refunded stay below ``PACER_RATE x W / 16`` plus 8 KB. Class 3 takes
 tokens first and may run a small debt.
@@ -1222,7 +1260,8 @@ drops it and counts it:
 A dropped cell never touches another cell's slot. The egress releases
 cells of a context in sequence order. Returned slots are stepped over. When
 ``E`` passes the end of a chunk and no slot of that chunk is filling, the
-chunk is freed.
+chunk is freed: it is no longer held, and its space comes back once its
+cells have left for the egress port.
 
 Loss timeout
 ~~~~~~~~~~~~

@@ -322,10 +322,16 @@ Egress grant and reorder buffer
        in physical chunk ``pchunk``. Chunks of one context are allocated in
        increasing chunk number, and rob relies on that order: it enters the
        chunk in its chunk table and finds a context's chunks there by number.
+   * - ``pass_valid``, ``pass_ctx``
+     - context ``pass_ctx`` no longer holds its oldest chunk: ``E`` has
+       passed the end of it, or a flush has discarded it. egrant lowers
+       ``H`` of the context. At most one per cycle, always accepted.
    * - ``free_valid``, ``free`` (``chunk_free_t``)
-     - rob has released every slot of the physical chunk. ``used_bytes`` is
-       the payload that really arrived in it, for the pacer refund. At most
-       one per cycle, always accepted.
+     - rob has released every slot of the physical chunk, and the last of its
+       cells has been read out for the egress port. ``used_bytes`` is the
+       payload that really arrived in it, for the pacer refund. The pass of
+       a chunk reaches egrant no later than its free. At most one per cycle,
+       always accepted.
    * - ``edge_valid``, ``edge`` (``rob_edge_t``)
      - from a VOQ_STATE of the current epoch: the source's sent edge, and the
        returned range ``[skip, sent)`` (empty when ``skip`` equals ``sent``).
@@ -340,7 +346,9 @@ Egress grant and reorder buffer
        synchronised. rob drops data from an unsynchronised source or another
        epoch.
    * - ``owner_valid[c]``, ``owner_node[c]``
-     - the source whose packet holds egress class ``c``.
+     - the source whose packet holds egress class ``c``. egrant serves the
+       owners of classes 0 to 2 ahead of other contexts and keeps pool and
+       spare chunks for the owner of every class.
 
 Power control and links
 -----------------------
@@ -415,7 +423,8 @@ Two stages write context tables:
 
 * The account stage (``lfa_egrant_account``) is the old commit stage. In one
   cycle it applies one event to the record ``{G, H}`` of one context: a grant
-  commit (``G + 1``, ``H + 1``) or a chunk free (``H - 1``). It also keeps the
+  commit (``G + 1``, ``H + 1``) or a chunk pass (``H - 1``). ``H`` is thus
+  ``G - (E >> 2)``, the held chunks of the interface specification. It also keeps the
   ``grant_known`` bitmap and the per-node ``held3`` counts, and hands the old
   ``H`` to the class totals in ``lfa_egrant``.
 * The VOQ_STATE stage (``lfa_egrant_vs``, the second stage of the VOQ_STATE
@@ -903,45 +912,72 @@ decision per cycle, and the committing context is never picked again in the
 next cycle. The record read of the pick is issued with ``pick_ctx``, so the
 account stage has ``{G, H}`` and ``D`` when the commit lands.
 
-A chunk free from rob needs the same record port. rob raises at most one free
-per cycle and egrant takes it always, so the free has priority: in a cycle in
-which ``free_valid`` is high no pick is made and the read is issued for the
-freed context instead. The registered free then reaches the account stage
-alone. Every free follows a grant of its chunk, so grants can still be made in
+A chunk pass from rob needs the same record port. rob raises at most one pass
+per cycle and egrant takes it always, so the pass has priority: in a cycle in
+which ``pass_valid`` is high no pick is made and the read is issued for the
+passed context instead. The registered pass then reaches the account stage
+alone. Every pass follows a grant of its chunk, so grants can still be made in
 at least every other cycle. That is more than the pacer allows and more than
 the egress drains (one cell per cycle, so at most one chunk per four cycles).
-The free chunk list and the pacer take the free in the cycle after it
-arrives, as before.
+A free does not touch the record. The free chunk list and the pacer take it
+in the cycle after it arrives.
+
+We split the pass from the free because rob keeps the space of a chunk until
+its last cell has been read out for the port, which can be long after ``E``
+passed it while ``tready`` is low. If ``H`` only fell at the free, a class 3
+owner stopped by the host in the last cell of its standing chunk would get no
+renewal, and its packet would be cut by the owner idle timeout.
 
 Standing credit and class totals
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The standing rule needs ``H < STANDING`` for the class 3 context of every node
-in one cycle. Each node keeps ``held3`` in flops, the class 3 ``H`` saturated
-at 7 (3 bits). The account stage writes it with every change of a class 3
+in one cycle. Because ``H`` falls at the pass, this is the rule
+``G - (E >> 2) < STANDING`` of the specification. Each node keeps ``held3``
+in flops, the class 3 ``H`` saturated at 7 (3 bits). The account stage writes it with every change of a class 3
 ``H``, and a clear zeroes it. ``STANDING`` is at most 7, so ``held3 <
 STANDING`` equals ``H < STANDING`` for any value of the register, also right
 after software changes it.
 
 ``class_held[c]`` and the class 3 extra count are updated in the account
-cycle from the old ``H`` of the record, as before. Because a free
-and a commit never share the stage, the old rule for a free and a commit of
-one context in one cycle is gone.
+cycle from the old ``H`` of the record. A pass and a commit never share the
+stage.
 
 Owner cache
 ~~~~~~~~~~~
 
 The pool of the contexts that do not own the egress of class ``c`` is
-``CLASS_POOL[c] - OWNER_RESERVE`` minus the chunks of the class not held by
-the owner, so it needs the owner's ``H``. Each class keeps it in a register
-while its owner holds the egress. When ``owner_node[c]`` or
+``CLASS_POOL[c]`` less the reserve, minus the chunks of the class not held by
+the owner, so it needs the owner's ``H``. The reserve is ``OWNER_RESERVE``,
+raised to 1 while the class has an owner. For class 3 it is 1 while
+``STANDING`` is 0 and the class has an owner, and 0 otherwise, and the
+chunks counted are those beyond the standing credit. Each of the four classes
+keeps the owner's ``H`` in a register while its owner holds the egress. When ``owner_node[c]`` or
 ``owner_valid[c]`` changes, the entry is marked stale and a fetch reads
 ``u_owner_held_ram`` (one fetch per cycle, lowest class first). While the
 entry is fresh, every account write of the owner's context updates it. While
 it is stale, the pool flags count the owner's chunks as other chunks, which
 only holds the other contexts back for the two or three cycles of the fetch.
 A fetch whose owner changed again before it returns is dropped and issued
-again.
+again. A fresh entry of 0 marks an owner that needs its next chunk (see
+spare chunks below).
+
+Spare chunks
+~~~~~~~~~~~~
+
+The free chunk list keeps registered flags for more than ``SPARE_CHUNKS``
+(12) free chunks, discounting the take in flight like its other flags. Every
+pick needs them except an owner's next chunk, which is the pick of an owner
+whose fresh ``H`` is 0 (for class 3, ``held3`` of the owner node is 0). The
+restart's standing chunk needs them as well.
+
+The 12 spare chunks are counted as follows. A chunk that is no longer held
+but still has cells in rob's egress queues or a free in flight takes space
+outside every pool and standing credit. The queues hold six entries, and the
+free reaches the list two cycles after the pop, so there are at most 8 such
+chunks. While the spare is kept back, each of the four owners can take one
+next chunk before its earlier one is passed, so at the worst 8 + 4 chunks are
+taken from the spare.
 
 GRANT queue
 ~~~~~~~~~~~
