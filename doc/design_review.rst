@@ -24,9 +24,8 @@ order while class 0 drains, and the beat order of packets and null beats at
 the egress port, and found the text right in both.
 Row R47 comes from a top-level test that missed its target, not from a
 review. It is kept here because the fault lies in the class 3 credit loop
-of the plan. Row R48 comes from top-level runs that hung or cut packets, and
-its fix changes the credit rules of the destination, so it went through the
-same review before its RTL was changed.
+of the plan. Row R48 comes from top-level runs that hung or cut packets. Its fix
+changes the credit rules of the destination.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``

@@ -1121,7 +1121,8 @@ Egress queues and class 3
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A committed cell waits in ``lfa_rob_out`` until the beat reader has read it
-from the cell memory. Class 3 has its own queue of two entries and classes 0
+from the cell memory. The commit of a chunk's last slot is reported to egrant
+at once as a pass, and the read-out of that slot as the free. Class 3 has its own queue of two entries and classes 0
 to 2 share a queue of four. Each queue keeps its entries in commit order, and
 every entry (a cell, a null beat or a chunk free alone) goes into the queue
 of its own class. The reader chooses a queue only when it starts a cell. It
@@ -1460,20 +1461,20 @@ Submodules
      - input registers, commit register, source cap, class counters, hungry
        and known bitmaps, wiring
    * - ``lfa_egrant_pick``
-     - class pool flags, request bitmaps, the three round robins and the
-       pick
+     - class pool flags, owner reserves, request bitmaps, the three round
+       robins and the pick
    * - ``lfa_egrant_vs``
      - VOQ_STATE stages, ``u_vs_ram``, ``u_vs_edge_ram``, rob edge output
    * - ``lfa_egrant_account``
      - account stage, ``u_record_ram``, ``u_demand_ram``, class totals,
        ``held3``, ``grant_known``, alloc output
    * - ``lfa_egrant_owner``
-     - owner cache and fetch, ``u_owner_held_ram``
+     - owner cache and fetch for the four classes, ``u_owner_held_ram``
    * - ``lfa_egrant_queue``
      - GRANT queue, ``u_queue_edge_ram``, ``u_queue_sent_ram``, skid
        register
    * - ``lfa_egrant_pool``
-     - free chunk list, ``u_list_ram``
+     - free chunk list and its spare flags, ``u_list_ram``
    * - ``lfa_egrant_cap``
      - source cap, ``u_cap_ram``
    * - ``lfa_egrant_restart``, ``_pacer``, ``_rr``
@@ -1495,7 +1496,9 @@ per-node table left in flops.
 Tests
 ~~~~~
 
-The unit testbench runs five directed phases after its random ones. Each is
+The unit testbench runs directed phases after its random ones. Its rob model
+reports a pass when it releases a chunk and the free when a queue of six
+entries reads the chunk out, and the directed phases can stall that queue. Each is
 checked by the testbench's reference model (grant reasons, pools, chunk
 numbers, edges to rob, GRANT edges never going back and never beyond the
 placed edge) and by an end condition of its own.
@@ -1525,6 +1528,27 @@ placed edge) and by an end condition of its own.
        GRANT in half of the cycles
      - after one more resync per context every source holds the placed
        ``G``
+   * - ``owner_reserve_zero``
+     - ``OWNER_RESERVE`` 0, ``CLASS_POOL[0]`` 2. The class 0 owner has
+       passed its chunks, another source asks for 8 cells, then the owner
+       asks for 40
+     - the other source holds 1 chunk, and the owner's ``G`` rises by one
+       after each pass
+   * - ``standing_zero``
+     - ``STANDING`` 0, ``CLASS_POOL[3]`` 2. The class 3 owner holds a
+       chunk, two other sources ask for 12 cells, the port stalls
+     - the other sources hold 1 chunk together, and the owner's ``G`` rises
+       by one after each pass
+   * - ``renew_stalled``
+     - ``STANDING`` 1, another source holds the whole ``CLASS_POOL[3]``. The
+       owner passes its chunks while the port stalls, so rob keeps them
+     - the owner's ``G`` rises by one after each pass, with its passed
+       chunks still in rob
+   * - ``spare_owner``
+     - ``CLASS_POOL[0]`` as large as the buffer. Another source asks for
+       more than the buffer, then the owner asks while the port stalls
+     - the other source stops with ``SPARE_CHUNKS`` chunks free, and the
+       owner's ``G`` rises by one after each pass
      - checked by
    * - both write streams complete cells of one context while the commit
        releases its head cell

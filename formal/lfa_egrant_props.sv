@@ -18,6 +18,8 @@ module lfa_egrant_props
     input grant_msg_t                                       grant_o,
     input logic                                             alloc_valid_o,
     input chunk_alloc_t                                     alloc_o,
+    input logic                                             pass_valid_i,
+    input ctx_t                                             pass_ctx_i,
     input logic                                             free_valid_i,
     input chunk_free_t                                      free_i,
     input logic                                             flush_valid_o,
@@ -42,6 +44,8 @@ module lfa_egrant_props
     input logic                                             take_inject,
     input logic                                             free_valid_q,
     input chunk_free_t                                      free_q,
+    input logic                                             pass_valid_q,
+    input ctx_t                                             pass_ctx_q,
     input class_t                                           commit_class,
     input logic         [            2:0][PCHUNK_CNT_W-1:0] class_held_q,
     input logic         [            2:0]                   class_one_q,
@@ -53,6 +57,7 @@ module lfa_egrant_props
   localparam int unsigned WAIT_W = $clog2(PICK_BOUND + 1);
   localparam int unsigned TOP_WAIT_W = $clog2(TOP_BOUND + 1);
   localparam class_t TOP = class_t'(NUM_CLASSES - 1);
+  localparam int unsigned SPARE_CHUNKS = (ROB_CHUNKS >= 32) ? 12 : 1;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -173,7 +178,7 @@ module lfa_egrant_props
       end
       for (int i = 0; i < NUM_CTX; i++) begin
         held_q[i] <= held_q[i] + count_t'(alloc_valid_o && alloc_ctx == ctx_t'(i))
-            - count_t'(free_valid_i && free_i.ctx == ctx_t'(i));
+            - count_t'(pass_valid_i && pass_ctx_i == ctx_t'(i));
       end
 
       // demand and edges per context
@@ -270,6 +275,10 @@ module lfa_egrant_props
               !free_valid_i || (owned_q[free_i.pchunk] && owner_q[free_i.pchunk] == free_i.ctx))
 `endif
   `LFA_ASSUME(m_flush_done, !flush_done_i || (flush_pend_q && !flush_valid_o && !flush_chunks_left))
+  // rob passes only chunks a context holds
+  `LFA_ASSUME(
+      m_pass_held,
+      !pass_valid_i || held_q[pass_ctx_i] != '0 || (alloc_valid_o && alloc_ctx == pass_ctx_i))
 
   // ---------------------------------------------------------------------------
   // Properties
@@ -333,8 +342,8 @@ module lfa_egrant_props
     logic [31:0] ahead;
     logic [31:0] pool;
 
-    assign ahead = 32'(alloc_valid_o && alloc_class == class_t'(c)) + 32'(free_valid_q && voq_class(
-        free_q.ctx
+    assign ahead = 32'(alloc_valid_o && alloc_class == class_t'(c)) + 32'(pass_valid_q && voq_class(
+        pass_ctx_q
     ) == class_t'(c));
     assign pool = 32'(cfg_i.class_pool[c]);
 
@@ -359,7 +368,11 @@ module lfa_egrant_props
         end
       end
 
-      `LFA_PROVE(p_eg_pool_held, 32'(held_q[i]) == chunks)
+      // rob frees a chunk only after or with its pass
+      `LFA_ASSUME(m_free_passed,
+                  !(free_valid_i && free_i.ctx == ctx_t'(i))
+                  || 32'(held_q[i]) < chunks + 32'(pass_valid_i && pass_ctx_i == ctx_t'(i)))
+      `LFA_PROVE(p_eg_pool_held, 32'(held_q[i]) <= chunks)
     end
   end
 `endif
@@ -387,18 +400,45 @@ module lfa_egrant_props
                                                          demand_q[alloc_ctx]
              ) || (alloc_class == TOP && held_q[alloc_ctx] < count_t'(cfg_i.standing_credit)))
 
-  // class pools and owner reserve
+  // class pools and owner reserve, which is at least one chunk while the class has an owner
   for (genvar c = 0; c < NUM_CLASSES - 1; c++) begin : g_class
+    count_t reserve;
+    assign reserve = (owner_valid_i[c] && cfg_i.owner_reserve == '0) ? count_t'(1) :
+        count_t'(cfg_i.owner_reserve);
     `LFA_PROVE(p_eg_class_pool, class_held[c] <= count_t'(cfg_i.class_pool[c]))
     `LFA_PROVE(p_eg_owner_reserve,
                !(alloc_valid_o && alloc_class == class_t'(c)
                && owner_steady[c]
                && !(owner_valid_i[c] && voq_of(
                owner_node_i[c], class_t'(c)
-               ) == alloc_ctx)) || other_held[c] + count_t'(1) + count_t'(cfg_i.owner_reserve) <=
-                   count_t'(cfg_i.class_pool[c]))
+               ) == alloc_ctx)) ||
+                   other_held[c] + count_t'(1) + reserve <= count_t'(cfg_i.class_pool[c]))
   end
   `LFA_PROVE(p_eg_top_pool, top_extra <= count_t'(cfg_i.class_pool[TOP]))
+
+  // class 3 without standing credit leaves its owner a chunk of the pool
+  `LFA_PROVE(
+      p_eg_top_owner_reserve,
+      !(alloc_valid_o && alloc_class == TOP && cfg_i.standing_credit == '0 && owner_steady[TOP] && owner_valid_i[TOP] && voq_of(
+      owner_node_i[TOP], TOP
+      ) != alloc_ctx) || other_held[TOP] + count_t'(2) <= count_t'(cfg_i.class_pool[TOP]))
+`endif
+
+  // spare free chunks, left by every grant but an owner's next chunk
+  logic alloc_owner;
+  always_comb begin
+    alloc_owner = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      if (own_valid_hist_q[k][alloc_class] && voq_of(
+              own_node_hist_q[k][alloc_class], alloc_class
+          ) == alloc_ctx) begin
+        alloc_owner = 1'b1;
+      end
+    end
+  end
+`ifndef LFA_TB_EGRANT_UNIT
+  `LFA_PROVE(p_eg_spare,
+             !alloc_valid_o || alloc_owner || 32'(outstanding_q) + 1 + SPARE_CHUNKS <= ROB_CHUNKS)
 `endif
 
   // progress of a hungry context that has a chunk, tokens and pool room

@@ -21,6 +21,8 @@ module lfa_formal_tb
   grant_msg_t grant;
   logic alloc_valid;
   chunk_alloc_t alloc;
+  logic pass_valid;
+  ctx_t pass_ctx;
   logic free_valid;
   chunk_free_t free;
   logic edge_valid;
@@ -63,6 +65,8 @@ module lfa_formal_tb
       .grant_o      (grant),
       .alloc_valid_o(alloc_valid),
       .alloc_o      (alloc),
+      .pass_valid_i (pass_valid),
+      .pass_ctx_i   (pass_ctx),
       .free_valid_i (free_valid),
       .free_i       (free),
       .edge_valid_o (edge_valid),
@@ -89,6 +93,8 @@ module lfa_formal_tb
       .rxs_data_i     (rxs_data),
       .alloc_valid_i  (alloc_valid),
       .alloc_i        (alloc),
+      .pass_valid_o   (pass_valid),
+      .pass_ctx_o     (pass_ctx),
       .free_valid_o   (free_valid),
       .free_o         (free),
       .edge_valid_i   (edge_valid),

@@ -1,10 +1,10 @@
 // Egress credit scheduler. Each cycle at most one context is picked from hungry bitmaps
 // (restart standing chunks, then class 3, then the egress packet owners, then round robin)
 // and committed in the next cycle by the account stage, where G moves up by one chunk, a free
-// physical chunk is placed in rob and a GRANT is queued. Picks read registered headroom flags
-// that already count the one commit in flight, so free chunks, pacer tokens and class pools
-// are never overdrawn. The per-context tables sit in register files owned by the account and
-// VOQ_STATE stages.
+// physical chunk is placed in rob and a GRANT is queued. A chunk stops counting as held when
+// rob reports that E passed it, and its physical chunk returns later with the free. Picks read
+// registered headroom flags that already count the one commit in flight, so free chunks, pacer
+// tokens and class pools are never overdrawn.
 
 `include "lfa_assert.svh"
 
@@ -27,6 +27,8 @@ module lfa_egrant
     // rob
     output logic                           alloc_valid_o,
     output chunk_alloc_t                   alloc_o,
+    input  logic                           pass_valid_i,
+    input  ctx_t                           pass_ctx_i,
     input  logic                           free_valid_i,
     input  chunk_free_t                    free_i,
     output logic                           edge_valid_o,
@@ -44,6 +46,8 @@ module lfa_egrant
   localparam int unsigned HELD_W = PCHUNK_CNT_W;
   localparam class_t TOP = class_t'(NUM_CLASSES - 1);
   localparam int unsigned STANDING_W = $bits(cfg_i.standing_credit);
+  // The tiny proof build has four chunks, so it keeps one spare to exercise the flag
+  localparam int unsigned SPARE_CHUNKS = (ROB_CHUNKS >= 32) ? 12 : 1;
 
   typedef logic [HELD_W-1:0] held_t;
 
@@ -61,9 +65,11 @@ module lfa_egrant
   logic ready_q;
   logic free_valid_q;
   chunk_free_t free_q;
-  logic [2:0] owner_valid_q;
-  node_t [2:0] owner_node_q;
-  logic [2:0] owner_changed_q;
+  logic pass_valid_q;
+  ctx_t pass_ctx_q;
+  logic [NUM_CLASSES-1:0] owner_valid_q;
+  node_t [NUM_CLASSES-1:0] owner_node_q;
+  logic [NUM_CLASSES-1:0] owner_changed_q;
 
   // Per peer
   logic [NUM_NODES-1:0] node_en;
@@ -100,10 +106,13 @@ module lfa_egrant
   chunk_no_t acct_wr_edge;
   held_t acct_wr_held;
   held_t acct_held_old;
-  held_t [2:0] owner_held;
+  held_t [NUM_CLASSES-1:0] owner_held;
+  logic [NUM_CLASSES-1:0] owner_fresh;
+  logic [NUM_CLASSES-1:0] owner_need;
 
   // Pick stage
   logic free_ok;
+  logic spare_ok;
   logic tokens_low_ok;
   logic tokens_top_ok;
   // Pick state, named for the bound formal checkers
@@ -131,8 +140,8 @@ module lfa_egrant
   held_t commit_held_old;
   logic commit_hungry;
   pchunk_t commit_pchunk;
-  held_t free_held_before;
-  class_t free_class;
+  held_t pass_held_before;
+  class_t pass_class;
 
   // Restart and queue
   logic clear_valid;
@@ -143,12 +152,6 @@ module lfa_egrant
   logic restart_repeat;
   logic stale_vs;
 
-  // Class 3 is served first whoever owns its egress, so its owner is not used
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_owner;
-  // verilator lint_on UNUSEDSIGNAL
-  assign unused_owner = owner_valid_i[TOP] ^ (|owner_node_i[TOP]);
-
   // ---------------------------------------------------------------------------
   // Input registers
   // ---------------------------------------------------------------------------
@@ -157,13 +160,19 @@ module lfa_egrant
     if (!rst_ni) begin
       ready_q         <= 1'b0;
       free_valid_q    <= 1'b0;
+      pass_valid_q    <= 1'b0;
+      pass_ctx_q      <= '0;
       owner_valid_q   <= '0;
       owner_node_q    <= '0;
       owner_changed_q <= '0;
     end else begin
       ready_q      <= 1'b1;
       free_valid_q <= free_valid_i;
-      for (int c = 0; c < 3; c++) begin
+      pass_valid_q <= pass_valid_i;
+      if (pass_valid_i) begin
+        pass_ctx_q <= pass_ctx_i;
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
         owner_valid_q[c] <= owner_valid_i[c];
         owner_node_q[c] <= owner_node_i[c];
         owner_changed_q[c] <= (owner_valid_i[c] != owner_valid_q[c]) ||
@@ -266,14 +275,17 @@ module lfa_egrant
   // Headroom flags
   // ---------------------------------------------------------------------------
 
-  lfa_egrant_pool u_pool (
+  lfa_egrant_pool #(
+      .SPARE(SPARE_CHUNKS)
+  ) u_pool (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .take_i      (commit_valid_q),
       .pchunk_o    (commit_pchunk),
       .put_i       (free_valid_q),
       .put_pchunk_i(free_q.pchunk),
-      .ok_o        (free_ok)
+      .ok_o        (free_ok),
+      .spare_ok_o  (spare_ok)
   );
 
   lfa_egrant_pacer u_pacer (
@@ -311,6 +323,14 @@ module lfa_egrant
     end
   end
 
+  // Owners that hold no chunk, so their next cell has no credit
+  always_comb begin
+    for (int c = 0; c < 3; c++) begin
+      owner_need[c] = owner_fresh[c] && owner_held[c] == '0;
+    end
+    owner_need[TOP] = owner_valid_q[TOP] && held3[owner_node_q[TOP]] == '0;
+  end
+
   // ---------------------------------------------------------------------------
   // Pick
   // ---------------------------------------------------------------------------
@@ -320,12 +340,14 @@ module lfa_egrant
       .rst_ni         (rst_ni),
       .class_pool_i   (cfg_i.class_pool),
       .owner_reserve_i(cfg_i.owner_reserve),
+      .standing_zero_i(cfg_i.standing_credit == '0),
       .class_held_i   (class_held_q),
       .top_extra_i    (top_extra_q),
       .owner_valid_i  (owner_valid_q),
       .owner_node_i   (owner_node_q),
       .owner_changed_i(owner_changed_q),
       .owner_held_i   (owner_held),
+      .owner_need_i   (owner_need),
       .commit_valid_i (commit_valid_q),
       .commit_ctx_i   (commit_ctx_q),
       .commit_class_i (commit_class),
@@ -335,7 +357,8 @@ module lfa_egrant
       .tokens_low_ok_i(tokens_low_ok),
       .tokens_top_ok_i(tokens_top_ok),
       .free_ok_i      (free_ok),
-      .hold_i         (free_valid_i),
+      .spare_ok_i     (spare_ok),
+      .hold_i         (pass_valid_i),
       .inject_valid_i (inject_valid),
       .inject_node_i  (inject_node),
       .pick_valid_o   (pick_valid),
@@ -370,8 +393,8 @@ module lfa_egrant
   assign commit_node = voq_node(commit_ctx_q);
   assign commit_class = voq_class(commit_ctx_q);
   assign commit_held_old = acct_held_old;
-  assign free_held_before = acct_held_old;
-  assign free_class = voq_class(free_q.ctx);
+  assign pass_held_before = acct_held_old;
+  assign pass_class = voq_class(pass_ctx_q);
 
   lfa_egrant_account #(
       .STANDING_W(STANDING_W)
@@ -380,12 +403,12 @@ module lfa_egrant
       .rst_ni         (rst_ni),
       .pick_valid_i   (pick_valid),
       .pick_ctx_i     (pick_ctx),
-      .free_read_i    (free_valid_i),
-      .free_read_ctx_i(free_i.ctx),
+      .pass_read_i    (pass_valid_i),
+      .pass_read_ctx_i(pass_ctx_i),
       .commit_valid_i (commit_valid_q),
       .commit_ctx_i   (commit_ctx_q),
-      .free_valid_i   (free_valid_q),
-      .free_ctx_i     (free_q.ctx),
+      .pass_valid_i   (pass_valid_q),
+      .pass_ctx_i     (pass_ctx_q),
       .vs_update_i    (vs_update),
       .vs_ctx_i       (vs1_ctx),
       .vs_demand_i    (demand_new),
@@ -423,7 +446,8 @@ module lfa_egrant
       .acct_wr_valid_i(acct_wr_valid),
       .acct_wr_ctx_i  (acct_wr_ctx),
       .acct_wr_held_i (acct_wr_held),
-      .owner_held_o   (owner_held)
+      .owner_held_o   (owner_held),
+      .owner_fresh_o  (owner_fresh)
   );
 
   // Allocation to rob, clocked only with a commit
@@ -510,10 +534,10 @@ module lfa_egrant
       for (int c = 0; c < 3; c++) begin
         class_held_q[c] <= class_held_q[c] +
             held_t'(commit_valid_q && commit_class == class_t'(c)) -
-            held_t'(free_valid_q && free_class == class_t'(c));
+            held_t'(pass_valid_q && pass_class == class_t'(c));
       end
-      if (free_valid_q && free_class == TOP &&
-          free_held_before > held_t'(cfg_i.standing_credit)) begin
+      if (pass_valid_q && pass_class == TOP &&
+          pass_held_before > held_t'(cfg_i.standing_credit)) begin
         top_extra = top_extra - 1'b1;
       end
       if (commit_valid_q && commit_class == TOP &&
@@ -579,6 +603,8 @@ module lfa_egrant
       (commit_class == TOP && commit_held_old < held_t'(cfg_i.standing_credit));
   assign clear_clash = (commit_valid_q && commit_node == clear_node) || (free_valid_q && voq_node(
       free_q.ctx
+  ) == clear_node) || (pass_valid_q && voq_node(
+      pass_ctx_q
   ) == clear_node) || (vs_update && vs1_q.peer == clear_node);
   assign held_total = 32'(class_held_q[0]) + 32'(class_held_q[1]) + 32'(class_held_q[2]) +
       32'(top_extra_q);
@@ -588,7 +614,7 @@ module lfa_egrant
   // verilator lint_off SYNCASYNCNET
   `LFA_ASSERT(a_map_gate, !map_en |-> (hungry_d == hungry_q) && (sent_known_d == sent_known_q),
               clk_i, rst_ni)
-  `LFA_ASSERT(a_eg_free_held, free_valid_q |-> free_held_before != '0, clk_i, rst_ni)
+  `LFA_ASSERT(a_eg_pass_held, pass_valid_q |-> pass_held_before != '0, clk_i, rst_ni)
   `LFA_ASSERT(a_eg_commit_reason, commit_valid_q |-> commit_reason, clk_i, rst_ni)
   `LFA_ASSERT(a_eg_pick_live, (pick_valid && !take_inject) |-> node_live[voq_node(pick_ctx)],
               clk_i, rst_ni)
@@ -598,12 +624,13 @@ module lfa_egrant
       (vs_update && commit_valid_q && vs1_ctx == commit_ctx_q) |-> vs_hungry == commit_hungry,
       clk_i, rst_ni)
   `LFA_ASSERT(a_eg_held_total, held_total <= ROB_CHUNKS, clk_i, rst_ni)
-  `LFA_ASSERT(a_eg_free_class_held,
-              (free_valid_q && free_class != TOP) |-> class_held_q[free_class[1:0]] != '0, clk_i,
+  `LFA_ASSERT(a_eg_pass_class_held,
+              (pass_valid_q && pass_class != TOP) |-> class_held_q[pass_class[1:0]] != '0, clk_i,
               rst_ni)
   `LFA_ASSERT_KNOWN(a_eg_alloc_known, alloc_valid_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_eg_edge_known, edge_valid_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_eg_free_known, free_valid_i, clk_i, rst_ni)
+  `LFA_ASSERT_KNOWN(a_eg_pass_known, pass_valid_i, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_eg_vs_known, vs_valid_i, clk_i, rst_ni)
   `LFA_ASSERT(a_eg_alloc_payload_known, alloc_valid_o |-> !$isunknown(alloc_o), clk_i, rst_ni)
   // verilator lint_on SYNCASYNCNET

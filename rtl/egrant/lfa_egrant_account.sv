@@ -1,5 +1,5 @@
 // Account stage of the grant pipeline. It owns the per-context record {G, H} (grant edge and
-// chunks held) and applies one event per cycle to it: a grant commit raises both, a chunk free
+// chunks held) and applies one event per cycle to it: a grant commit raises both, a chunk pass
 // lowers H. The record is read in the cycle before, and the write of that cycle is forwarded
 // because the RAM still returns the old word. Demand for the hungry bit of a commit comes from
 // a copy of the VOQ_STATE demand table with the same forwarding.
@@ -16,13 +16,13 @@ module lfa_egrant_account
     // record read, one cycle ahead of the event
     input  logic                                         pick_valid_i,
     input  ctx_t                                         pick_ctx_i,
-    input  logic                                         free_read_i,
-    input  ctx_t                                         free_read_ctx_i,
+    input  logic                                         pass_read_i,
+    input  ctx_t                                         pass_read_ctx_i,
     // events
     input  logic                                         commit_valid_i,
     input  ctx_t                                         commit_ctx_i,
-    input  logic                                         free_valid_i,
-    input  ctx_t                                         free_ctx_i,
+    input  logic                                         pass_valid_i,
+    input  ctx_t                                         pass_ctx_i,
     // demand written by the VOQ_STATE stage, now and one cycle ago
     input  logic                                         vs_update_i,
     input  ctx_t                                         vs_ctx_i,
@@ -83,8 +83,8 @@ module lfa_egrant_account
       .we_i   (acct_we_o),
       .waddr_i(acct_ctx_o),
       .wdata_i({acct_edge_o, acct_held_o}),
-      .re_i   (free_read_i || pick_valid_i),
-      .raddr_i(free_read_i ? free_read_ctx_i : pick_ctx_i),
+      .re_i   (pass_read_i || pick_valid_i),
+      .raddr_i(pass_read_i ? pass_read_ctx_i : pick_ctx_i),
       .rdata_o(record_rdata)
   );
 
@@ -93,16 +93,16 @@ module lfa_egrant_account
       read_q     <= 1'b0;
       read_ctx_q <= '0;
     end else begin
-      read_q <= free_read_i || pick_valid_i;
-      if (free_read_i || pick_valid_i) begin
-        read_ctx_q <= free_read_i ? free_read_ctx_i : pick_ctx_i;
+      read_q <= pass_read_i || pick_valid_i;
+      if (pass_read_i || pick_valid_i) begin
+        read_ctx_q <= pass_read_i ? pass_read_ctx_i : pick_ctx_i;
       end
     end
   end
 
   // Event and its record, newest copy first
-  assign stage_valid = commit_valid_i || free_valid_i;
-  assign stage_ctx   = free_valid_i ? free_ctx_i : commit_ctx_i;
+  assign stage_valid = commit_valid_i || pass_valid_i;
+  assign stage_ctx   = pass_valid_i ? pass_ctx_i : commit_ctx_i;
 
   always_comb begin
     if (acct_wr_valid_q && acct_wr_ctx_q == stage_ctx) begin
@@ -262,11 +262,11 @@ module lfa_egrant_account
   // verilator lint_off SYNCASYNCNET
   `LFA_ASSERT(a_known_gate, !known_en |-> (grant_known_d == grant_known_q) && (held3_d == held3_q),
               clk_i, rst_ni)
-  `LFA_ASSERT(a_acct_single, !(commit_valid_i && free_valid_i), clk_i, rst_ni)
+  `LFA_ASSERT(a_acct_single, !(commit_valid_i && pass_valid_i), clk_i, rst_ni)
   `LFA_ASSERT(a_acct_read, stage_valid |-> read_q && read_ctx_q == stage_ctx, clk_i, rst_ni)
   `LFA_ASSERT(a_acct_forward, stage_valid |-> record_match, clk_i, rst_ni)
   `LFA_ASSERT(a_acct_demand_forward, commit_valid_i |-> demand_match, clk_i, rst_ni)
-  `LFA_ASSERT(a_acct_free_held, free_valid_i |-> held_old_o != '0, clk_i, rst_ni)
+  `LFA_ASSERT(a_acct_pass_held, pass_valid_i |-> held_old_o != '0, clk_i, rst_ni)
   `LFA_ASSERT(a_acct_held_range, acct_we_o |-> acct_held_o <= held_t'(ROB_CHUNKS), clk_i, rst_ni)
   // verilator lint_on SYNCASYNCNET
   `LFA_COVER(c_acct_forward, stage_valid && acct_wr_valid_q && acct_wr_ctx_q == stage_ctx, clk_i,

@@ -1,4 +1,4 @@
-// Chunks held by the egress owner of each class 0 to 2, cached in registers while it owns the
+// Chunks held by the egress owner of each class, cached in registers while it owns the
 // class. A new owner's count is fetched from a copy of the held table, one class per cycle,
 // and the account writes of the owner's context keep it current afterwards. Until the fetch
 // lands the count reads as zero, which only holds the other contexts of the class back.
@@ -10,9 +10,9 @@ module lfa_egrant_owner
 (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
-    input  logic  [             2:0]                   owner_valid_i,
-    input  node_t [             2:0]                   owner_node_i,
-    input  logic  [             2:0]                   owner_changed_i,
+    input  logic  [ NUM_CLASSES-1:0]                   owner_valid_i,
+    input  node_t [ NUM_CLASSES-1:0]                   owner_node_i,
+    input  logic  [ NUM_CLASSES-1:0]                   owner_changed_i,
     input  logic  [     NUM_CTX-1:0]                   grant_known_i,
     // held count written by the account stage, now and one cycle ago
     input  logic                                       acct_we_i,
@@ -21,33 +21,34 @@ module lfa_egrant_owner
     input  logic                                       acct_wr_valid_i,
     input  ctx_t                                       acct_wr_ctx_i,
     input  logic  [PCHUNK_CNT_W-1:0]                   acct_wr_held_i,
-    output logic  [             2:0][PCHUNK_CNT_W-1:0] owner_held_o
+    output logic  [ NUM_CLASSES-1:0][PCHUNK_CNT_W-1:0] owner_held_o,
+    output logic  [ NUM_CLASSES-1:0]                   owner_fresh_o
 );
 
   typedef logic [PCHUNK_CNT_W-1:0] held_t;
 
-  ctx_t [2:0] owner_ctx;
-  logic [2:0] fresh;
-  logic [2:0] need;
+  ctx_t [NUM_CLASSES-1:0] owner_ctx;
+  logic [NUM_CLASSES-1:0] fresh;
+  logic [NUM_CLASSES-1:0] need;
   logic fetch_go;
   logic [1:0] fetch_class;
   held_t held_rdata;
   held_t fetched;
 
-  logic [2:0] fresh_q;
-  held_t [2:0] held_q;
+  logic [NUM_CLASSES-1:0] fresh_q;
+  held_t [NUM_CLASSES-1:0] held_q;
   logic fetch_valid_q;
   logic [1:0] fetch_class_q;
   ctx_t fetch_ctx_q;
 
   always_comb begin
-    for (int c = 0; c < 3; c++) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
       owner_ctx[c] = voq_of(owner_node_i[c], class_t'(c));
       fresh[c] = fresh_q[c] && owner_valid_i[c] && !owner_changed_i[c];
       need[c] = owner_valid_i[c] && !fresh[c] && !(fetch_valid_q && fetch_class_q == 2'(c));
     end
     fetch_go = |need;
-    fetch_class = need[0] ? 2'd0 : need[1] ? 2'd1 : 2'd2;
+    fetch_class = need[0] ? 2'd0 : need[1] ? 2'd1 : need[2] ? 2'd2 : 2'd3;
   end
 
   // Copy of the held table
@@ -90,7 +91,7 @@ module lfa_egrant_owner
         fetch_ctx_q   <= owner_ctx[fetch_class];
       end
 
-      for (int c = 0; c < 3; c++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
         if (!owner_valid_i[c] || owner_changed_i[c]) begin
           fresh_q[c] <= 1'b0;
         end else if (fetch_valid_q && fetch_class_q == 2'(c) && fetch_ctx_q == owner_ctx[c]) begin
@@ -104,10 +105,12 @@ module lfa_egrant_owner
   end
 
   always_comb begin
-    for (int c = 0; c < 3; c++) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
       owner_held_o[c] = fresh[c] ? held_q[c] : '0;
     end
   end
+
+  assign owner_fresh_o = fresh;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -116,7 +119,7 @@ module lfa_egrant_owner
 `ifndef SYNTHESIS
   // Last count written per context, to check the cache against
   held_t [NUM_CTX-1:0] shadow_held_q;
-  logic [2:0] cache_match;
+  logic [NUM_CLASSES-1:0] cache_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,7 +130,7 @@ module lfa_egrant_owner
   end
 
   always_comb begin
-    for (int c = 0; c < 3; c++) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
       cache_match[c] = !fresh[c] ||
           held_q[c] == (grant_known_i[owner_ctx[c]] ? shadow_held_q[owner_ctx[c]] : '0);
     end

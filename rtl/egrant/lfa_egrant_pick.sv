@@ -1,7 +1,8 @@
 // Pick stage of lfa_egrant. It turns the class pool counts into registered headroom flags, builds
 // the request bitmaps of the three levels and picks at most one context a cycle: a restart's
 // standing chunk first, then class 3, then the egress packet owners, then the round robin of the
-// other contexts. The flags and requests discount the commit in flight.
+// other contexts. The flags and requests discount the commit in flight. Only an owner that holds
+// no chunk may take the spare free chunks.
 
 `include "lfa_assert.svh"
 
@@ -12,14 +13,16 @@ module lfa_egrant_pick
     input  logic                                        rst_ni,
     input  logic   [ NUM_CLASSES-1:0][PCHUNK_CNT_W-1:0] class_pool_i,
     input  logic   [PCHUNK_CNT_W-1:0]                   owner_reserve_i,
+    input  logic                                        standing_zero_i,
     // class holdings, with class 3 counted only beyond standing credit
     input  logic   [             2:0][PCHUNK_CNT_W-1:0] class_held_i,
     input  logic   [PCHUNK_CNT_W-1:0]                   top_extra_i,
-    // egress packet owners of classes 0 to 2
-    input  logic   [             2:0]                   owner_valid_i,
-    input  node_t  [             2:0]                   owner_node_i,
-    input  logic   [             2:0]                   owner_changed_i,
-    input  logic   [             2:0][PCHUNK_CNT_W-1:0] owner_held_i,
+    // egress packet owners
+    input  logic   [ NUM_CLASSES-1:0]                   owner_valid_i,
+    input  node_t  [ NUM_CLASSES-1:0]                   owner_node_i,
+    input  logic   [ NUM_CLASSES-1:0]                   owner_changed_i,
+    input  logic   [ NUM_CLASSES-1:0][PCHUNK_CNT_W-1:0] owner_held_i,
+    input  logic   [ NUM_CLASSES-1:0]                   owner_need_i,
     // commit in flight
     input  logic                                        commit_valid_i,
     input  ctx_t                                        commit_ctx_i,
@@ -31,6 +34,7 @@ module lfa_egrant_pick
     input  logic                                        tokens_low_ok_i,
     input  logic                                        tokens_top_ok_i,
     input  logic                                        free_ok_i,
+    input  logic                                        spare_ok_i,
     input  logic                                        hold_i,
     input  logic                                        inject_valid_i,
     input  node_t                                       inject_node_i,
@@ -52,17 +56,19 @@ module lfa_egrant_pick
   localparam class_t TOP = class_t'(NUM_CLASSES - 1);
 
   typedef logic signed [ROOM_W-1:0] room_t;
+  typedef logic [HELD_W-1:0] held_t;
 
   logic [2:0] class_one_q;
   logic [2:0] class_two_q;
-  logic [2:0] other_one_q;
-  logic [2:0] other_two_q;
+  logic [NUM_CLASSES-1:0] other_one_q;
+  logic [NUM_CLASSES-1:0] other_two_q;
   logic top_one_q;
   logic top_two_q;
   logic [2:0] class_ok;
-  logic [2:0] other_ok;
+  logic [NUM_CLASSES-1:0] other_ok;
   logic top_ok;
-  ctx_t [2:0] owner_ctx;
+  ctx_t [NUM_CLASSES-1:0] owner_ctx;
+  held_t [NUM_CLASSES-1:0] reserve;
   logic [NUM_CTX-1:0] owner_hot;
   logic [NUM_NODES-1:0] top_req;
   logic [2:0] owner_req;
@@ -81,7 +87,7 @@ module lfa_egrant_pick
   // Class pools. Each flag pair is computed from the counts at the start of the cycle less
   // the commit under way, and the pick in the next cycle discounts the commit then.
   always_comb begin
-    for (int c = 0; c < 3; c++) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
       owner_ctx[c] = voq_of(owner_node_i[c], class_t'(c));
     end
     owner_hot = '0;
@@ -90,6 +96,18 @@ module lfa_egrant_pick
         owner_hot[owner_ctx[c]] = 1'b1;
       end
     end
+  end
+
+  // The other contexts leave an owner at least one chunk of its pool. Class 3 needs that only
+  // while it has no standing credit, because the standing rule renews an owner without a chunk.
+  always_comb begin
+    for (int c = 0; c < 3; c++) begin
+      reserve[c] = owner_reserve_i;
+      if (owner_valid_i[c] && owner_reserve_i == '0) begin
+        reserve[c] = held_t'(1);
+      end
+    end
+    reserve[TOP] = held_t'(owner_valid_i[TOP] && standing_zero_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -109,7 +127,7 @@ module lfa_egrant_pick
         class_taking = commit_valid_i && commit_class_i == class_t'(c);
         other_taking = class_taking && !(owner_valid_i[c] && commit_ctx_i == owner_ctx[c]);
         class_room = room_t'(class_pool_i[c]) - room_t'(class_held_i[c]) - room_t'(class_taking);
-        other_room = room_t'(class_pool_i[c]) - room_t'(owner_reserve_i) -
+        other_room = room_t'(class_pool_i[c]) - room_t'(reserve[c]) -
             (room_t'(class_held_i[c]) - room_t'(owner_held_i[c])) - room_t'(other_taking);
         class_one_q[c] <= class_room >= room_t'(1);
         class_two_q[c] <= class_room >= room_t'(2);
@@ -118,10 +136,18 @@ module lfa_egrant_pick
       end
       begin
         room_t top_room;
+        room_t other_room;
+        logic  other_taking;
+        other_taking = commit_valid_i && commit_class_i == TOP &&
+            !(owner_valid_i[TOP] && commit_ctx_i == owner_ctx[TOP]);
         top_room = room_t'(class_pool_i[TOP]) - room_t'(top_extra_i) -
             room_t'(commit_valid_i && commit_class_i == TOP);
+        other_room = room_t'(class_pool_i[TOP]) - room_t'(reserve[TOP]) -
+            (room_t'(top_extra_i) - room_t'(owner_held_i[TOP])) - room_t'(other_taking);
         top_one_q <= top_room >= room_t'(1);
         top_two_q <= top_room >= room_t'(2);
+        other_one_q[TOP] <= other_room >= room_t'(1);
+        other_two_q[TOP] <= other_room >= room_t'(2);
       end
     end
   end
@@ -135,21 +161,26 @@ module lfa_egrant_pick
           !(class_taking && !(owner_valid_i[c] && commit_ctx_i == owner_ctx[c]))));
     end
     top_ok = top_two_q || (top_one_q && !(commit_valid_i && commit_class_i == TOP));
+    other_ok[TOP] = !owner_changed_i[TOP] && (other_two_q[TOP] || (other_one_q[TOP] &&
+        !(commit_valid_i && commit_class_i == TOP &&
+        !(owner_valid_i[TOP] && commit_ctx_i == owner_ctx[TOP]))));
   end
 
   // Requests
   always_comb begin
     for (int n = 0; n < NUM_NODES; n++) begin
       ctx_t ctx;
+      logic owner;
       ctx = voq_of(node_t'(n), TOP);
+      owner = owner_valid_i[TOP] && owner_node_i[TOP] == node_t'(n);
       top_req[n] = node_ok_i[n] && !(commit_valid_i && commit_ctx_i == ctx) && tokens_top_ok_i &&
-          free_ok_i &&
-          (standing_i[n] || (hungry_i[ctx] && top_ok));
+          free_ok_i && (spare_ok_i || (owner && owner_need_i[TOP])) &&
+          (standing_i[n] || (hungry_i[ctx] && top_ok && (owner || other_ok[TOP])));
     end
     for (int c = 0; c < 3; c++) begin
       owner_req[c] = owner_valid_i[c] && hungry_i[owner_ctx[c]] && node_ok_i[owner_node_i[c]] &&
           !(commit_valid_i && commit_ctx_i == owner_ctx[c]) && class_ok[c] && tokens_low_ok_i &&
-          free_ok_i;
+          free_ok_i && (spare_ok_i || owner_need_i[c]);
     end
     for (int i = 0; i < NUM_CTX; i++) begin
       class_t cls;
@@ -158,7 +189,7 @@ module lfa_egrant_pick
       if (cls != TOP) begin
         other_req[i] = hungry_i[i] && !owner_hot[i] && node_ok_i[voq_node(ctx_t'(i))] &&
             !(commit_valid_i && commit_ctx_i == ctx_t'(i)) && class_ok[cls[1:0]] &&
-            other_ok[cls[1:0]] && tokens_low_ok_i && free_ok_i;
+            other_ok[cls[1:0]] && tokens_low_ok_i && free_ok_i && spare_ok_i;
       end
     end
   end
@@ -197,7 +228,7 @@ module lfa_egrant_pick
   );
 
   // A free arriving now takes the record port of the account stage, so nothing is picked
-  assign take_inject = !hold_i && inject_valid_i && free_ok_i;
+  assign take_inject = !hold_i && inject_valid_i && spare_ok_i;
   assign take_top = !hold_i && !take_inject && top_valid;
   assign take_owner = !hold_i && !take_inject && !top_valid && owner_valid;
   assign take_other = !hold_i && !take_inject && !top_valid && !owner_valid && other_valid;

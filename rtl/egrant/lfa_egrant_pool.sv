@@ -1,20 +1,24 @@
 // Free list of physical egress chunks. Chunks never used since reset are handed out from a
 // counter, so the list needs no initialisation. Freed chunks go to a two-entry buffer and,
 // when it is full, to a register file, which refills the buffer one read ahead of the takes.
-// Chunks are interchangeable, so the order in which they come back does not matter.
+// Chunks are interchangeable, so the order in which they come back does not matter. A second
+// pair of flags tells whether more than SPARE chunks are free.
 
 `include "lfa_assert.svh"
 
 module lfa_egrant_pool
   import lfa_pkg::*;
-(
+#(
+    parameter int unsigned SPARE = 12
+) (
     input  logic    clk_i,
     input  logic    rst_ni,
     input  logic    take_i,
     output pchunk_t pchunk_o,
     input  logic    put_i,
     input  pchunk_t put_pchunk_i,
-    output logic    ok_o
+    output logic    ok_o,
+    output logic    spare_ok_o
 );
 
   localparam int unsigned CNT_W = PCHUNK_CNT_W;
@@ -27,6 +31,8 @@ module lfa_egrant_pool
   count_t after_take;
   logic one_q;
   logic two_q;
+  logic spare_one_q;
+  logic spare_two_q;
 
   // Never-used chunks
   count_t fresh_q;
@@ -100,6 +106,8 @@ module lfa_egrant_pool
       count_q     <= count_t'(ROB_CHUNKS);
       one_q       <= 1'b0;
       two_q       <= 1'b0;
+      spare_one_q <= 1'b0;
+      spare_two_q <= 1'b0;
       fresh_q     <= '0;
       buf_q       <= '0;
       buf_count_q <= '0;
@@ -109,8 +117,10 @@ module lfa_egrant_pool
       read_q      <= 1'b0;
     end else begin
       count_q <= count_q + count_t'(put_i) - count_t'(take_i);
-      one_q   <= after_take >= count_t'(1);
-      two_q   <= after_take >= count_t'(2);
+      one_q <= after_take >= count_t'(1);
+      two_q <= after_take >= count_t'(2);
+      spare_one_q <= 32'(after_take) >= SPARE + 1;
+      spare_two_q <= 32'(after_take) >= SPARE + 2;
       if (take_i && fresh_left) begin
         fresh_q <= fresh_q + 1'b1;
       end
@@ -129,6 +139,7 @@ module lfa_egrant_pool
 
   // One take may be in flight when a pick reads the flags
   assign ok_o = two_q || (one_q && !take_i);
+  assign spare_ok_o = spare_two_q || (spare_one_q && !take_i);
 
   `LFA_ASSERT(a_pool_no_underflow, take_i |-> count_q != '0, clk_i, rst_ni)
   `LFA_ASSERT(a_pool_no_overflow, put_i |-> (count_q != CNT_W'(ROB_CHUNKS) || take_i), clk_i,
@@ -138,6 +149,7 @@ module lfa_egrant_pool
       a_pool_counts,
       count_q == count_t'(ROB_CHUNKS) - fresh_q + count_t'(buf_count_q) + count_t'(read_q) + ram_count_q,
       clk_i, rst_ni)
+  `LFA_ASSERT(a_pool_spare, !spare_ok_o || ok_o, clk_i, rst_ni)
   `LFA_ASSERT(a_pool_buffer_room, buf_count_q <= 2'(BUF_DEPTH), clk_i, rst_ni)
   `LFA_ASSERT(a_pool_read_ahead,
               (ram_count_q != '0) |-> 32'(buf_count_q) + 32'(read_q) >= BUF_DEPTH, clk_i, rst_ni)

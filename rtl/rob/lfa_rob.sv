@@ -30,6 +30,8 @@ module lfa_rob
     // egrant
     input  logic                                          alloc_valid_i,
     input  chunk_alloc_t                                  alloc_i,
+    output logic                                          pass_valid_o,
+    output ctx_t                                          pass_ctx_o,
     output logic                                          free_valid_o,
     output chunk_free_t                                   free_o,
     input  logic                                          edge_valid_i,
@@ -144,6 +146,9 @@ module lfa_rob
   pchunk_t fr_pchunk;
   logic free_valid_q;
   ctx_t free_ctx_q;
+  logic b_pass;
+  logic pass_valid_q;
+  ctx_t pass_ctx_q;
   pchunk_t free_pchunk_q;
   used_bytes_t free_used;
 
@@ -406,6 +411,24 @@ module lfa_rob
     end
   end
 
+  // A chunk stops being held for egrant when E passes its end, and a flushed one when it is
+  // discarded. Its free comes later, once its last cell has been read out.
+  assign b_pass = b_step && (b_e[1:0] == 2'd3);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_valid_q <= 1'b0;
+      pass_ctx_q   <= '0;
+    end else begin
+      pass_valid_q <= b_pass || fl_free;
+      if (b_pass || fl_free) begin
+        pass_ctx_q <= fl_free ? fl_ctx : b_ctx;
+      end
+    end
+  end
+
+  assign pass_valid_o = pass_valid_q;
+  assign pass_ctx_o = pass_ctx_q;
   assign free_valid_o = free_valid_q;
   assign free_o.ctx = free_ctx_q;
   assign free_o.pchunk = free_pchunk_q;
@@ -565,6 +588,7 @@ module lfa_rob
               )] != SLOT_FILLING && state_q[slot_of(fr_pchunk, 2'd3)] != SLOT_FILLING), clk_i,
               rst_ni)
   `LFA_ASSERT(a_one_free, !(out_free_valid && fl_free), clk_i, rst_ni)
+  `LFA_ASSERT(a_one_pass, !(b_pass && fl_free), clk_i, rst_ni)
   `LFA_ASSERT(a_flush_one_push, !(fl_push && b_push), clk_i, rst_ni)
   `LFA_ASSERT(a_ready_settled, !b_step || ready_q[b_ctx], clk_i, rst_ni)
   `LFA_ASSERT(a_commit_expected, !b_step || expect_q[b_slot], clk_i, rst_ni)

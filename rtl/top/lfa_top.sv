@@ -131,6 +131,8 @@ module lfa_top
   grant_msg_t grant_tx;
   logic alloc_valid;
   chunk_alloc_t alloc;
+  logic chunk_pass_valid;
+  ctx_t chunk_pass_ctx;
   logic chunk_free_valid;
   chunk_free_t chunk_free;
   logic edge_valid;
@@ -356,6 +358,8 @@ module lfa_top
       .rxs_data_i     (rxs_data),
       .alloc_valid_i  (alloc_valid),
       .alloc_i        (alloc),
+      .pass_valid_o   (chunk_pass_valid),
+      .pass_ctx_o     (chunk_pass_ctx),
       .free_valid_o   (chunk_free_valid),
       .free_o         (chunk_free),
       .edge_valid_i   (edge_valid),
@@ -390,6 +394,8 @@ module lfa_top
       .grant_o      (grant_tx),
       .alloc_valid_o(alloc_valid),
       .alloc_o      (alloc),
+      .pass_valid_i (chunk_pass_valid),
+      .pass_ctx_i   (chunk_pass_ctx),
       .free_valid_i (chunk_free_valid),
       .free_i       (chunk_free),
       .edge_valid_o (edge_valid),

@@ -17,10 +17,12 @@ package lfa_egrant_ref_pkg;
   // Cycles a context may stay eligible behind a lower tier before it counts as passed over
   localparam longint PASS_OVER = 10;
   localparam longint ANSWER_TIMEOUT = 4000;
+  // Free chunks that every grant but an owner's next chunk leaves
+  localparam int SPARE_CHUNKS = 12;
 
   typedef struct packed {
-    logic [2:0]  valid;
-    node_t [2:0] node;
+    logic [NUM_CLASSES-1:0]  valid;
+    node_t [NUM_CLASSES-1:0] node;
   } owner_snap_t;
 
   class egrant_ref;
@@ -91,6 +93,9 @@ package lfa_egrant_ref_pkg;
     int n_owner_waiting;
     int n_owner_checks;
     int n_other_checks;
+    int n_top_other_checks;
+    int n_spare_checks;
+    int n_owner_next;
     int n_answers;
     int n_acks;
     int n_repeats;
@@ -323,7 +328,9 @@ package lfa_egrant_ref_pkg;
         check_order(ctx);
       end
 
-      // Pools, counted before this chunk
+      // Pools, counted before this chunk. While a class has an owner, the other contexts
+      // leave it at least one chunk of the pool, and class 3 needs that only without standing
+      // credit.
       if (c < 3) begin
         int owner = stable_owner(c, 2, 6);
         if (class_held(c) + 1 > int'(cfg.class_pool[c])) begin
@@ -335,14 +342,35 @@ package lfa_egrant_ref_pkg;
           ) - ((owner >= 0) ? held[voq_of(
               node_t'(owner), class_t'(c)
           )] : 0);
+          int reserve = int'(cfg.owner_reserve);
+          if (owner >= 0 && reserve == 0) reserve = 1;
           n_other_checks++;
-          if (others + 1 > int'(cfg.class_pool[c]) - int'(cfg.owner_reserve)) begin
+          if (others + 1 > int'(cfg.class_pool[c]) - reserve) begin
             error($sformatf("non-owners of class %0d hold %0d chunks", c, others + 1));
           end
         end
       end else if (!is_restart && held[ctx] >= standing) begin
+        int owner = stable_owner(3, 2, 6);
         if (top_extra() + 1 > int'(cfg.class_pool[3])) begin
           error($sformatf("class 3 holds %0d chunks beyond standing credit", top_extra() + 1));
+        end
+        if (standing == 0 && owner >= 0 && owner != int'(n)) begin
+          int others = top_extra() - held[voq_of(node_t'(owner), class_t'(3))];
+          n_top_other_checks++;
+          if (others + 1 > int'(cfg.class_pool[3]) - 1) begin
+            error($sformatf("non-owners of class 3 hold %0d chunks", others + 1));
+          end
+        end
+      end
+
+      // Spare free chunks, left by every grant but the next chunk of an owner that holds none.
+      // Frees reach the model before the design, so the model's count is never the higher.
+      if (recent_owner(ctx)) begin
+        if (held[ctx] == 0) n_owner_next++;
+      end else begin
+        n_spare_checks++;
+        if (outstanding + 1 > ROB_CHUNKS - SPARE_CHUNKS) begin
+          error($sformatf("ctx %0d granted with %0d chunks out, into the spare", ctx, outstanding));
         end
       end
 
@@ -354,6 +382,15 @@ package lfa_egrant_ref_pkg;
       held[ctx]++;
       gedge[ctx] = gedge[ctx] + 1'b1;
       last_ctx_alloc[ctx] = cycle;
+    endfunction
+
+    // Owner of its class in any of the last few cycles
+    function automatic bit recent_owner(ctx_t ctx);
+      int c = int'(voq_class(ctx));
+      for (int k = 0; k < 8 && k < owner_hist.size(); k++) begin
+        if (owner_hist[k].valid[c] && owner_hist[k].node[c] == voq_node(ctx)) return 1;
+      end
+      return 0;
     endfunction
 
     // Was a class-3 context or an owner passed over by this grant?
@@ -401,6 +438,7 @@ package lfa_egrant_ref_pkg;
     function automatic bit top_eligible(ctx_t ctx);
       node_t n = voq_node(ctx);
       if (pstate[n] != PS_SYNC || !enabled(n)) return 0;
+      if (outstanding + 4 > ROB_CHUNKS - SPARE_CHUNKS) return 0;
       if (held[ctx] < int'(cfg.standing_credit)) return 1;
       return seq_lt(
           {gedge[ctx] + 1'b1, 2'b00}, demand[ctx]
@@ -411,6 +449,7 @@ package lfa_egrant_ref_pkg;
       node_t n = voq_node(ctx);
       int c = int'(voq_class(ctx));
       if (pstate[n] != PS_SYNC || !enabled(n)) return 0;
+      if (outstanding + 4 > ROB_CHUNKS - SPARE_CHUNKS) return 0;
       return seq_lt(
           {gedge[ctx] + 1'b1, 2'b00}, demand[ctx]
       ) && class_held(
@@ -418,13 +457,22 @@ package lfa_egrant_ref_pkg;
       ) + 4 < int'(cfg.class_pool[c]);
     endfunction
 
+    // E passed the end of the context's oldest held chunk, or a flush discarded it
+    function void on_pass(ctx_t ctx);
+      if (held[ctx] == 0) begin
+        error($sformatf("pass of ctx %0d, which holds no chunk", ctx));
+        return;
+      end
+      if (voq_class(ctx) == 2'd3 && held[ctx] > int'(cfg.standing_credit)) top_extra_count--;
+      class_count[voq_class(ctx)]--;
+      held[ctx]--;
+    endfunction
+
+    // The space of a chunk is back
     function void on_free(chunk_free_t f);
       if (!out[f.pchunk]) error($sformatf("free of pchunk %0d not out", f.pchunk));
       out[f.pchunk] = 0;
       outstanding--;
-      if (voq_class(f.ctx) == 2'd3 && held[f.ctx] > int'(cfg.standing_credit)) top_extra_count--;
-      class_count[voq_class(f.ctx)]--;
-      held[f.ctx]--;
       net_bytes -= longint'(CHUNK_BYTES) - longint'(f.used_bytes);
       refund_now = 16 * (longint'(CHUNK_BYTES) - longint'(f.used_bytes));
     endfunction

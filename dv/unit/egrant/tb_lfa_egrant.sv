@@ -20,7 +20,17 @@ module tb_lfa_egrant;
     pchunk_t   pchunk;
     chunk_no_t chunk_no;
     longint    ready;
+    bit        passed;
   } held_chunk_t;
+
+  // A passed chunk waiting for its cells to leave the egress port
+  typedef struct {
+    ctx_t   ctx;
+    longint due;
+  } out_chunk_t;
+
+  // Entries of rob's two egress queues
+  localparam int ROB_OUT_DEPTH = 6;
 
   // Traffic knobs of one phase
   typedef struct {
@@ -59,6 +69,8 @@ module tb_lfa_egrant;
   grant_msg_t grant;
   logic alloc_valid;
   chunk_alloc_t alloc;
+  logic pass_valid;
+  ctx_t pass_ctx;
   logic free_valid;
   chunk_free_t free;
   logic edge_valid;
@@ -84,6 +96,8 @@ module tb_lfa_egrant;
       .grant_o      (grant),
       .alloc_valid_o(alloc_valid),
       .alloc_o      (alloc),
+      .pass_valid_i (pass_valid),
+      .pass_ctx_i   (pass_ctx),
       .free_valid_i (free_valid),
       .free_i       (free),
       .edge_valid_o (edge_valid),
@@ -134,8 +148,10 @@ module tb_lfa_egrant;
   bit rob_flushing;
   node_t rob_flush_node;
   int rob_flush_wait;
-  logic [2:0] rob_owner_valid;
-  node_t rob_owner_node[3];
+  out_chunk_t rob_out[$];
+  bit rob_stall;
+  logic [NUM_CLASSES-1:0] rob_owner_valid;
+  node_t rob_owner_node[NUM_CLASSES];
   int rob_owner_left[3];
   longint rob_owner_since[3];
   int packets_done[3];
@@ -423,23 +439,54 @@ module tb_lfa_egrant;
 
   function automatic void rob_reset();
     for (int i = 0; i < NUM_CTX; i++) rob_chunks[i].delete();
+    rob_out.delete();
+    rob_stall      = 0;
     rob_flushing   = 0;
     rob_flush_wait = 0;
-    for (int c = 0; c < 3; c++) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
       rob_owner_valid[c] = 1'b0;
       rob_owner_node[c]  = '0;
+    end
+    for (int c = 0; c < 3; c++) begin
       rob_owner_left[c]  = 0;
       rob_owner_since[c] = cycle;
     end
   endfunction
 
-  function automatic void rob_take_free(ctx_t ctx);
+  // Passed chunks sit at the front of a context's list until their free
+  function automatic int rob_passed(ctx_t ctx);
+    int k = 0;
+    while (k < rob_chunks[ctx].size() && rob_chunks[ctx][k].passed) k++;
+    return k;
+  endfunction
+
+  function automatic int rob_unpassed(ctx_t ctx);
+    return rob_chunks[ctx].size() - rob_passed(ctx);
+  endfunction
+
+  function automatic void rob_drive_free(ctx_t ctx);
     held_chunk_t h = rob_chunks[ctx].pop_front();
     free_valid = 1'b1;
     free.ctx = ctx;
     free.pchunk = h.pchunk;
     if (ph.full_chunks || chance(60)) free.used_bytes = 11'(CHUNK_BYTES);
     else free.used_bytes = 11'(rand_range(0, CHUNK_BYTES));
+  endfunction
+
+  // E passes the oldest held chunk, whose cells then wait in the egress queues
+  function automatic void rob_take_pass(ctx_t ctx);
+    out_chunk_t o;
+    int k = rob_passed(ctx);
+    rob_chunks[ctx][k].passed = 1;
+    pass_valid = 1'b1;
+    pass_ctx = ctx;
+    o.ctx = ctx;
+    o.due = cycle + longint'(rand_range(0, 6));
+    rob_out.push_back(o);
+  endfunction
+
+  function automatic bit rob_out_room();
+    return rob_out.size() < ROB_OUT_DEPTH;
   endfunction
 
   function automatic void rob_new_owner(int c);
@@ -469,18 +516,31 @@ module tb_lfa_egrant;
   function automatic void rob_step();
     free_valid = 1'b0;
     free = '0;
+    pass_valid = 1'b0;
+    pass_ctx = '0;
     flush_done = 1'b0;
 
-    // A flush frees every chunk of the source, one a cycle, then reports done
+    // The egress port reads out passed chunks in order
+    if (rob_out.size() > 0 && !rob_stall && rob_out[0].due <= cycle) begin
+      out_chunk_t o = rob_out.pop_front();
+      if (rob_passed(o.ctx) == 0)
+        model.error($sformatf("rob model: ctx %0d freed unpassed", o.ctx));
+      rob_drive_free(o.ctx);
+    end
+
+    // A flush waits for the egress queues, then passes and frees every chunk of the source,
+    // one a cycle, then reports done
     if (rob_flushing) begin
-      if (rob_flush_wait > 0) begin
-        rob_flush_wait--;
+      if (rob_flush_wait > 0 || rob_out.size() > 0 || free_valid) begin
+        if (rob_flush_wait > 0) rob_flush_wait--;
         return;
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         ctx_t ctx = voq_of(rob_flush_node, class_t'(c));
         if (rob_chunks[ctx].size() > 0) begin
-          rob_take_free(ctx);
+          pass_valid = 1'b1;
+          pass_ctx   = ctx;
+          rob_drive_free(ctx);
           return;
         end
       end
@@ -489,11 +549,11 @@ module tb_lfa_egrant;
       return;
     end
 
-    // Directed cases free only what they plan
+    // Directed cases pass only what they plan
     if (manual) begin
-      if (free_plan.size() > 0) begin
+      if (free_plan.size() > 0 && rob_out_room()) begin
         ctx_t ctx = free_plan.pop_front();
-        if (rob_chunks[ctx].size() > 0) rob_take_free(ctx);
+        if (rob_unpassed(ctx) > 0) rob_take_pass(ctx);
       end
       return;
     end
@@ -512,10 +572,11 @@ module tb_lfa_egrant;
       else rob_new_owner(c);
     end
 
-    // Frees: class 3 and, outside owner mode, every class drain when due
-    for (int tries = 0; tries < 4; tries++) begin
+    // Passes: class 3 and, outside owner mode, every class drain when due
+    for (int tries = 0; tries < 4 && rob_out_room(); tries++) begin
       ctx_t ctx;
       int   c;
+      int   k;
       if (ph.owner_mode && chance(70)) begin
         c = rand_range(0, 2);
         if (!rob_owner_valid[c]) continue;
@@ -527,10 +588,11 @@ module tb_lfa_egrant;
         if (ph.owner_mode && c != 3) continue;
       end
       // A chunk drains once the source has sent or returned all four of its cells
-      if (rob_chunks[ctx].size() > 0 && rob_chunks[ctx][0].ready <= cycle && !seq_lt(
-              src_sent[ctx], {rob_chunks[ctx][0].chunk_no + 1'b1, 2'b00}
+      k = rob_passed(ctx);
+      if (k < rob_chunks[ctx].size() && rob_chunks[ctx][k].ready <= cycle && !seq_lt(
+              src_sent[ctx], {rob_chunks[ctx][k].chunk_no + 1'b1, 2'b00}
           )) begin
-        rob_take_free(ctx);
+        rob_take_pass(ctx);
         if (ph.owner_mode && c != 3) rob_owner_left[c]--;
         return;
       end
@@ -570,6 +632,7 @@ module tb_lfa_egrant;
         h.pchunk = alloc.pchunk;
         h.chunk_no = alloc.chunk_no;
         h.ready = cycle + longint'(rand_range(ph.free_min, ph.free_max));
+        h.passed = 0;
         rob_chunks[alloc.ctx].push_back(h);
       end
       if (edge_valid) begin
@@ -619,7 +682,7 @@ module tb_lfa_egrant;
       end
       grant_ready = chance(ph.ready_pct);
       rob_step();
-      for (int c = 0; c < 3; c++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
         owner_valid[c] = rob_owner_valid[c];
         owner_node[c]  = rob_owner_node[c];
       end
@@ -631,6 +694,7 @@ module tb_lfa_egrant;
                    vs.cls, vs.epoch, vs.sent, vs.demand, vs.skip, vs.restart);
         end
         if (flush_done) $display("%0d FLUSH_DONE", cycle);
+        if (pass_valid) $display("%0d PASS ctx %0d", cycle, pass_ctx);
         if (free_valid) begin
           $display("%0d FREE ctx %0d p%0d used %0d", cycle, free.ctx, free.pchunk, free.used_bytes);
         end
@@ -661,6 +725,7 @@ module tb_lfa_egrant;
         end
         model.on_vs(m);
       end
+      if (pass_valid) model.on_pass(pass_ctx);
       if (free_valid) model.on_free(free);
       if (grant_valid && grant_ready) begin
         if (!grant.restart && !grant.restart_ack) begin
@@ -671,7 +736,7 @@ module tb_lfa_egrant;
         source_grant(grant);
       end
 
-      for (int c = 0; c < 3; c++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
         owners.valid[c] = owner_valid[c];
         owners.node[c]  = owner_node[c];
       end
@@ -698,6 +763,7 @@ module tb_lfa_egrant;
     vs_valid = 1'b0;
     vs_hold = 0;
     free_valid = 1'b0;
+    pass_valid = 1'b0;
     flush_done = 1'b0;
     grant_ready = 1'b0;
     owner_valid = '0;
@@ -927,7 +993,7 @@ module tb_lfa_egrant;
   endtask
 
   task automatic free_all(ctx_t ctx, int gap);
-    for (int t = 0; t < 4 * ROB_CHUNKS && rob_chunks[ctx].size() > 0; t++) begin
+    for (int t = 0; t < 4 * ROB_CHUNKS && rob_unpassed(ctx) > 0; t++) begin
       free_plan.push_back(ctx);
       ctrl_step(gap);
     end
@@ -967,6 +1033,190 @@ module tb_lfa_egrant;
     finish_directed();
   endtask
 
+  // Owner of class c for the directed owner cases
+  function automatic void set_owner(int c, int n);
+    rob_owner_valid[c] = 1'b1;
+    rob_owner_node[c]  = node_t'(n);
+  endfunction
+
+  function automatic void expect_edge(string name, ctx_t ctx, int edge_no);
+    if (int'(model.gedge[ctx]) != edge_no) begin
+      model.error($sformatf(
+                  "%s: ctx %0d at G %0d, expected %0d", name, ctx, model.gedge[ctx], edge_no));
+    end
+  endfunction
+
+  // Release the cells of the context's oldest held chunk, so E passes it
+  task automatic pass_chunk(ctx_t ctx);
+    src_sent[ctx] = {model.gedge[ctx] - chunk_no_t'(rob_unpassed(ctx) - 1), 2'b00};
+    free_plan.push_back(ctx);
+    ctrl_step(40);
+  endtask
+
+  // OWNER_RESERVE 0: the owner of class 0 pauses at a chunk boundary holding nothing, and
+  // another source asks for more than the pool. It is granted one chunk only, and every
+  // chunk the owner passes is followed by the next one.
+  task automatic case_owner_reserve_zero();
+    cfg_t c;
+    ctx_t a;
+    ctx_t b;
+    c = directed_cfg();
+    c.owner_reserve = '0;
+    c.class_pool[0] = PCHUNK_CNT_W'(2);
+    start_directed("owner_reserve_zero", 2, c);
+    a = voq_of(node_t'(active_nodes[0]), 2'd0);
+    b = voq_of(node_t'(active_nodes[1]), 2'd0);
+    set_demand(a, 8);
+    ctrl_step(100);
+    set_owner(0, active_nodes[0]);
+    repeat (2) pass_chunk(a);
+    set_demand(b, 8);
+    ctrl_step(200);
+    if (model.held[b] != 1) begin
+      model.error($sformatf(
+                  "owner_reserve_zero: other source holds %0d chunks, expected 1", model.held[b]));
+    end
+    set_demand(a, 40);
+    for (int k = 0; k < 8; k++) begin
+      ctrl_step(100);
+      expect_edge("owner_reserve_zero", a, 3 + k);
+      pass_chunk(a);
+    end
+    expect_edge("owner_reserve_zero", b, 1);
+    rob_owner_valid[0] = 1'b0;
+    ctrl_step(100);
+    expect_edge("owner_reserve_zero", b, 2);
+    free_all(b, 3);
+    finish_directed();
+  endtask
+
+  // STANDING 0: the sources that do not own class 3 leave the owner one chunk of
+  // CLASS_POOL[3], and the owner gets its next chunk after each pass.
+  task automatic case_standing_zero();
+    cfg_t c;
+    ctx_t x;
+    ctx_t y;
+    ctx_t z;
+    c = directed_cfg();
+    c.standing_credit = '0;
+    c.owner_reserve = PCHUNK_CNT_W'(1);
+    c.class_pool[3] = PCHUNK_CNT_W'(2);
+    start_directed("standing_zero", 3, c);
+    x = voq_of(node_t'(active_nodes[0]), 2'd3);
+    y = voq_of(node_t'(active_nodes[1]), 2'd3);
+    z = voq_of(node_t'(active_nodes[2]), 2'd3);
+    set_demand(x, 4);
+    ctrl_step(100);
+    expect_edge("standing_zero", x, 1);
+    set_owner(3, active_nodes[0]);
+    ctrl_step(20);
+    set_demand(y, 12);
+    set_demand(z, 12);
+    ctrl_step(300);
+    if (model.held[y] + model.held[z] != 1) begin
+      model.error(
+          $sformatf(
+          "standing_zero: other sources hold %0d chunks, expected 1", model.held[y] + model.held[z]
+          ));
+    end
+    set_demand(x, 20);
+    rob_stall = 1;
+    for (int k = 0; k < 4; k++) begin
+      pass_chunk(x);
+      ctrl_step(100);
+      expect_edge("standing_zero", x, 2 + k);
+    end
+    rob_stall = 0;
+    rob_owner_valid[3] = 1'b0;
+    ctrl_step(200);
+    free_all(x, 3);
+    free_all(y, 3);
+    free_all(z, 3);
+    finish_directed();
+  endtask
+
+  // STANDING 1 with CLASS_POOL[3] taken by another source: the owner's released cells still
+  // hold their chunks while the egress port is stalled, and the standing credit is renewed
+  // after each pass all the same.
+  task automatic case_renew_stalled();
+    cfg_t c;
+    ctx_t a;
+    ctx_t b;
+    c = directed_cfg();
+    c.standing_credit = 3'd1;
+    c.class_pool[3] = PCHUNK_CNT_W'(4);
+    start_directed("renew_stalled", 2, c);
+    a = voq_of(node_t'(active_nodes[0]), 2'd3);
+    b = voq_of(node_t'(active_nodes[1]), 2'd3);
+    set_demand(b, 30);
+    ctrl_step(300);
+    expect_edge("renew_stalled", b, 5);
+    set_owner(3, active_nodes[0]);
+    set_demand(a, 16);
+    ctrl_step(100);
+    expect_edge("renew_stalled", a, 1);
+    rob_stall = 1;
+    for (int k = 0; k < 3; k++) begin
+      pass_chunk(a);
+      ctrl_step(60);
+      expect_edge("renew_stalled", a, 2 + k);
+      if (rob_chunks[a].size() != 2 + k) begin
+        model.error($sformatf(
+                    "renew_stalled: %0d chunks of the owner in rob, expected %0d",
+                    rob_chunks[a].size(),
+                    2 + k
+                    ));
+      end
+    end
+    expect_edge("renew_stalled", b, 5);
+    rob_stall = 0;
+    rob_owner_valid[3] = 1'b0;
+    ctrl_step(100);
+    free_all(a, 3);
+    free_all(b, 3);
+    finish_directed();
+  endtask
+
+  // A pool as large as the buffer: another source stops where SPARE_CHUNKS free chunks are
+  // left, and the owner takes its next chunks from them while its passed chunks wait for a
+  // stalled port.
+  task automatic case_spare_owner();
+    cfg_t c;
+    ctx_t a;
+    ctx_t b;
+    c = directed_cfg();
+    c.owner_reserve = PCHUNK_CNT_W'(1);
+    c.class_pool[0] = PCHUNK_CNT_W'(ROB_CHUNKS - 2);
+    start_directed("spare_owner", 2, c);
+    a = voq_of(node_t'(active_nodes[0]), 2'd0);
+    b = voq_of(node_t'(active_nodes[1]), 2'd0);
+    set_owner(0, active_nodes[0]);
+    ctrl_step(20);
+    set_demand(b, 4 * ROB_CHUNKS);
+    ctrl_step(40 * ROB_CHUNKS);
+    if (model.outstanding != ROB_CHUNKS - SPARE_CHUNKS) begin
+      model.error(
+          $sformatf(
+          "spare_owner: %0d chunks out, expected %0d", model.outstanding, ROB_CHUNKS - SPARE_CHUNKS
+          ));
+    end
+    set_demand(a, 4 * 8);
+    ctrl_step(100);
+    expect_edge("spare_owner", a, 1);
+    rob_stall = 1;
+    for (int k = 0; k < 5; k++) begin
+      pass_chunk(a);
+      ctrl_step(60);
+      expect_edge("spare_owner", a, 2 + k);
+    end
+    rob_stall = 0;
+    rob_owner_valid[0] = 1'b0;
+    ctrl_step(200);
+    free_all(a, 3);
+    free_all(b, 3);
+    finish_directed();
+  endtask
+
   // Class 3 beyond its standing credit: chunks are freed as soon as rob holds them while new
   // grants land, so frees and grants of one context meet in consecutive cycles in both
   // orders and a free arrives in the cycle of a pick. Once demand is met, standing renewal
@@ -984,7 +1234,7 @@ module tb_lfa_egrant;
     demand = 4 * (int'(model.gedge[x]) + 8);
     set_demand(x, demand);
     for (int t = 0; t < 800; t++) begin
-      if (rob_chunks[x].size() > 0 && free_plan.size() == 0 && (t % 7 != 3)) begin
+      if (rob_unpassed(x) > 0 && free_plan.size() == 0 && (t % 7 != 3)) begin
         free_plan.push_back(x);
       end
       if (4 * int'(model.gedge[x]) + 16 > demand) begin
@@ -994,8 +1244,7 @@ module tb_lfa_egrant;
       ctrl_step(1);
     end
     for (int t = 0; t < 4000; t++) begin
-      if (rob_chunks[x].size() <= standing && !seq_lt({model.gedge[x], 2'b00}, seq_t'(demand)))
-        break;
+      if (rob_unpassed(x) <= standing && !seq_lt({model.gedge[x], 2'b00}, seq_t'(demand))) break;
       if (t % 20 == 0) free_plan.push_back(x);
       ctrl_step(1);
     end
@@ -1037,7 +1286,7 @@ module tb_lfa_egrant;
       if (t < 20) vs_queue.push_back(m);
       // rob frees only chunks granted before the flush, never the new standing chunks
       if (model.pstate[n] == PS_FLUSHED) free_plan.delete();
-      else if (t % 3 == 0 && rob_chunks[ctx].size() > 0) free_plan.push_back(ctx);
+      else if (t % 3 == 0 && rob_unpassed(ctx) > 0) free_plan.push_back(ctx);
       ctrl_step(1);
     end
     wait_synced(n, 4000);
@@ -1080,7 +1329,7 @@ module tb_lfa_egrant;
     ctrl_step(50);
     allocs_start = model.n_alloc;
     for (int t = 0; t < window; t++) begin
-      if (rob_chunks[x].size() > 1 && free_plan.size() == 0) free_plan.push_back(x);
+      if (rob_unpassed(x) > 1 && free_plan.size() == 0) free_plan.push_back(x);
       ctrl_step(1);
     end
     granted = model.n_alloc - allocs_start;
@@ -1115,7 +1364,7 @@ module tb_lfa_egrant;
       end
       if (t % 4 == 0) begin
         ctx_t f = set[rand_range(0, set.size()-1)];
-        if (rob_chunks[f].size() > 0) free_plan.push_back(f);
+        if (rob_unpassed(f) > 0) free_plan.push_back(f);
       end
       ctrl_step(1);
     end
@@ -1418,6 +1667,10 @@ module tb_lfa_egrant;
     case_grant_loss();
     case_source_cap();
     case_repeat_vs();
+    case_owner_reserve_zero();
+    case_standing_zero();
+    case_renew_stalled();
+    case_spare_owner();
 
     if (total_errors == 0) begin
       $display("TEST PASSED");

@@ -127,6 +127,8 @@ module tb_lfa_rob;
       .rxs_data_i     (rxs_data),
       .alloc_valid_i  (alloc_valid),
       .alloc_i        (alloc),
+      .pass_valid_o   (),
+      .pass_ctx_o     (),
       .free_valid_o   (free_valid),
       .free_o         (free_msg),
       .edge_valid_i   (edge_valid),
