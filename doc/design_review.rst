@@ -536,12 +536,15 @@ same properties in simulation.
      - A chunk stops being held when ``E`` passes it (rob reports the pass
        apart from the free), so the standing renewal follows ``G - (E >>
        2)``. Other contexts leave the owner the last chunk of its pool
-       (class 3 only with ``STANDING`` 0). An owner with no held chunk may
-       take one of ``SPARE_CHUNKS`` (12) free chunks that every other grant
-       leaves, which covers the space of passed chunks still in the egress
-       queues. The software rules are unchanged.
-     - ``tb_lfa_egrant`` cases ``owner_reserve_zero``, ``standing_zero``
-       and ``renew_stalled`` (``make test-unit``)
+       (class 3 only with ``STANDING`` 0). When the pools and standing
+       credit come within 8 chunks of the buffer, grants other than standing
+       credit and an owner's next chunk leave ``SPARE_CHUNKS`` (12) chunks
+       free for the space of passed chunks still in the egress queues. The
+       software rules are unchanged.
+     - ``tb_lfa_egrant`` cases ``owner_reserve_zero``, ``standing_zero``,
+       ``renew_stalled`` and ``spare_owner`` (``make test-unit``), ``make
+       formal`` (``p_eg_owner_reserve``, ``p_eg_top_owner_reserve``,
+       ``p_eg_spare``)
 
 Design decision
 ---------------

@@ -158,6 +158,9 @@ Assumptions
    * - egrant
      - rob frees only chunks that were allocated, naming their own context, and
        pulses ``flush_done`` only after freeing every chunk of the flushed source
+   * - egrant
+     - rob passes a chunk only of a context that holds one (or is allocated
+       one in the same cycle), and frees a chunk only after or with its pass
 
 The checks say nothing about stimulus outside these assumptions. In the
 proofs the registers are also static (``m_cfg_static``). The testbenches
@@ -297,8 +300,9 @@ rules that out.
      - proof
    * - ``p_eg_pool_count``, ``p_eg_pool_held``
      - helpers: the class counter of the design equals the checker's count
-       plus the allocation and free in flight, and the checker's count per
-       context equals the chunks it holds
+       plus the allocation and pass in flight, and the checker's count of
+       held chunks per context (allocations less passes) is at most the
+       chunks it has in rob
      - proof
    * - ``p_eg_pool_one``, ``_two``, ``_take``
      - helpers: the room flags of a class never claim more room than the
@@ -320,10 +324,20 @@ rules that out.
      - BMC 19
    * - ``p_eg_owner_reserve``
      - an allocation to a non-owner leaves the non-owners of the class at most
-       ``class_pool - owner_reserve``
+       ``class_pool - owner_reserve``, and at most ``class_pool - 1`` while
+       the class has an owner
      - BMC 19
    * - ``p_eg_top_pool``
      - class-3 chunks beyond standing credit stay within ``class_pool[3]``
+     - BMC 19
+   * - ``p_eg_top_owner_reserve``
+     - with ``STANDING`` 0, an allocation to a class 3 non-owner leaves the
+       non-owners at most ``class_pool[3] - 1``
+     - BMC 19
+   * - ``p_eg_spare``
+     - while the configuration comes within ``SPARE_SLACK`` of the buffer,
+       an allocation other than standing credit or to a recent owner leaves
+       ``SPARE_CHUNKS`` chunks free (1 and 2 in the proof size)
      - BMC 19
    * - ``p_eg_pick_bound``
      - a class 0 to 2 context that asks for a grant with a free chunk, tokens
@@ -514,7 +528,9 @@ proofs:
   since those counts rest on ``m_free_owned``: ``p_eg_alloc_free_chunk``,
   ``p_eg_outstanding``, ``p_eg_space_total``, ``p_eg_space_owned``,
   ``p_eg_pool_count``, ``p_eg_pool_held``, ``p_eg_grant_reason``,
-  ``p_eg_class_pool``, ``p_eg_owner_reserve`` and ``p_eg_top_pool``.
+  ``p_eg_class_pool``, ``p_eg_owner_reserve``, ``p_eg_top_pool``,
+  ``p_eg_top_owner_reserve`` and ``p_eg_spare``. Its reference model checks
+  the pools, the owner reserves and the spare itself.
 * The rob unit testbench races an edge ahead of the allocation it covers, so
   it compiles the checker with ``LFA_TB_ROB_UNIT``, which leaves out
   ``m_edge_granted``.

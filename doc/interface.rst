@@ -1160,7 +1160,8 @@ context only when all of these hold:
 * a chunk of the reorder buffer is free, so granted space never exceeds free
   reorder space and no cell is ever dropped for lack of room,
 * more than ``SPARE_CHUNKS`` (12) chunks of the reorder buffer are free,
-  unless the grant is an owner's next chunk (below),
+  unless the grant is standing credit or an owner's next chunk, or the
+  configuration leaves room (below),
 * the pacer allows it (below),
 * at least ``SOURCE_CAP`` cycles have passed since the last grant to the
   same source (0 means no cap),
@@ -1209,13 +1210,25 @@ Owner's next chunk. The owner of an open egress packet whose ``G`` equals
 2, and for class 3 with ``STANDING`` 0, it is granted when it has demand. For
 class 3 with ``STANDING`` above 0 it is granted by the standing rule. The
 pool always has room for this grant, because the other contexts leave one
-chunk of the pool to the owner, and it is exempt from the ``SPARE_CHUNKS``
-condition. The spare chunks cover the space of chunks that are no longer held
-but still wait for the egress port. At most 8 such chunks exist at a time,
-and each of the four owners can need one next chunk on top of them, hence 12.
+chunk of the pool to the owner.
+
+Spare chunks. The space for that grant can still be missing, because chunks
+that are no longer held but still wait for the egress port take space
+outside every pool and standing credit. At most 8 such chunks exist at a
+time. As long as ``sum(CLASS_POOL) + STANDING x (enabled peers)`` is at most
+``ROB_CHUNKS - 8``, they always fit, and the ``SPARE_CHUNKS`` condition does
+not apply. Above that, every grant other than standing credit and an owner's
+next chunk leaves ``SPARE_CHUNKS`` chunks free. These cover the 8 chunks and
+one next chunk for each of the four owners. For example, with 16 enabled peers
+in the small build at reset values, the pools and standing credit add up to
+32, so the other contexts stop granting with 12 of the 32 chunks free.
+
 So with the software rules below met, an owner always gets the chunk its next
 cell needs, host back-pressure alone never ends a packet, and a grant never
-exceeds free reorder space.
+exceeds free reorder space. Standing credit is not held back by the spare, so
+the first standing chunks of peers enabled while the pools are full can take
+spare chunks. Owners can then wait for the egress port until enough passed
+chunks have been read out.
 
 For example, with ``OWNER_RESERVE`` 0 and ``CLASS_POOL[0]`` 2, the owner of
 class 0 pauses at a chunk boundary and holds no chunk. Another source asks for

@@ -966,17 +966,21 @@ Spare chunks
 ~~~~~~~~~~~~
 
 The free chunk list keeps registered flags for more than ``SPARE_CHUNKS``
-(12) free chunks, discounting the take in flight like its other flags. Every
-pick needs them except an owner's next chunk, which is the pick of an owner
-whose fresh ``H`` is 0 (for class 3, ``held3`` of the owner node is 0). The
-restart's standing chunk needs them as well.
+(12) free chunks, discounting the take in flight like its other flags. While
+``spare_on_q`` is set, every pick needs them except standing credit (the
+restart's chunk and renewals) and an owner's next chunk, which is the pick of
+an owner whose fresh ``H`` is 0 (for class 3, ``held3`` of the owner node is
+0). ``spare_on_q`` is set while the pools and the standing credit of the
+enabled peers come within 8 chunks of ``ROB_CHUNKS``. It is computed in two
+register stages from the configuration, which is static.
 
-The 12 spare chunks are counted as follows. A chunk that is no longer held
-but still has cells in rob's egress queues or a free in flight takes space
-outside every pool and standing credit. The queues hold six entries, and the
-free reaches the list two cycles after the pop, so there are at most 8 such
-chunks. While the spare is kept back, each of the four owners can take one
-next chunk before its earlier one is passed, so at the worst 8 + 4 chunks are
+The numbers are counted as follows. A chunk that is no longer held but still
+has cells in rob's egress queues or a free in flight takes space outside
+every pool and standing credit. The queues hold six entries, and the free
+reaches the list two cycles after the pop, so there are at most 8 such
+chunks. With 8 chunks of room in the configuration they always fit. Without
+it, each of the four owners can take one next chunk before its earlier one
+is passed while the spare is kept back, so at the worst 8 + 4 chunks are
 taken from the spare.
 
 GRANT queue

@@ -58,6 +58,7 @@ module lfa_egrant_props
   localparam int unsigned TOP_WAIT_W = $clog2(TOP_BOUND + 1);
   localparam class_t TOP = class_t'(NUM_CLASSES - 1);
   localparam int unsigned SPARE_CHUNKS = (ROB_CHUNKS >= 32) ? 12 : 1;
+  localparam int unsigned SPARE_SLACK = (ROB_CHUNKS >= 32) ? 8 : 2;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -424,8 +425,14 @@ module lfa_egrant_props
       ) != alloc_ctx) || other_held[TOP] + count_t'(2) <= count_t'(cfg_i.class_pool[TOP]))
 `endif
 
-  // spare free chunks, left by every grant but an owner's next chunk
+  // spare free chunks, left by every grant but standing credit and an owner's next chunk while
+  // the configuration comes close to the buffer size
   logic alloc_owner;
+  logic alloc_standing;
+  logic spare_on;
+  assign alloc_standing = alloc_class == TOP && held_q[alloc_ctx] < count_t'(cfg_i.standing_credit);
+  assign spare_on = 32'(cfg_i.class_pool[0]) + 32'(cfg_i.class_pool[1]) + 32'(cfg_i.class_pool[2])
+      + 32'(cfg_i.class_pool[3]) + 32'(cfg_i.enable ? standing_total : '0) + SPARE_SLACK > ROB_CHUNKS;
   always_comb begin
     alloc_owner = 1'b0;
     for (int k = 0; k < 3; k++) begin
@@ -437,8 +444,9 @@ module lfa_egrant_props
     end
   end
 `ifndef LFA_TB_EGRANT_UNIT
-  `LFA_PROVE(p_eg_spare,
-             !alloc_valid_o || alloc_owner || 32'(outstanding_q) + 1 + SPARE_CHUNKS <= ROB_CHUNKS)
+  `LFA_PROVE(
+      p_eg_spare,
+      !alloc_valid_o || alloc_owner || alloc_standing || !spare_on || 32'(outstanding_q) + 1 + SPARE_CHUNKS <= ROB_CHUNKS)
 `endif
 
   // progress of a hungry context that has a chunk, tokens and pool room

@@ -46,8 +46,12 @@ module lfa_egrant
   localparam int unsigned HELD_W = PCHUNK_CNT_W;
   localparam class_t TOP = class_t'(NUM_CLASSES - 1);
   localparam int unsigned STANDING_W = $bits(cfg_i.standing_credit);
-  // The tiny proof build has four chunks, so it keeps one spare to exercise the flag
+  // Passed chunks still in the egress queues take up to 8 chunks beyond the pools and the
+  // standing credit, so only configurations closer than that to the buffer size keep a spare.
+  // The tiny proof build has four chunks and keeps one spare beyond two to exercise the flag.
   localparam int unsigned SPARE_CHUNKS = (ROB_CHUNKS >= 32) ? 12 : 1;
+  localparam int unsigned SPARE_SLACK = (ROB_CHUNKS >= 32) ? 8 : 2;
+  localparam int unsigned BUDGET_W = PCHUNK_CNT_W + 4;
 
   typedef logic [HELD_W-1:0] held_t;
 
@@ -112,7 +116,11 @@ module lfa_egrant
 
   // Pick stage
   logic free_ok;
+  logic spare_free;
   logic spare_ok;
+  logic [NODE_W:0] enabled_q;
+  logic [BUDGET_W-1:0] pool_sum_q;
+  logic spare_on_q;
   logic tokens_low_ok;
   logic tokens_top_ok;
   // Pick state, named for the bound formal checkers
@@ -285,8 +293,26 @@ module lfa_egrant
       .put_i       (free_valid_q),
       .put_pchunk_i(free_q.pchunk),
       .ok_o        (free_ok),
-      .spare_ok_o  (spare_ok)
+      .spare_ok_o  (spare_free)
   );
+
+  // Chunks promised by the configuration, two stages from the static registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q  <= '0;
+      pool_sum_q <= '0;
+      spare_on_q <= 1'b0;
+    end else begin
+      logic [BUDGET_W-1:0] budget;
+      enabled_q <= cfg_i.enable ? (NODE_W + 1)'($countones(cfg_i.peer_mask)) : '0;
+      pool_sum_q <= BUDGET_W'(cfg_i.class_pool[0]) + BUDGET_W'(cfg_i.class_pool[1]) +
+          BUDGET_W'(cfg_i.class_pool[2]) + BUDGET_W'(cfg_i.class_pool[3]);
+      budget = pool_sum_q + BUDGET_W'(cfg_i.standing_credit) * BUDGET_W'(enabled_q);
+      spare_on_q <= 32'(budget) + SPARE_SLACK > ROB_CHUNKS;
+    end
+  end
+
+  assign spare_ok = spare_free || !spare_on_q;
 
   lfa_egrant_pacer u_pacer (
       .clk_i         (clk_i),

@@ -17,8 +17,10 @@ package lfa_egrant_ref_pkg;
   // Cycles a context may stay eligible behind a lower tier before it counts as passed over
   localparam longint PASS_OVER = 10;
   localparam longint ANSWER_TIMEOUT = 4000;
-  // Free chunks that every grant but an owner's next chunk leaves
+  // Free chunks that every grant but standing credit and an owner's next chunk leaves, while the
+  // pools and the standing credit come closer than SPARE_SLACK to the buffer size
   localparam int SPARE_CHUNKS = 12;
+  localparam int SPARE_SLACK = 8;
 
   typedef struct packed {
     logic [NUM_CLASSES-1:0]  valid;
@@ -96,6 +98,8 @@ package lfa_egrant_ref_pkg;
     int n_top_other_checks;
     int n_spare_checks;
     int n_owner_next;
+    // The design sees a configuration change two cycles late
+    bit [3:0] spare_hist;
     int n_answers;
     int n_acks;
     int n_repeats;
@@ -363,11 +367,12 @@ package lfa_egrant_ref_pkg;
         end
       end
 
-      // Spare free chunks, left by every grant but the next chunk of an owner that holds none.
-      // Frees reach the model before the design, so the model's count is never the higher.
+      // Spare free chunks, left by every grant but standing credit and the next chunk of an
+      // owner that holds none. Frees reach the model before the design, so the model's count is
+      // never the higher.
       if (recent_owner(ctx)) begin
         if (held[ctx] == 0) n_owner_next++;
-      end else begin
+      end else if (&spare_hist && !is_restart && !(c == 3 && held[ctx] < standing)) begin
         n_spare_checks++;
         if (outstanding + 1 > ROB_CHUNKS - SPARE_CHUNKS) begin
           error($sformatf("ctx %0d granted with %0d chunks out, into the spare", ctx, outstanding));
@@ -382,6 +387,15 @@ package lfa_egrant_ref_pkg;
       held[ctx]++;
       gedge[ctx] = gedge[ctx] + 1'b1;
       last_ctx_alloc[ctx] = cycle;
+    endfunction
+
+    function automatic bit spare_on();
+      int budget = 0;
+      for (int k = 0; k < NUM_CLASSES; k++) budget += int'(cfg.class_pool[k]);
+      for (int n = 0; n < NUM_NODES; n++) begin
+        if (enabled(node_t'(n))) budget += int'(cfg.standing_credit);
+      end
+      return budget + SPARE_SLACK > ROB_CHUNKS;
     endfunction
 
     // Owner of its class in any of the last few cycles
@@ -438,8 +452,8 @@ package lfa_egrant_ref_pkg;
     function automatic bit top_eligible(ctx_t ctx);
       node_t n = voq_node(ctx);
       if (pstate[n] != PS_SYNC || !enabled(n)) return 0;
-      if (outstanding + 4 > ROB_CHUNKS - SPARE_CHUNKS) return 0;
       if (held[ctx] < int'(cfg.standing_credit)) return 1;
+      if (spare_on() && outstanding + 4 > ROB_CHUNKS - SPARE_CHUNKS) return 0;
       return seq_lt(
           {gedge[ctx] + 1'b1, 2'b00}, demand[ctx]
       ) && top_extra() + 4 < int'(cfg.class_pool[3]);
@@ -449,7 +463,7 @@ package lfa_egrant_ref_pkg;
       node_t n = voq_node(ctx);
       int c = int'(voq_class(ctx));
       if (pstate[n] != PS_SYNC || !enabled(n)) return 0;
-      if (outstanding + 4 > ROB_CHUNKS - SPARE_CHUNKS) return 0;
+      if (spare_on() && outstanding + 4 > ROB_CHUNKS - SPARE_CHUNKS) return 0;
       return seq_lt(
           {gedge[ctx] + 1'b1, 2'b00}, demand[ctx]
       ) && class_held(
@@ -576,6 +590,7 @@ package lfa_egrant_ref_pkg;
 
     // Once a cycle, after the port events
     function void tick(owner_snap_t owners);
+      spare_hist = {spare_hist[2:0], spare_on()};
       owner_hist.push_front(owners);
       if (owner_hist.size() > 40) void'(owner_hist.pop_back());
       foreach (live_nodes[k]) begin

@@ -489,16 +489,11 @@ module tb_lfa_egrant;
     return rob_out.size() < ROB_OUT_DEPTH;
   endfunction
 
+  // A context opens an egress packet only with its first cell in a held chunk
   function automatic void rob_new_owner(int c);
     int pick[$];
     foreach (active_nodes[k]) begin
-      if (rob_chunks[voq_of(
-              node_t'(active_nodes[k]), class_t'(c)
-          )].size() > 0 || src_demand[voq_of(
-              node_t'(active_nodes[k]), class_t'(c)
-          )] != src_sent[voq_of(
-              node_t'(active_nodes[k]), class_t'(c)
-          )]) begin
+      if (rob_unpassed(voq_of(node_t'(active_nodes[k]), class_t'(c))) > 0) begin
         pick.push_back(active_nodes[k]);
       end
     end
