@@ -1212,6 +1212,11 @@ class 3 with ``STANDING`` above 0 it is granted by the standing rule. The
 pool always has room for this grant, because the other contexts leave one
 chunk of the pool to the owner.
 
+For example, with ``OWNER_RESERVE`` 0 and ``CLASS_POOL[0]`` 2, the owner of
+class 0 pauses at a chunk boundary and holds no chunk. Another source asks for
+8 cells of class 0 and is granted one chunk only. When the owner asks again,
+the second chunk of the pool goes to the owner.
+
 Spare chunks. The space for that grant can still be missing, because chunks
 that are no longer held but still wait for the egress port take space
 outside every pool and standing credit. At most 8 such chunks exist at a
@@ -1223,17 +1228,13 @@ one next chunk for each of the four owners. For example, with 16 enabled peers
 in the small build at reset values, the pools and standing credit add up to
 32, so the other contexts stop granting with 12 of the 32 chunks free.
 
-So with the software rules below met, an owner always gets the chunk its next
-cell needs, host back-pressure alone never ends a packet, and a grant never
-exceeds free reorder space. Standing credit is not held back by the spare, so
-the first standing chunks of peers enabled while the pools are full can take
-spare chunks. Owners can then wait for the egress port until enough passed
-chunks have been read out.
-
-For example, with ``OWNER_RESERVE`` 0 and ``CLASS_POOL[0]`` 2, the owner of
-class 0 pauses at a chunk boundary and holds no chunk. Another source asks for
-8 cells of class 0 and is granted one chunk only. When the owner asks again,
-the second chunk of the pool goes to the owner.
+So with the software rules below met, an owner gets the chunk its next cell
+needs without waiting for the egress port, host back-pressure alone never
+ends a packet, and a grant never exceeds free reorder space. The one
+exception is standing credit, which the spare does not hold back. The first
+standing chunks of peers enabled while the pools are full can take spare
+chunks, and an owner can then wait until enough passed chunks have been read
+out.
 
 Pacing: a grant costs 1,024 bytes of tokens, and when the space of the chunk
 comes back the bytes it did not carry are refunded. Tokens accrue at ``PACER_RATE / 16``

@@ -797,6 +797,8 @@ module tb_lfa_egrant;
     $display("    %0d epoch skips, %0d repeats after G moved, %0d past the first guard,",
              model.n_epoch_skips, model.n_repeat_moved, model.n_guard_renewed);
     $display("    %0d reports ignored in hold-off", model.n_holdoff_ignored);
+    $display("    spare checks %0d, owner next chunks %0d, class 3 owner reserve checks %0d",
+             model.n_spare_checks, model.n_owner_next, model.n_top_other_checks);
     $display("    packets %0d/%0d/%0d, %0d errors", packets_done[0], packets_done[1],
              packets_done[2], model.errors);
     if (model.n_alloc == 0 || model.n_acks == 0) begin
