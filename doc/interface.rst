@@ -1237,10 +1237,10 @@ chunks, and an owner can then wait until enough passed chunks have been read
 out.
 
 Pacing: a grant costs 1,024 bytes of tokens, and when the space of the chunk
-comes back the bytes it did not carry are refunded. Tokens accrue at ``PACER_RATE / 16``
-bytes per cycle. Over any window of ``W`` cycles the bytes granted minus the
-bytes refunded stay below ``PACER_RATE x W / 16`` plus 8 KB. Class 3 takes
-tokens first and may run a small debt.
+comes back the bytes it did not carry are refunded. Tokens accrue at
+``PACER_RATE / 16`` bytes per cycle. Over any window of ``W`` cycles the bytes
+granted minus the bytes refunded stay below ``PACER_RATE x W / 16`` plus 8 KB.
+Class 3 takes tokens first and may run a small debt.
 
 Reorder and delivery
 --------------------

@@ -423,10 +423,10 @@ Two stages write context tables:
 
 * The account stage (``lfa_egrant_account``) is the old commit stage. In one
   cycle it applies one event to the record ``{G, H}`` of one context: a grant
-  commit (``G + 1``, ``H + 1``) or a chunk pass (``H - 1``). ``H`` is thus
-  ``G - (E >> 2)``, the held chunks of the interface specification. It also keeps the
-  ``grant_known`` bitmap and the per-node ``held3`` counts, and hands the old
-  ``H`` to the class totals in ``lfa_egrant``.
+  commit (``G + 1``, ``H + 1``) or a chunk pass (``H - 1``). ``H`` is thus ``G
+  - (E >> 2)``, the held chunks of the interface specification. It also keeps
+  the ``grant_known`` bitmap and the per-node ``held3`` counts, and hands the
+  old ``H`` to the class totals in ``lfa_egrant``.
 * The VOQ_STATE stage (``lfa_egrant_vs``, the second stage of the VOQ_STATE
   pipeline) writes the record ``{sent, D}`` of one context when it accepts a
   report.
@@ -932,12 +932,12 @@ Standing credit and class totals
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The standing rule needs ``H < STANDING`` for the class 3 context of every node
-in one cycle. Because ``H`` falls at the pass, this is the rule
-``G - (E >> 2) < STANDING`` of the specification. Each node keeps ``held3``
-in flops, the class 3 ``H`` saturated at 7 (3 bits). The account stage writes it with every change of a class 3
-``H``, and a clear zeroes it. ``STANDING`` is at most 7, so ``held3 <
-STANDING`` equals ``H < STANDING`` for any value of the register, also right
-after software changes it.
+in one cycle. Because ``H`` falls at the pass, this is the rule ``G - (E >> 2)
+< STANDING`` of the specification. Each node keeps ``held3`` in flops, the
+class 3 ``H`` saturated at 7 (3 bits). The account stage writes it with every
+change of a class 3 ``H``, and a clear zeroes it. ``STANDING`` is at most 7,
+so ``held3 < STANDING`` equals ``H < STANDING`` for any value of the register,
+also right after software changes it.
 
 ``class_held[c]`` and the class 3 extra count are updated in the account
 cycle from the old ``H`` of the record. A pass and a commit never share the
@@ -950,17 +950,17 @@ The pool of the contexts that do not own the egress of class ``c`` is
 ``CLASS_POOL[c]`` less the reserve, minus the chunks of the class not held by
 the owner, so it needs the owner's ``H``. The reserve is ``OWNER_RESERVE``,
 raised to 1 while the class has an owner. For class 3 it is 1 while
-``STANDING`` is 0 and the class has an owner, and 0 otherwise, and the
-chunks counted are those beyond the standing credit. Each of the four classes
-keeps the owner's ``H`` in a register while its owner holds the egress. When ``owner_node[c]`` or
-``owner_valid[c]`` changes, the entry is marked stale and a fetch reads
-``u_owner_held_ram`` (one fetch per cycle, lowest class first). While the
-entry is fresh, every account write of the owner's context updates it. While
-it is stale, the pool flags count the owner's chunks as other chunks, which
-only holds the other contexts back for the two or three cycles of the fetch.
-A fetch whose owner changed again before it returns is dropped and issued
-again. A fresh entry of 0 marks an owner that needs its next chunk (see
-spare chunks below).
+``STANDING`` is 0 and the class has an owner, and 0 otherwise, and the chunks
+counted are those beyond the standing credit. Each of the four classes keeps
+the owner's ``H`` in a register while its owner holds the egress. When
+``owner_node[c]`` or ``owner_valid[c]`` changes, the entry is marked stale and
+a fetch reads ``u_owner_held_ram`` (one fetch per cycle, lowest class first).
+While the entry is fresh, every account write of the owner's context updates
+it. While it is stale, the pool flags count the owner's chunks as other
+chunks, which only holds the other contexts back for the two or three cycles
+of the fetch. A fetch whose owner changed again before it returns is dropped
+and issued again. A fresh entry of 0 marks an owner that needs its next chunk
+(see spare chunks below).
 
 Spare chunks
 ~~~~~~~~~~~~
@@ -1126,12 +1126,13 @@ Egress queues and class 3
 
 A committed cell waits in ``lfa_rob_out`` until the beat reader has read it
 from the cell memory. The commit of a chunk's last slot is reported to egrant
-at once as a pass, and the read-out of that slot as the free. Class 3 has its own queue of two entries and classes 0
-to 2 share a queue of four. Each queue keeps its entries in commit order, and
-every entry (a cell, a null beat or a chunk free alone) goes into the queue
-of its own class. The reader chooses a queue only when it starts a cell. It
-takes the head of the class 3 queue when there is one, otherwise the head of
-the lower queue, and it reads a started cell to its last beat.
+at once as a pass, and the read-out of that slot as the free. Class 3 has its
+own queue of two entries and classes 0 to 2 share a queue of four. Each queue
+keeps its entries in commit order, and every entry (a cell, a null beat or a
+chunk free alone) goes into the queue of its own class. The reader chooses a
+queue only when it starts a cell. It takes the head of the class 3 queue when
+there is one, otherwise the head of the lower queue, and it reads a started
+cell to its last beat.
 
 The arbiter still chooses the class first. A class 3 decision goes when the
 class 3 queue has an entry free, and a class 0 to 2 decision when the lower
@@ -1502,9 +1503,9 @@ Tests
 
 The unit testbench runs directed phases after its random ones. Its rob model
 reports a pass when it releases a chunk and the free when a queue of six
-entries reads the chunk out, and the directed phases can stall that queue. Each is
-checked by the testbench's reference model (grant reasons, pools, chunk
-numbers, edges to rob, GRANT edges never going back and never beyond the
+entries reads the chunk out, and the directed phases can stall that queue.
+Each is checked by the testbench's reference model (grant reasons, pools,
+chunk numbers, edges to rob, GRANT edges never going back and never beyond the
 placed edge) and by an end condition of its own.
 
 .. list-table::
