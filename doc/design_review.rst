@@ -24,8 +24,8 @@ order while class 0 drains, and the beat order of packets and null beats at
 the egress port, and found the text right in both.
 Row R47 comes from a top-level test that missed its target, not from a
 review. It is kept here because the fault lies in the class 3 credit loop
-of the plan. Row R48 comes from top-level runs that hung or cut packets. Its fix
-changes the credit rules of the destination.
+of the plan. Rows R48 and R49 come from top-level runs that hung or cut packets. The fix
+of R48 changes the credit rules of the destination.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -545,6 +545,18 @@ same properties in simulation.
        ``renew_stalled`` and ``spare_owner`` (``make test-unit``), ``make
        formal`` (``p_eg_owner_reserve``, ``p_eg_top_owner_reserve``,
        ``p_eg_spare``)
+   * - R49
+     - ``STANDING`` 0 and ``CLASS_POOL[3]`` 2. Two sources end their last
+       class 3 packets inside a chunk and go idle. Class 3 has no credit
+       return, so each keeps its partly used chunk, and together they hold
+       the whole pool. A third source's next packet is never granted a
+       chunk, and as it has not started at egress, it is no owner.
+     - high
+     - None yet. It needs a class 3 credit return at the source or another
+       way to release a partly used class 3 chunk. With ``STANDING`` above 0
+       the last chunk is standing credit and the pool stays free.
+     - ``class3_standing_zero`` large4 seed 202 (``make test-top``), a
+       known issue
 
 Design decision
 ---------------
