@@ -24,7 +24,8 @@ order while class 0 drains, and the beat order of packets and null beats at
 the egress port, and found the text right in both.
 Row R47 comes from a top-level test that missed its target, not from a
 review. It is kept here because the fault lies in the class 3 credit loop
-of the plan.
+of the plan. Rows R48 and R49 come from top-level runs that hung or cut packets. The fix
+of R48 changes the credit rules of the destination.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -521,6 +522,41 @@ same properties in simulation.
        standing chunk per peer, so a second standing chunk, or a renewal
        before the chunk has drained, has to be paid for in pool chunks.
      - ``review_r8_two_links`` (``make test-top``), a known issue
+   * - R48
+     - The owner of an open egress packet is left without a chunk. With
+       ``OWNER_RESERVE`` 0 and ``CLASS_POOL[0]`` 2, a paused class 0 owner
+       holds no chunk and another source takes both chunks of the pool, so
+       the owner is answered with its old edge for ever. With ``STANDING`` 0
+       other sources fill ``CLASS_POOL[3]`` behind the open class 3 packet in
+       the same way. With ``STANDING`` 1, the host holds ``tready`` low in
+       the last cell of the owner's standing chunk. The chunk stayed held
+       until its cells were read out, so the renewal waited for the host,
+       and the owner idle timeout cut the packet.
+     - high
+     - A chunk stops being held when ``E`` passes it (rob reports the pass
+       apart from the free), so the standing renewal follows ``G - (E >>
+       2)``. Other contexts leave the owner the last chunk of its pool
+       (class 3 only with ``STANDING`` 0). When the pools and standing
+       credit come within 8 chunks of the buffer, grants other than standing
+       credit and an owner's next chunk leave ``SPARE_CHUNKS`` (12) chunks
+       free for the space of passed chunks still in the egress queues. The
+       software rules are unchanged.
+     - ``tb_lfa_egrant`` cases ``owner_reserve_zero``, ``standing_zero``,
+       ``renew_stalled`` and ``spare_owner`` (``make test-unit``), ``make
+       formal`` (``p_eg_owner_reserve``, ``p_eg_top_owner_reserve``,
+       ``p_eg_spare``)
+   * - R49
+     - ``STANDING`` 0 and ``CLASS_POOL[3]`` 2. Two sources end their last
+       class 3 packets inside a chunk and go idle. Class 3 has no credit
+       return, so each keeps its partly used chunk, and together they hold
+       the whole pool. A third source's next packet is never granted a
+       chunk, and as it has not started at egress, it is no owner.
+     - high
+     - None yet. It needs a class 3 credit return at the source or another
+       way to release a partly used class 3 chunk. With ``STANDING`` above 0
+       the last chunk is standing credit and the pool stays free.
+     - ``class3_standing_zero`` large4 seed 202 (``make test-top``), a
+       known issue
 
 Design decision
 ---------------

@@ -322,10 +322,16 @@ Egress grant and reorder buffer
        in physical chunk ``pchunk``. Chunks of one context are allocated in
        increasing chunk number, and rob relies on that order: it enters the
        chunk in its chunk table and finds a context's chunks there by number.
+   * - ``pass_valid``, ``pass_ctx``
+     - context ``pass_ctx`` no longer holds its oldest chunk: ``E`` has
+       passed the end of it, or a flush has discarded it. egrant lowers
+       ``H`` of the context. At most one per cycle, always accepted.
    * - ``free_valid``, ``free`` (``chunk_free_t``)
-     - rob has released every slot of the physical chunk. ``used_bytes`` is
-       the payload that really arrived in it, for the pacer refund. At most
-       one per cycle, always accepted.
+     - rob has released every slot of the physical chunk, and the last of its
+       cells has been read out for the egress port. ``used_bytes`` is the
+       payload that really arrived in it, for the pacer refund. The pass of
+       a chunk reaches egrant no later than its free. At most one per cycle,
+       always accepted.
    * - ``edge_valid``, ``edge`` (``rob_edge_t``)
      - from a VOQ_STATE of the current epoch: the source's sent edge, and the
        returned range ``[skip, sent)`` (empty when ``skip`` equals ``sent``).
@@ -340,7 +346,9 @@ Egress grant and reorder buffer
        synchronised. rob drops data from an unsynchronised source or another
        epoch.
    * - ``owner_valid[c]``, ``owner_node[c]``
-     - the source whose packet holds egress class ``c``.
+     - the source whose packet holds egress class ``c``. egrant serves the
+       owners of classes 0 to 2 ahead of other contexts and keeps pool and
+       spare chunks for the owner of every class.
 
 Power control and links
 -----------------------
@@ -415,9 +423,10 @@ Two stages write context tables:
 
 * The account stage (``lfa_egrant_account``) is the old commit stage. In one
   cycle it applies one event to the record ``{G, H}`` of one context: a grant
-  commit (``G + 1``, ``H + 1``) or a chunk free (``H - 1``). It also keeps the
-  ``grant_known`` bitmap and the per-node ``held3`` counts, and hands the old
-  ``H`` to the class totals in ``lfa_egrant``.
+  commit (``G + 1``, ``H + 1``) or a chunk pass (``H - 1``). ``H`` is thus ``G
+  - (E >> 2)``, the held chunks of the interface specification. It also keeps
+  the ``grant_known`` bitmap and the per-node ``held3`` counts, and hands the
+  old ``H`` to the class totals in ``lfa_egrant``.
 * The VOQ_STATE stage (``lfa_egrant_vs``, the second stage of the VOQ_STATE
   pipeline) writes the record ``{sent, D}`` of one context when it accepts a
   report.
@@ -903,45 +912,76 @@ decision per cycle, and the committing context is never picked again in the
 next cycle. The record read of the pick is issued with ``pick_ctx``, so the
 account stage has ``{G, H}`` and ``D`` when the commit lands.
 
-A chunk free from rob needs the same record port. rob raises at most one free
-per cycle and egrant takes it always, so the free has priority: in a cycle in
-which ``free_valid`` is high no pick is made and the read is issued for the
-freed context instead. The registered free then reaches the account stage
-alone. Every free follows a grant of its chunk, so grants can still be made in
+A chunk pass from rob needs the same record port. rob raises at most one pass
+per cycle and egrant takes it always, so the pass has priority: in a cycle in
+which ``pass_valid`` is high no pick is made and the read is issued for the
+passed context instead. The registered pass then reaches the account stage
+alone. Every pass follows a grant of its chunk, so grants can still be made in
 at least every other cycle. That is more than the pacer allows and more than
 the egress drains (one cell per cycle, so at most one chunk per four cycles).
-The free chunk list and the pacer take the free in the cycle after it
-arrives, as before.
+A free does not touch the record. The free chunk list and the pacer take it
+in the cycle after it arrives.
+
+We split the pass from the free because rob keeps the space of a chunk until
+its last cell has been read out for the port, which can be long after ``E``
+passed it while ``tready`` is low. If ``H`` only fell at the free, a class 3
+owner stopped by the host in the last cell of its standing chunk would get no
+renewal, and its packet would be cut by the owner idle timeout.
 
 Standing credit and class totals
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The standing rule needs ``H < STANDING`` for the class 3 context of every node
-in one cycle. Each node keeps ``held3`` in flops, the class 3 ``H`` saturated
-at 7 (3 bits). The account stage writes it with every change of a class 3
-``H``, and a clear zeroes it. ``STANDING`` is at most 7, so ``held3 <
-STANDING`` equals ``H < STANDING`` for any value of the register, also right
-after software changes it.
+in one cycle. Because ``H`` falls at the pass, this is the rule ``G - (E >> 2)
+< STANDING`` of the specification. Each node keeps ``held3`` in flops, the
+class 3 ``H`` saturated at 7 (3 bits). The account stage writes it with every
+change of a class 3 ``H``, and a clear zeroes it. ``STANDING`` is at most 7,
+so ``held3 < STANDING`` equals ``H < STANDING`` for any value of the register,
+also right after software changes it.
 
 ``class_held[c]`` and the class 3 extra count are updated in the account
-cycle from the old ``H`` of the record, as before. Because a free
-and a commit never share the stage, the old rule for a free and a commit of
-one context in one cycle is gone.
+cycle from the old ``H`` of the record. A pass and a commit never share the
+stage.
 
 Owner cache
 ~~~~~~~~~~~
 
 The pool of the contexts that do not own the egress of class ``c`` is
-``CLASS_POOL[c] - OWNER_RESERVE`` minus the chunks of the class not held by
-the owner, so it needs the owner's ``H``. Each class keeps it in a register
-while its owner holds the egress. When ``owner_node[c]`` or
-``owner_valid[c]`` changes, the entry is marked stale and a fetch reads
-``u_owner_held_ram`` (one fetch per cycle, lowest class first). While the
-entry is fresh, every account write of the owner's context updates it. While
-it is stale, the pool flags count the owner's chunks as other chunks, which
-only holds the other contexts back for the two or three cycles of the fetch.
-A fetch whose owner changed again before it returns is dropped and issued
-again.
+``CLASS_POOL[c]`` less the reserve, minus the chunks of the class not held by
+the owner, so it needs the owner's ``H``. The reserve is ``OWNER_RESERVE``,
+raised to 1 while the class has an owner. For class 3 it is 1 while
+``STANDING`` is 0 and the class has an owner, and 0 otherwise, and the chunks
+counted are those beyond the standing credit. Each of the four classes keeps
+the owner's ``H`` in a register while its owner holds the egress. When
+``owner_node[c]`` or ``owner_valid[c]`` changes, the entry is marked stale and
+a fetch reads ``u_owner_held_ram`` (one fetch per cycle, lowest class first).
+While the entry is fresh, every account write of the owner's context updates
+it. While it is stale, the pool flags count the owner's chunks as other
+chunks, which only holds the other contexts back for the two or three cycles
+of the fetch. A fetch whose owner changed again before it returns is dropped
+and issued again. A fresh entry of 0 marks an owner that needs its next chunk
+(see spare chunks below).
+
+Spare chunks
+~~~~~~~~~~~~
+
+The free chunk list keeps registered flags for more than ``SPARE_CHUNKS``
+(12) free chunks, discounting the take in flight like its other flags. While
+``spare_on_q`` is set, every pick needs them except standing credit (the
+restart's chunk and renewals) and an owner's next chunk, which is the pick of
+an owner whose fresh ``H`` is 0 (for class 3, ``held3`` of the owner node is
+0). ``spare_on_q`` is set while the pools and the standing credit of the
+enabled peers come within 8 chunks of ``ROB_CHUNKS``. It is computed in two
+register stages from the configuration, which is static.
+
+The numbers are counted as follows. A chunk that is no longer held but still
+has cells in rob's egress queues or a free in flight takes space outside
+every pool and standing credit. The queues hold six entries, and the free
+reaches the list two cycles after the pop, so there are at most 8 such
+chunks. With 8 chunks of room in the configuration they always fit. Without
+it, each of the four owners can take one next chunk before its earlier one
+is passed while the spare is kept back, so at the worst 8 + 4 chunks are
+taken from the spare.
 
 GRANT queue
 ~~~~~~~~~~~
@@ -1085,12 +1125,14 @@ Egress queues and class 3
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A committed cell waits in ``lfa_rob_out`` until the beat reader has read it
-from the cell memory. Class 3 has its own queue of two entries and classes 0
-to 2 share a queue of four. Each queue keeps its entries in commit order, and
-every entry (a cell, a null beat or a chunk free alone) goes into the queue
-of its own class. The reader chooses a queue only when it starts a cell. It
-takes the head of the class 3 queue when there is one, otherwise the head of
-the lower queue, and it reads a started cell to its last beat.
+from the cell memory. The commit of a chunk's last slot is reported to egrant
+at once as a pass, and the read-out of that slot as the free. Class 3 has its
+own queue of two entries and classes 0 to 2 share a queue of four. Each queue
+keeps its entries in commit order, and every entry (a cell, a null beat or a
+chunk free alone) goes into the queue of its own class. The reader chooses a
+queue only when it starts a cell. It takes the head of the class 3 queue when
+there is one, otherwise the head of the lower queue, and it reads a started
+cell to its last beat.
 
 The arbiter still chooses the class first. A class 3 decision goes when the
 class 3 queue has an entry free, and a class 0 to 2 decision when the lower
@@ -1424,20 +1466,20 @@ Submodules
      - input registers, commit register, source cap, class counters, hungry
        and known bitmaps, wiring
    * - ``lfa_egrant_pick``
-     - class pool flags, request bitmaps, the three round robins and the
-       pick
+     - class pool flags, owner reserves, request bitmaps, the three round
+       robins and the pick
    * - ``lfa_egrant_vs``
      - VOQ_STATE stages, ``u_vs_ram``, ``u_vs_edge_ram``, rob edge output
    * - ``lfa_egrant_account``
      - account stage, ``u_record_ram``, ``u_demand_ram``, class totals,
        ``held3``, ``grant_known``, alloc output
    * - ``lfa_egrant_owner``
-     - owner cache and fetch, ``u_owner_held_ram``
+     - owner cache and fetch for the four classes, ``u_owner_held_ram``
    * - ``lfa_egrant_queue``
      - GRANT queue, ``u_queue_edge_ram``, ``u_queue_sent_ram``, skid
        register
    * - ``lfa_egrant_pool``
-     - free chunk list, ``u_list_ram``
+     - free chunk list and its spare flags, ``u_list_ram``
    * - ``lfa_egrant_cap``
      - source cap, ``u_cap_ram``
    * - ``lfa_egrant_restart``, ``_pacer``, ``_rr``
@@ -1459,9 +1501,11 @@ per-node table left in flops.
 Tests
 ~~~~~
 
-The unit testbench runs five directed phases after its random ones. Each is
-checked by the testbench's reference model (grant reasons, pools, chunk
-numbers, edges to rob, GRANT edges never going back and never beyond the
+The unit testbench runs directed phases after its random ones. Its rob model
+reports a pass when it releases a chunk and the free when a queue of six
+entries reads the chunk out, and the directed phases can stall that queue.
+Each is checked by the testbench's reference model (grant reasons, pools,
+chunk numbers, edges to rob, GRANT edges never going back and never beyond the
 placed edge) and by an end condition of its own.
 
 .. list-table::
@@ -1489,6 +1533,27 @@ placed edge) and by an end condition of its own.
        GRANT in half of the cycles
      - after one more resync per context every source holds the placed
        ``G``
+   * - ``owner_reserve_zero``
+     - ``OWNER_RESERVE`` 0, ``CLASS_POOL[0]`` 2. The class 0 owner has
+       passed its chunks, another source asks for 8 cells, then the owner
+       asks for 40
+     - the other source holds 1 chunk, and the owner's ``G`` rises by one
+       after each pass
+   * - ``standing_zero``
+     - ``STANDING`` 0, ``CLASS_POOL[3]`` 2. The class 3 owner holds a
+       chunk, two other sources ask for 12 cells, the port stalls
+     - the other sources hold 1 chunk together, and the owner's ``G`` rises
+       by one after each pass
+   * - ``renew_stalled``
+     - ``STANDING`` 1, another source holds the whole ``CLASS_POOL[3]``. The
+       owner passes its chunks while the port stalls, so rob keeps them
+     - the owner's ``G`` rises by one after each pass, with its passed
+       chunks still in rob
+   * - ``spare_owner``
+     - ``CLASS_POOL[0]`` as large as the buffer. Another source asks for
+       more than the buffer, then the owner asks while the port stalls
+     - the other source stops with ``SPARE_CHUNKS`` chunks free, and the
+       owner's ``G`` rises by one after each pass
      - checked by
    * - both write streams complete cells of one context while the commit
        releases its head cell
