@@ -413,8 +413,11 @@ task automatic run_sync();
 
     "restart_report_fields": begin
       // The peer resets while cells of every class wait for it. The VOQ_STATE restart that
-      // follows its hold-off carries class 3 and edges 0.
+      // follows its hold-off carries class 3, sent 0 and none of the queued cells. Its demand and
+      // skip are taken as right when both are 0 or when they carry the source's GUARD_TIME,
+      // because a restart request may report the guard time in those fields.
       int checked = 0;
+      int guard = env.guard_of(source);
       longint seen;
       env.strict = 1'b0;
       env.start();
@@ -434,10 +437,12 @@ task automatic run_sync();
             ) || !header[72])
           continue;
         checked++;
-        if (header[5:4] != 2'd3 || header[39:24] != 0 || header[55:40] != 0 || header[71:56] != 0)
+        if (header[5:4] != 2'd3 || header[39:24] != 0 ||
+            !((header[55:40] == 0 && header[71:56] == 0) ||
+              (header[55:40] == guard[15:0] && header[71:56] == 16'(guard[19:16]))))
           $fatal(
               1,
-              "%s: node %0d sent %s at cycle %0d, expected class 3 and edges 0",
+              "%s: node %0d sent %s at cycle %0d, expected class 3, sent 0 and no queued demand",
               name,
               env.node[source],
               describe(
