@@ -39,9 +39,11 @@ endtask
 task automatic run_owner();
   case (name)
     "owner_reserve_zero": begin
-      // The owner's host pauses on a chunk boundary once the egress holds none of its chunks.
-      // A second source then takes the whole pool of the class with a packet that waits behind
-      // the open one, and the owner needs a chunk when it resumes.
+      // The owner's host pauses at the chunk boundary after cell 11, and the egress frees every
+      // chunk of the owner. A second source then takes the whole pool of the class with a packet
+      // that waits behind the open one, and the owner needs a chunk when it resumes. The pause
+      // comes one beat into cell 12 because the source holds a full cell back until the next beat
+      // of its packet.
       int cls = $urandom_range(2);
       int dest = 0;
       int owner = 1;
