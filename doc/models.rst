@@ -27,7 +27,9 @@ destination has ``BUF`` slots, grants up to its free space, releases in
 order and may declare a cell lost. Each direction of the fabric holds up to
 two messages as an unordered set, so any message can overtake any other.
 A fault rule loses or duplicates any message in flight. Either adapter can
-reset at any time.
+reset at any time, and either can clear the other in ``PEER_MASK`` and set
+it again. A source that is cleared keeps its epoch, and one that is reset
+has epoch 0. The two adapters may hold different values of ``GUARD_TIME``.
 
 Every message that a state receives is handled explicitly, following the
 tables in the specification, and the model raises an error for the few that
@@ -51,8 +53,10 @@ Checks:
 How time is modelled
 ~~~~~~~~~~~~~~~~~~~~
 
-The protocol uses three timers: the guard time, the source guard after an
-adoption, and the hold-off of twice the guard time. The model has no clock.
+The protocol uses four timers: the destination's window after an answer,
+the source's window after an adoption, the hold-off of twice the guard
+time, and the time a peer stays cleared in ``PEER_MASK``. The model has no
+clock.
 Instead, each timer may run out only once the condition that its length
 guarantees holds, and every message carries observer flags that say which
 events happened while it was in flight:
@@ -64,7 +68,26 @@ events happened while it was in flight:
 * The source guard runs out once nothing sent before the adoption is in
   flight.
 * A hold-off ends once nothing sent before the reset is in flight. For the
-  source it also waits for the destination guard and any drain to finish.
+  source it also waits for any drain to finish.
+* A peer cleared in ``PEER_MASK`` can be set again once nothing sent before
+  the clear is in flight.
+
+Both windows are the smaller of the two guard times, so each is no longer
+than the guard time of the other adapter. The model therefore lets a hold-off
+end, and a peer be set again, only once the other end's window that was
+running at the reset or clear has run out. A window that an answer or an
+adoption started after the clear has no such bound. With ``MIN_GUARD`` set
+to 0 each end uses its own guard time, and ``LONGER_GUARD`` says which
+adapter holds the longer one. The window of that adapter then has no upper
+bound against the other's hold-off or clear.
+
+A window that is longer than the gap between two restart repeats never runs
+out while the source keeps repeating. The runs with ``REPEAT_IN_WINDOW`` set
+to 1 model that case: the destination window cannot end while the source is
+restarting. This turns a restart that is taken for a repeat again and again
+into a state from which the pair never synchronises, which the progress
+check finds. The other runs leave the window free to end, which covers
+repeats that arrive after it.
 
 A message sent while a flagged one is still in flight was sent soon after
 the event too, so it inherits the flag. Each timer in the model is thus
@@ -85,9 +108,13 @@ What the restart model leaves out
   credit return with its returned range.
 * Several flow pairs, the pools, the pacer and the source cap.
 * The link layer (link credit, ``LINK_SYNC``, link initialisation).
-* The run has at most two packets, one reset per side, and a bounded number
-  of message faults. The four runs below divide these bounds so that each
-  stays well under five minutes.
+* The run has at most two packets, one reset and one ``PEER_MASK`` clear per
+  side, and a bounded number of message faults. The runs below divide these
+  bounds so that each stays under five minutes.
+* ``CTRL.enable``. Clearing it acts on the restart protocol as a clear of
+  every peer in ``PEER_MASK``, except that the queued cells are kept.
+* Guard times that are not legal under the software rules. Every rule of the
+  model assumes that each window is longer than two fabric transit times.
 
 Reorder pipeline model
 ----------------------
@@ -142,8 +169,7 @@ Results
 
 ``make model`` builds each run with rumur, compiles it with
 ``gcc -O2 -mcx16``, and fails on any error. Run times are wall-clock with
-two verifier threads, and the whole target takes about two and a half
-minutes.
+two verifier threads on a heavily loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -155,23 +181,37 @@ minutes.
    * - ``restart_faults``
      - restart, no resets, 3 faults, 2 slots
      - 610,916
-     - 26 s
+     - 22 s
    * - ``restart_src_reset``
      - restart, one source reset, 2 faults, 1 slot
      - 491,123
-     - 18 s
+     - 19 s
    * - ``restart_dst_reset``
      - restart, one destination reset, 2 faults, 1 slot
-     - 515,844
-     - 17 s
+     - 514,689
+     - 18 s
    * - ``restart_both_resets``
      - restart, one reset each side, 1 fault, 1 slot
-     - 704,728
-     - 19 s
+     - 702,901
+     - 25 s
+   * - ``restart_peer_mask``
+     - restart, one ``PEER_MASK`` clear each side, no resets, 2 faults,
+       1 slot
+     - 2,118,889
+     - 121 s
+   * - ``restart_mask_window``
+     - as ``restart_peer_mask``, with ``REPEAT_IN_WINDOW``
+     - 1,754,309
+     - 120 s
+   * - ``restart_reset_window``
+     - restart, one source reset and one source clear, 1 fault, 1 slot,
+       with ``REPEAT_IN_WINDOW``
+     - 846,138
+     - 97 s
    * - ``rob_pipe``
      - reorder pipeline
      - 97,410
-     - 10 s
+     - 45 s
 
 ``make model-findings`` switches off, one at a time, each rule that a
 finding below led to, and passes only if every such run fails.
@@ -198,7 +238,11 @@ epoch 1 and has sent cells 0 and 1. The destination resets, and after its
 hold-off asks for a restart. The source restarts and reports epoch 1, and
 the destination (previous epoch 0 after reset) picks 1 again. Cell 1 of the
 old flow, overtaken by the VOQ_STATE, then arrives and is taken into the new
-flow beyond its grant edge. Fix: the new epoch skips the epoch that the
+flow beyond its grant edge. Since a VOQ_STATE ``restart`` with the
+destination's epoch is always new, the run reports a shorter form: the
+source's next repeat, which carries epoch 1, is taken as a new restart and
+answered with epoch 2, and the answer with epoch 1 then reaches a source
+that has already adopted 2. Fix: the new epoch skips the epoch that the
 VOQ_STATE ``restart`` reports.
 
 Guard timed from the first answer. This was found by an earlier version of
@@ -213,6 +257,36 @@ first packet's first cell. Fix: every answer restarts the guard, and a
 synchronised source ignores every ``restart_ack``. The current model builds
 both in. It also raises an error if an answer with a new epoch ever reaches
 a synchronised source, and none does.
+
+Different guard times and a source reset (``no_min_guard``). The
+destination holds the longer guard time and each end uses its own. The
+source runs in epoch 2 and has sent the first cell of packet 0 when it
+resets. Its hold-off ends while the destination's guard still runs, so its
+VOQ_STATE ``restart`` with epoch 0 is answered as a repeat with epoch 2 and
+the old edge. The source adopts epoch 2 and numbers from 0. Cell 0 of
+packet 1 is dropped as out of window, and cell 1 of packet 1 is released as
+the second cell of packet 0. The run keeps the rule that a restart with the
+destination's epoch is new, which does not help here because a reset
+source reports epoch 0. Fix: each window is the smaller of the two guard
+times.
+
+Different guard times and a ``PEER_MASK`` clear (``old_guard_peer_mask``).
+With each end on its own guard time and neither later rule, the source is
+cleared and set again after its own guard time, inside the destination's
+guard. Its restart carries the epoch it holds, the destination answers it as
+a repeat with that epoch, and the source ignores the answer as its own. The
+repeats keep the destination's window open, so the pair never synchronises
+and the progress check fails.
+
+A repeat answered after a clear (``no_epoch_new``). With the smaller window
+but without the epoch rule, the source adopts epoch 1 while one of its
+repeats is still in flight, and is then cleared in ``PEER_MASK``. The repeat
+reaches the destination after the clear and is answered, which starts the
+window again, so the window can outlast the clear. The re-enabled source
+asks with epoch 1, which is answered as a repeat and ignored, and the pair
+never synchronises. Fix: a VOQ_STATE ``restart`` with the destination's
+current epoch is always new, because a repeat carries the epoch from before
+the answer.
 
 Sweep and accept in one cycle (``no_lost_bypass``). A header for cell 0 of a
 context is looked up in cycle ``t`` and finds its slot empty. In cycle

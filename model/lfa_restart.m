@@ -9,11 +9,22 @@ const
   CAP_DS: 2;
   MAX_SRC_RESETS: 1;
   MAX_DST_RESETS: 1;
+  MAX_SRC_OFFS: 0;    -- times the source clears the destination in PEER_MASK
+  MAX_DST_OFFS: 0;    -- times the destination clears the source in PEER_MASK
   MAX_FAULTS: 1;      -- message losses and duplications in one run
+
+  -- Which adapter holds the longer GUARD_TIME: 0 neither, 1 the destination,
+  -- 2 the source. It matters only without MIN_GUARD.
+  LONGER_GUARD: 1;
+  -- The destination window outlasts the gap between restart repeats, so it
+  -- cannot run out while the source is restarting.
+  REPEAT_IN_WINDOW: 0;
 
   -- Set to 0 to see the traces that led to these rules
   DST_HOLD_OFF: 1;    -- destination ignores restart messages after its reset
   EPOCH_SKIP: 1;      -- new epoch skips the one the source reports
+  MIN_GUARD: 1;       -- each window is the smaller of the two guard times
+  EPOCH_NEW: 1;       -- a restart with the destination's epoch is new
 
 type
   epoch_t: 0..3;
@@ -39,8 +50,8 @@ type
   sd_idx_t: scalarset(CAP_SD);
   ds_idx_t: scalarset(CAP_DS);
 
-  src_state_t: enum {S_HOLD, S_RESTART, S_SYNC};
-  dst_state_t: enum {D_HOLD, D_UNSYNC, D_FLUSH, D_SYNC};
+  src_state_t: enum {S_HOLD, S_OFF, S_RESTART, S_SYNC};
+  dst_state_t: enum {D_HOLD, D_OFF, D_UNSYNC, D_FLUSH, D_SYNC};
   slot_t: record
     full: boolean;
     pid: pid_t;
@@ -60,6 +71,7 @@ var
   src_pid: 0..NUM_PKTS;
   src_mid: boolean;
   src_resets: 0..MAX_SRC_RESETS;
+  src_offs: 0..MAX_SRC_OFFS;
 
   -- destination
   dst_state: dst_state_t;
@@ -71,6 +83,12 @@ var
   dst_grant: seq_t;
   dst_slot: array [0..BUF - 1] of slot_t;
   dst_resets: 0..MAX_DST_RESETS;
+  dst_offs: 0..MAX_DST_OFFS;
+
+  -- observers of the two disables: a guard that was running when the peer
+  -- was cleared in PEER_MASK and has not been restarted since
+  off_dst_guard: boolean;
+  off_src_guard: boolean;
 
   -- observer of the egress port
   obs_open: pid_t;
@@ -100,6 +118,18 @@ end;
 function ds_has_restart(): boolean;
 begin
   return exists i: ds_idx_t do !isundefined(ds[i].kind) & ds[i].restart endexists;
+end;
+
+-- With the smaller of the two guard times as its window, each end's window is
+-- no longer than the other end's hold-off or disable time.
+function dst_window_bounded(): boolean;
+begin
+  return MIN_GUARD = 1 | LONGER_GUARD != 1;
+end;
+
+function src_window_bounded(): boolean;
+begin
+  return MIN_GUARD = 1 | LONGER_GUARD != 2;
 end;
 
 -- A message sent while a stale one is still in flight was sent soon after
@@ -221,6 +251,7 @@ begin
   if ack then
     mark_all_answer();
     m.stale_answer := true;
+    off_dst_guard := false;
   end;
   ds_put(m);
 end;
@@ -258,6 +289,7 @@ begin
   src_epoch := epoch;
   src_grant := edge;
   src_guard := true;
+  off_src_guard := false;
   src_state := S_SYNC;
   mark_all_adopt();
 end;
@@ -299,13 +331,14 @@ begin
   faults := 0;
 
   src_state := S_HOLD;
-  undefine src_epoch;
+  src_epoch := 0;
   src_guard := false;
   src_next := 0;
   src_grant := 0;
   src_pid := 0;
   src_mid := false;
   src_resets := 0;
+  src_offs := 0;
 
   if DST_HOLD_OFF = 1 then
     dst_state := D_HOLD;
@@ -320,6 +353,9 @@ begin
   dst_grant := 0;
   dst_clear_slots();
   dst_resets := 0;
+  dst_offs := 0;
+  off_dst_guard := false;
+  off_src_guard := false;
 
   undefine obs_open;
   undefine obs_last;
@@ -374,8 +410,9 @@ begin
   src_resets := src_resets + 1;
   src_zero();
   src_state := S_HOLD;
-  undefine src_epoch;
+  src_epoch := 0;
   src_guard := false;
+  off_src_guard := false;
   for i: sd_idx_t do
     if !isundefined(sd[i].kind) then sd[i].stale_src := true; end;
   end;
@@ -400,6 +437,51 @@ begin
   undefine dst_asked;
   undefine dst_asked_stale;
   dst_guard := false;
+  off_dst_guard := false;
+  dst_expect := 0;
+  dst_grant := 0;
+  for i: sd_idx_t do
+    if !isundefined(sd[i].kind) then sd[i].stale_dst := true; end;
+  end;
+  for i: ds_idx_t do
+    if !isundefined(ds[i].kind) then ds[i].stale_dst := true; end;
+  end;
+end;
+
+-- Peers cleared in PEER_MASK. The source drops the rest of its started
+-- packets and keeps its epoch, and the destination flushes the contexts.
+
+rule "source clears peer"
+  src_offs < MAX_SRC_OFFS & (src_state = S_RESTART | src_state = S_SYNC)
+==>
+begin
+  src_offs := src_offs + 1;
+  src_zero();
+  src_state := S_OFF;
+  src_guard := false;
+  off_src_guard := false;
+  off_dst_guard := dst_guard;
+  for i: sd_idx_t do
+    if !isundefined(sd[i].kind) then sd[i].stale_src := true; end;
+  end;
+  for i: ds_idx_t do
+    if !isundefined(ds[i].kind) then ds[i].stale_src := true; end;
+  end;
+end;
+
+rule "destination clears peer"
+  dst_offs < MAX_DST_OFFS & dst_state != D_HOLD & dst_state != D_OFF
+==>
+begin
+  dst_offs := dst_offs + 1;
+  obs_cut();
+  dst_clear_slots();
+  dst_state := D_OFF;
+  undefine dst_asked;
+  undefine dst_asked_stale;
+  dst_guard := false;
+  off_dst_guard := false;
+  off_src_guard := src_guard;
   dst_expect := 0;
   dst_grant := 0;
   for i: sd_idx_t do
@@ -414,12 +496,30 @@ end;
 -- guarantees, so every expiry the real timer allows is also allowed here.
 
 -- Hold-off of twice the guard time: everything sent before the reset and
--- every answer to it is gone, and the destination guard has run out.
+-- every answer to it is gone, and a destination window no longer than the
+-- source's guard time has run out.
 rule "source hold-off ends"
-  src_state = S_HOLD & !stale_in_flight_src() & !dst_guard & dst_state != D_FLUSH
+  src_state = S_HOLD & !stale_in_flight_src() & dst_state != D_FLUSH
+  & !(dst_guard & dst_window_bounded())
 ==>
 begin
   src_begin_restart();
+end;
+
+-- A peer stays cleared in PEER_MASK for at least the guard time of the
+-- adapter that clears it.
+rule "source sets peer again"
+  src_state = S_OFF & !stale_in_flight_src() & !(off_dst_guard & dst_window_bounded())
+==>
+begin
+  src_begin_restart();
+end;
+
+rule "destination sets peer again"
+  dst_state = D_OFF & !stale_in_flight_dst() & !(off_src_guard & src_window_bounded())
+==>
+begin
+  dst_state := D_UNSYNC;
 end;
 
 -- Guards: everything sent before the event that started the guard is gone.
@@ -428,18 +528,21 @@ rule "source guard ends"
 ==>
 begin
   src_guard := false;
+  off_src_guard := false;
 end;
 
 -- The destination guard restarts with every answer, first or repeated.
 rule "destination guard ends"
   dst_guard & !stale_in_flight_answer() & !stale_in_flight_adopt()
+  & !(REPEAT_IN_WINDOW = 1 & src_state = S_RESTART)
 ==>
 begin
   dst_guard := false;
+  off_dst_guard := false;
 end;
 
 rule "destination hold-off ends"
-  dst_state = D_HOLD & !stale_in_flight_dst()
+  dst_state = D_HOLD & !stale_in_flight_dst() & !(src_guard & src_window_bounded())
 ==>
 begin
   dst_state := D_UNSYNC;
@@ -451,11 +554,7 @@ rule "source sends restart"
   src_state = S_RESTART & !sd_has_vs() & sd_room()
 ==>
 begin
-  if isundefined(src_epoch) then
-    send_vs(0, true);
-  else
-    send_vs(src_epoch, true);
-  end;
+  send_vs(src_epoch, true);
 end;
 
 rule "source sends cell"
@@ -494,12 +593,12 @@ ruleset i: ds_idx_t do
     assert m.kind = GRANT "source got a message that is not a GRANT";
 
     switch src_state
-    case S_HOLD:
-      -- every GRANT is ignored until the hold-off ends
+    case S_HOLD, S_OFF:
+      -- every GRANT is ignored until the hold-off ends or the peer is set
 
     case S_RESTART:
       if m.ack then
-        if isundefined(src_epoch) | m.epoch != src_epoch then
+        if m.epoch != src_epoch then
           src_adopt(m.epoch, m.seq);
         end;
       end;
@@ -604,8 +703,8 @@ ruleset i: sd_idx_t do
     assert m.kind != GRANT "destination got a GRANT";
 
     switch dst_state
-    case D_HOLD:
-      -- everything is ignored until the hold-off ends
+    case D_HOLD, D_OFF:
+      -- everything is ignored until the hold-off ends or the peer is set
 
     case D_UNSYNC:
       if m.kind = VS then
@@ -621,7 +720,9 @@ ruleset i: sd_idx_t do
 
     case D_SYNC:
       if m.kind = VS & m.restart then
-        if dst_guard then
+        -- a repeat carries the epoch the source had before the answer,
+        -- and the answer's epoch always differs from it
+        if dst_guard & !(EPOCH_NEW = 1 & m.epoch = dst_epoch) then
           send_grant(dst_epoch, dst_grant, true, m.stale_src);
         else
           dst_flush(m.epoch, m.stale_src);

@@ -12,6 +12,9 @@ MODEL_RUNS := \
   restart_src_reset:lfa_restart:MAX_DST_RESETS=0,MAX_FAULTS=2 \
   restart_dst_reset:lfa_restart:MAX_SRC_RESETS=0,MAX_FAULTS=2 \
   restart_both_resets:lfa_restart: \
+  restart_peer_mask:lfa_restart:MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_DST_OFFS=1,MAX_FAULTS=2 \
+  restart_mask_window:lfa_restart:REPEAT_IN_WINDOW=1,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_DST_OFFS=1,MAX_FAULTS=2 \
+  restart_reset_window:lfa_restart:REPEAT_IN_WINDOW=1,MAX_DST_RESETS=0,MAX_SRC_OFFS=1 \
   rob_pipe:lfa_rob_pipe: \
   park_faults:lfa_park:MAX_DOWNS=0,MAX_FAULTS=3,CAP=3,ADP_DATA=2 \
   park_link_down:lfa_park:MAX_DOWNS=1,MAX_FAULTS=0,MAX_REQ=2,SW_DATA=0
@@ -20,6 +23,9 @@ MODEL_RUNS := \
 MODEL_FINDINGS := \
   no_dst_hold_off:lfa_restart:DST_HOLD_OFF=0,MAX_SRC_RESETS=0,MAX_FAULTS=2 \
   no_epoch_skip:lfa_restart:EPOCH_SKIP=0,MAX_SRC_RESETS=0,MAX_FAULTS=2 \
+  no_min_guard:lfa_restart:MIN_GUARD=0,MAX_DST_RESETS=0 \
+  old_guard_peer_mask:lfa_restart:MIN_GUARD=0,EPOCH_NEW=0,REPEAT_IN_WINDOW=1,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_FAULTS=0 \
+  no_epoch_new:lfa_restart:EPOCH_NEW=0,REPEAT_IN_WINDOW=1,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1 \
   no_lost_bypass:lfa_rob_pipe:LOST_BYPASS=0 \
   no_next_bypass:lfa_rob_pipe:NEXT_BYPASS=0 \
   no_wait_answer:lfa_park:WAIT_ANSWER=0,MAX_DOWNS=0 \
@@ -74,5 +80,5 @@ model-finding-one:
 	if $(MODEL_DIR)/$(NAME) > $(MODEL_DIR)/$(NAME).log 2>&1; then \
 	  echo "model: $(NAME) found no error, but it should"; exit 1; \
 	else \
-	  echo "model: $(NAME) fails as expected: $$(grep -A2 'error trace for' $(MODEL_DIR)/$(NAME).log | sed -n '3s/^[[:space:]]*//p')"; \
+	  echo "model: $(NAME) fails as expected: $$( { grep -A2 'error trace for' $(MODEL_DIR)/$(NAME).log | sed -n '3s/^[[:space:]]*//p'; grep -m1 -o 'liveness property .* violated' $(MODEL_DIR)/$(NAME).log; } | head -1)"; \
 	fi
