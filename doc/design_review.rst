@@ -24,7 +24,9 @@ order while class 0 drains, and the beat order of packets and null beats at
 the egress port, and found the text right in both.
 Row R47 comes from a top-level test that missed its target, not from a
 review. It is kept here because the fault lies in the class 3 credit loop
-of the plan.
+of the plan. Row R48 comes from a fault report against the restart protocol
+after its RTL was written, and the protocol was changed in the model before
+the RTL.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -521,6 +523,25 @@ same properties in simulation.
        standing chunk per peer, so a second standing chunk, or a renewal
        before the chunk has drained, has to be paid for in pool chunks.
      - ``review_r8_two_links`` (``make test-top``), a known issue
+   * - R48
+     - Two adapters hold different ``GUARD_TIME`` values that both keep the
+       software rule, 6,000 and 900. The adapter with 900 clears the other
+       in ``PEER_MASK`` for 900 cycles, or resets. Its restart reaches the
+       other inside the 6,000-cycle guard and is taken for a repeat. After
+       the clear the answer carries the epoch the source already holds, so
+       the pair never synchronises. After the reset the answer carries the
+       old epoch and grant edge, and the new cells are spliced onto the old
+       context.
+     - high
+     - Restart messages carry the sender's ``GUARD_TIME``, and each end uses
+       the smaller of its own and the peer's value as its window. A
+       VOQ_STATE ``restart`` with the destination's current epoch is always
+       new, which also covers a clear while a repeat is still in flight.
+     - ``make model`` (``restart_peer_mask``, ``restart_mask_window``,
+       ``restart_reset_window``), ``make model-findings`` (``no_min_guard``,
+       ``old_guard_peer_mask``, ``no_epoch_new``), ``tb_lfa_egrant`` case
+       ``peer_guard`` and ``tb_lfa_icred`` destination with a shorter guard
+       time (``make test-unit``)
 
 Design decision
 ---------------

@@ -579,6 +579,9 @@ A packet of one cell has ``first`` and ``last`` both set.
      - 11
      - ``check``
 
+A VOQ_STATE or GRANT with ``restart`` carries the sender's ``GUARD_TIME`` in
+its edge fields instead of edges (see `Restart`_).
+
 .. list-table:: Link-local header (``hdr_link_t``)
    :header-rows: 1
 
@@ -1301,16 +1304,25 @@ Three messages take part, all with ``cls`` 3:
      - fields
    * - VOQ_STATE with ``restart``
      - the source, to ask for a restart
-     - ``epoch`` = the source's current epoch (0 if it has none), edges 0
+     - ``epoch`` = the source's current epoch (0 after reset), ``sent`` 0,
+       ``demand`` = bits 15:0 and ``skip`` = bits 19:16 of the source's
+       ``GUARD_TIME``
    * - GRANT with ``restart``
      - the destination, to make the source ask
-     - ``epoch`` 0, ``grant_edge`` 0
+     - ``epoch`` 0, ``sent_edge`` = bits 15:0 and ``grant_edge`` = bits 19:16
+       of the destination's ``GUARD_TIME``
    * - GRANT with ``restart_ack`` (the answer)
      - the destination
      - the new epoch, ``grant_edge`` = current class 3 edge (``STANDING``
-       in a first answer)
+       in a first answer), ``sent_edge`` 0
 
 Every other class starts at ``G`` = 0 and is granted on demand.
+
+Two adapters may hold different values of ``GUARD_TIME``. Each end times
+its guard with the smaller of its own value and the one its peer sends in
+the restart message, and this smaller value is called the window below.
+For example, an adapter with ``GUARD_TIME`` 6,000 that receives a VOQ_STATE
+``restart`` carrying 900 uses a window of 900 cycles for that source.
 
 Normal restart
 ~~~~~~~~~~~~~~
@@ -1331,7 +1343,7 @@ Normal restart
    starts the guard time. ``RESTART_DONE`` counts it.
 3. A restarting source that receives ``restart_ack`` with an epoch other
    than its own current one adopts it, starts from sequence 0, and starts
-   its own guard time.
+   its guard time. Its current epoch is 0 after reset.
 
 For example, a flow in epoch 2 whose source resets: the source sends
 VOQ_STATE ``restart`` with epoch 0 after its hold-off, the destination takes
@@ -1341,12 +1353,27 @@ Special cases
 ~~~~~~~~~~~~~
 
 Guard time. A VOQ_STATE with ``restart`` that reaches a synchronised
-destination within ``GUARD_TIME`` cycles of its last answer is a repeat:
-the answer is sent again, with the same epoch and the current class 3 edge,
-nothing is flushed, and the guard time starts again. ``RESTART_REPEAT``
-counts it. A later one starts a new restart. Because every answer restarts
-the guard, every repeat that the source sent before it saw an answer arrives
-inside the guard.
+destination within the window of its last answer, and whose epoch is not
+the destination's current epoch, is a repeat. The window is the smaller of
+the destination's ``GUARD_TIME`` and the value in the VOQ_STATE. The answer
+is sent again, with the same epoch and the current class 3 edge, nothing is
+flushed, and the guard time starts again. ``RESTART_REPEAT`` counts it.
+Any other VOQ_STATE ``restart`` starts a new restart. Because every answer
+restarts the guard, every repeat that the source sent before it saw an
+answer arrives inside the window, even when spraying puts it behind cells
+of the new epoch. A repeat always carries the epoch the source had before
+the answer, and the answer never has that epoch, so a VOQ_STATE ``restart``
+with the destination's current epoch comes from a source that had adopted
+it and is always new.
+
+The window uses the smaller guard time because a source's hold-off and
+the time a peer stays disabled follow that source's own ``GUARD_TIME``.
+With the destination's value alone, an adapter with ``GUARD_TIME`` 6,000
+would take the restart of a peer with 900 that was reset, or disabled in
+``PEER_MASK`` for 900 cycles, for a repeat. It would answer a reset peer
+with the old epoch and grant edge, so the peer's new cells would land in the
+old context, and it would answer a re-enabled peer with the epoch the peer
+already holds, which the peer ignores, so the two would never synchronise.
 
 Hold-off. After its own reset an adapter waits ``2 x GUARD_TIME`` cycles
 before it takes part in any restart, as a source and as a destination. Until
@@ -1362,12 +1389,21 @@ Destination reset. After its hold-off, a destination sends GRANT with
 ``restart`` to each enabled peer, again every ``RESYNC_PERIOD`` cycles,
 until that peer's VOQ_STATE with ``restart`` arrives. A synchronised source
 that receives it starts at step 1, unless it adopted an epoch from that
-destination less than ``GUARD_TIME`` cycles earlier.
+destination less than a window earlier. The window is the smaller of the
+source's ``GUARD_TIME`` and the value in the GRANT.
 
 Unsynchronised peers. A VOQ_STATE without ``restart`` from a source that is
-not synchronised at the destination is answered with GRANT ``restart``. A
-GRANT without ``restart`` or ``restart_ack`` from a destination that is not
-synchronised at the source is ignored.
+not synchronised at the destination, and whose contexts are not draining,
+is answered with GRANT ``restart``. During the drain the answer to the
+restart is already coming, so such a VOQ_STATE is ignored. A GRANT without
+``restart`` or ``restart_ack`` from a destination that is not synchronised
+at the source is ignored.
+
+Block disable. Clearing ``CTRL.enable`` makes every peer unsynchronised in
+both directions at once, so ``TX_SYNC`` and ``RX_SYNC`` read 0 while the
+block is disabled. The cells queued at the source are kept. Setting
+``CTRL.enable`` again starts step 1 towards every enabled peer before any
+data cell or VOQ_STATE of the old epoch is sent.
 
 Software rule. A peer that is disabled in ``PEER_MASK`` (or an adapter with
 ``CTRL.enable`` cleared) must stay disabled for at least ``GUARD_TIME``
@@ -1379,7 +1415,8 @@ Restart messages by state
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The two tables give every restart state and what each message does in it.
-They are the tables of the restart model.
+They are the tables of the restart model. Disabled means that the peer's
+bit in ``PEER_MASK`` or ``CTRL.enable`` is clear.
 
 .. list-table:: Source, per destination
    :header-rows: 1
@@ -1396,9 +1433,13 @@ They are the tables of the restart model.
      - ignored
      - ignored
      - own epoch: ignored. Other epoch: adopt, go synchronised
+   * - disabled
+     - ignored
+     - ignored
+     - ignored
    * - synchronised
      - own epoch and newer edge: taken. Otherwise ignored
-     - inside the guard: ignored. Otherwise restart
+     - inside the window: ignored. Otherwise restart
      - ignored (the model shows that only a repeat with the own epoch can
        arrive here)
 
@@ -1413,6 +1454,10 @@ They are the tables of the restart model.
      - ignored
      - ignored
      - dropped (``RX_RESTART_DROP``)
+   * - disabled
+     - ignored
+     - ignored
+     - dropped (``RX_RESTART_DROP``)
    * - unsynchronised
      - answered with GRANT ``restart``
      - flush, go to draining
@@ -1424,7 +1469,8 @@ They are the tables of the restart model.
    * - synchronised
      - own epoch: taken and answered with GRANT. Other epoch: dropped
        (``STALE_VS``)
-     - inside the guard: answer again. Otherwise flush, go to draining
+     - other epoch inside the window: answer again. Otherwise flush, go to
+       draining
      - see `Reorder and delivery`_
 
 Registers
@@ -1899,8 +1945,9 @@ traffic that uses the value may then behave in any way.
 * ``RESYNC_PERIOD`` is longer than the longest time a cell can spend in the
   fabric, ``GUARD_TIME`` is longer than ``RESYNC_PERIOD`` plus a fabric round
   trip, and ``LOSS_TIMEOUT`` is longer than a fabric round trip.
-* A peer, or the whole block, stays disabled for at least ``GUARD_TIME``
-  cycles before it is enabled again.
+* A peer, or the whole block, stays disabled for at least its own
+  ``GUARD_TIME`` cycles before it is enabled again. Adapters of one fabric
+  may hold different values of ``GUARD_TIME``.
 * ``PARK_LOAD`` is not above ``UNPARK_LOAD``. The gap between them is the
   hysteresis, and without it ``T`` can move at every change of ``A``.
 
@@ -1933,6 +1980,23 @@ already stated above, and each case is also a test.
        spliced.
      - Every answer restarts the guard, and a synchronised source ignores
        every ``restart_ack``.
+   * - The destination holds a longer ``GUARD_TIME`` than the source. The
+       source resets, and after its own hold-off its VOQ_STATE ``restart``
+       with epoch 0 reaches the destination inside the destination's guard.
+       The destination answers it as a repeat with the old epoch and edge,
+       and the new cells are spliced onto the old context. With the same
+       settings a peer cleared in ``PEER_MASK`` for its own guard time and
+       set again never synchronises.
+     - The window is the smaller of the two guard times, carried in the
+       restart messages.
+   * - The source is cleared in ``PEER_MASK`` while a restart repeat from
+       before its last adoption is still in flight. The destination answers
+       the repeat after the disable, which starts its guard again, and the
+       re-enabled source's restart with its current epoch arrives inside
+       that guard. Each answer carries the source's own epoch and is
+       ignored, and each repeat starts the guard again.
+     - A VOQ_STATE ``restart`` with the destination's current epoch is
+       always new.
    * - The sweep marks slot ``E`` lost in the cycle in which the header that
        was looked up in the cycle before marks the same slot filling.
      - The slot is lost and the cell is dropped (``LATE_DROP``). The accept

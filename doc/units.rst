@@ -421,6 +421,18 @@ Two stages write context tables:
 * The VOQ_STATE stage (``lfa_egrant_vs``, the second stage of the VOQ_STATE
   pipeline) writes the record ``{sent, D}`` of one context when it accepts a
   report.
+The restart sequencer (``lfa_egrant_restart``) keeps its per-node state in
+flops: the enable, ``sync``, ``busy`` (from the flush to the answer), the
+epoch, the epoch the source reported, and the time of the last answer. It
+classifies a VOQ_STATE ``restart`` in the second VOQ_STATE stage from these
+alone. The message is a repeat when the node is synchronised and not busy,
+its epoch is not ours, and less time than the smaller of ``GUARD_TIME`` and
+the guard time in the message's ``demand`` and ``skip`` has passed since the
+last answer. A VOQ_STATE without ``restart`` from an unsynchronised node
+gets a GRANT ``restart`` only while the node is not busy. The GRANT queue
+sends GRANT ``restart`` with epoch 0 and our ``GUARD_TIME`` in ``sent_edge``
+and ``grant_edge``.
+
 Reorder buffer table pipeline
 -----------------------------
 
@@ -1229,7 +1241,16 @@ Flop bitmaps, one entry per VOQ:
 
 Per destination we keep the peer enable, ``sync``, the epoch, the restart
 request, the guard time and its stamp, and a count of cells between pick and
-commit (``lfa_icred_dest``).
+commit (``lfa_icred_dest``). A GRANT ``restart`` is ignored while the time
+since the adopt is below the smaller of ``GUARD_TIME`` and the guard time
+that the GRANT carries in its edge fields. When ``CTRL.enable`` falls, every
+enabled destination loses ``sync`` and is marked for a restart, which is
+applied like one asked for by a GRANT as soon as the destination has
+drained. A destination that waits for it stays unsynchronised, so nothing is
+picked for it and no report of the old epoch is built. The queued cells are
+kept, and the restart's drop flags discard the rest of each started packet.
+The RESTART that follows carries a zero ``sent`` and our ``GUARD_TIME`` in
+``demand`` and ``skip``.
 
 Stages
 ~~~~~~
