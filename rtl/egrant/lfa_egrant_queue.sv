@@ -11,6 +11,7 @@ module lfa_egrant_queue
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       enable_i,
+    input  timer_t                     guard_time_i,
     input  logic       [NUM_NODES-1:0] node_en_i,
     input  logic       [NUM_NODES-1:0] node_live_i,
     input  logic       [NUM_NODES-1:0] node_wait_i,
@@ -200,16 +201,19 @@ module lfa_egrant_queue
   always_comb begin
     msg = '0;
     msg.peer = read_node_q;
-    msg.epoch = epoch_i[read_node_q];
     if (read_ack_q) begin
       msg.cls         = class_t'(3);
+      msg.epoch       = epoch_i[read_node_q];
       msg.grant_edge  = edge_now;
       msg.restart_ack = 1'b1;
     end else if (read_restart_q) begin
-      msg.cls     = class_t'(3);
-      msg.restart = 1'b1;
+      msg.cls        = class_t'(3);
+      msg.grant_edge = chunk_no_t'(guard_time_i >> $bits(seq_t));
+      msg.sent_edge  = seq_t'(guard_time_i);
+      msg.restart    = 1'b1;
     end else begin
       msg.cls        = voq_class(read_ctx_q);
+      msg.epoch      = epoch_i[read_node_q];
       msg.grant_edge = edge_now;
       msg.sent_edge  = sent_now;
     end
@@ -343,6 +347,8 @@ module lfa_egrant_queue
               rst_ni)
   `LFA_ASSERT_HANDSHAKE(a_queue_grant, grant_valid_o, grant_ready_i, grant_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_queue_valid_known, grant_valid_o, clk_i, rst_ni)
+  `LFA_ASSERT(a_queue_restart_epoch, (grant_valid_o && grant_o.restart) |-> (grant_o.epoch == '0),
+              clk_i, rst_ni)
   `LFA_ASSERT(a_queue_flags_exclusive, grant_valid_o |-> !(grant_o.restart && grant_o.restart_ack),
               clk_i, rst_ni)
   `LFA_COVER(c_queue_backpressure, grant_valid_o && !grant_ready_i, clk_i, rst_ni)

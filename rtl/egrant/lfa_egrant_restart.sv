@@ -2,8 +2,10 @@
 // reset, each enabled peer that is not synchronised is asked to restart until its VOQ_STATE
 // with RESTART arrives. Restarts run one at a time, and for each we flush the four contexts
 // in rob, wait out the drain time, clear the flow, take the next epoch, place the standing
-// class-3 chunks and answer with RESTART_ACK. A disabled peer goes through the same flush and
-// clear, without the epoch, the chunks or the answer.
+// class-3 chunks and answer with RESTART_ACK. A RESTART inside the window after an answer is
+// a repeat and is answered again, where the window is the smaller of our guard time and the
+// one the source sends. A disabled peer goes through the same flush and clear, without the
+// epoch, the chunks or the answer.
 
 `include "lfa_assert.svh"
 
@@ -23,6 +25,7 @@ module lfa_egrant_restart
     input  node_t                  vs_node_i,
     input  epoch_t                 vs_epoch_i,
     input  logic                   vs_restart_i,
+    input  timer_t                 vs_guard_i,
     output logic                   vs_update_o,
     // per peer
     output logic   [NUM_NODES-1:0] node_en_o,
@@ -89,6 +92,7 @@ module lfa_egrant_restart
   logic pick_valid;
   node_t pick_node;
   logic vs_live;
+  timer_t vs_window;
   logic vs_in_guard;
   logic vs_start;
   logic vs_repeat;
@@ -101,14 +105,16 @@ module lfa_egrant_restart
 
   // VOQ_STATE classification
   assign vs_live = vs_valid_i && en_q[vs_node_i] && holdoff_done_q;
-  assign vs_in_guard = guard_q[vs_node_i] &&
-      (timer_t'(now_q - ack_time_q[vs_node_i]) < guard_time_i);
+  assign vs_window = guard_window(guard_time_i, vs_guard_i);
+  assign vs_in_guard = guard_q[vs_node_i] && (timer_t'(now_q - ack_time_q[vs_node_i]) < vs_window);
+  // A repeat carries the epoch the source had before our answer, and the answer never has
+  // that epoch. A RESTART with our current epoch comes from a source that had adopted it.
   assign vs_repeat = vs_live && vs_restart_i && !busy_q[vs_node_i] && sync_q[vs_node_i] &&
-      vs_in_guard;
+      vs_in_guard && (vs_epoch_i != epoch_q[vs_node_i]);
   assign vs_start = vs_live && vs_restart_i && !busy_q[vs_node_i] && !vs_repeat;
   assign vs_update_o = vs_live && !vs_restart_i && sync_q[vs_node_i] &&
       (vs_epoch_i == epoch_q[vs_node_i]);
-  assign vs_unsync = vs_live && !vs_restart_i && !sync_q[vs_node_i];
+  assign vs_unsync = vs_live && !vs_restart_i && !sync_q[vs_node_i] && !busy_q[vs_node_i];
   assign stale_vs_o = vs_live && !vs_restart_i && sync_q[vs_node_i] && !vs_update_o;
   assign restart_repeat_o = vs_repeat;
 
@@ -474,7 +480,12 @@ module lfa_egrant_restart
   `LFA_ASSERT(a_rs_inject_placed, inject_valid_o |-> placed_q < standing_i, clk_i, rst_ni)
   `LFA_ASSERT(a_rs_done_flush, flush_done_i |-> state_q == RS_WAIT, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_rs_flush_known, flush_valid_o, clk_i, rst_ni)
+  `LFA_ASSERT(a_rs_drain_quiet,
+              (vs_live && busy_q[vs_node_i]) |-> !vs_unsync && !vs_start && !vs_repeat, clk_i,
+              rst_ni)
   `LFA_COVER(c_rs_repeat, vs_repeat, clk_i, rst_ni)
+  `LFA_COVER(c_rs_peer_window, vs_repeat && (vs_guard_i < guard_time_i), clk_i, rst_ni)
+  `LFA_COVER(c_rs_epoch_new, vs_start && sync_q[vs_node_i] && vs_in_guard, clk_i, rst_ni)
   `LFA_COVER(c_rs_epoch_skip, clear_epoch && (epoch_q[cur_q] + 2'd1 == req_epoch_q[cur_q]), clk_i,
              rst_ni)
   `LFA_COVER(c_rs_queue, vs_start && state_q != RS_IDLE, clk_i, rst_ni)

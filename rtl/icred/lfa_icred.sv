@@ -474,6 +474,7 @@ module lfa_icred
   lfa_icred_dest u_dest (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .enable_i        (cfg_i.enable),
       .peer_mask_i     (cfg_i.peer_mask),
       .guard_time_i    (cfg_i.guard_time),
       .now_i           (now_q),

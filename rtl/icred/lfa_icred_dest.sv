@@ -2,6 +2,8 @@
 // guard time and the cells between pick and commit. Restarts, adopts and
 // disables of a destination are applied here once it has drained, and a
 // disabled destination's VOQs are flushed in ibuf one class at a time.
+// Clearing CTRL.enable unsynchronises every peer and restarts each one once it
+// has drained, but keeps the queued cells.
 
 `include "lfa_assert.svh"
 
@@ -14,6 +16,7 @@ module lfa_icred_dest
     // verilator lint_off SYNCASYNCNET
     input  logic                   rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input  logic                   enable_i,
     input  logic   [NUM_NODES-1:0] peer_mask_i,
     input  timer_t                 guard_time_i,
     input  now_t                   now_i,
@@ -61,6 +64,8 @@ module lfa_icred_dest
 );
 
   logic [NUM_NODES-1:0] peer_en_q;
+  logic enable_q;
+  logic [NUM_NODES-1:0] off_pend_q;
   now_t holdoff_q;
   logic holdoff_done_q;
   logic [NUM_NODES-1:0] sync_q;
@@ -91,9 +96,13 @@ module lfa_icred_dest
   logic dis_found;
   node_t dis_node;
   logic [NUM_NODES-1:0] dis_reqs;
+  logic off_found;
+  node_t off_node;
+  logic [NUM_NODES-1:0] off_reqs;
   logic [NUM_NODES-1:0] rst_req;
 
   assign dis_reqs = dis_pend_q & ~peer_en_q & drained;
+  assign off_reqs = off_pend_q & peer_en_q & drained;
   assign rst_req  = rst_pend_q & peer_en_q & ~sync_q & {NUM_NODES{holdoff_done_q}};
 
   lfa_icred_rr #(
@@ -107,12 +116,28 @@ module lfa_icred_dest
       .idx_o  (dis_node)
   );
 
+  lfa_icred_rr #(
+      .WIDTH(NUM_NODES)
+  ) u_off_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (off_reqs),
+      .last_i ('0),
+      .valid_o(off_found),
+      .idx_o  (off_node)
+  );
+
+  // The grant stage goes first because it applies in the cycle it asks
   always_comb begin
-    ap_valid_o = apply_i || dis_found;
-    ap_node_o  = apply_i ? grant_node_i : dis_node;
-    ap_kind_o  = APPLY_DISABLE;
+    ap_valid_o = apply_i || dis_found || off_found;
+    ap_node_o  = off_node;
+    ap_kind_o  = APPLY_RESTART;
     if (apply_i) begin
+      ap_node_o = grant_node_i;
       ap_kind_o = adopt_i ? APPLY_ADOPT : APPLY_RESTART;
+    end else if (dis_found) begin
+      ap_node_o = dis_node;
+      ap_kind_o = APPLY_DISABLE;
     end
   end
 
@@ -160,9 +185,11 @@ module lfa_icred_dest
   // State
   logic [NUM_NODES-1:0] peer_fall;
   logic [NUM_NODES-1:0] peer_rise;
+  logic enable_fall;
 
-  assign peer_fall = peer_en_q & ~peer_mask_i;
-  assign peer_rise = ~peer_en_q & peer_mask_i;
+  assign peer_fall   = peer_en_q & ~peer_mask_i;
+  assign peer_rise   = ~peer_en_q & peer_mask_i;
+  assign enable_fall = enable_q && !enable_i;
 
   logic [NUM_NODES-1:0] peer_en_d;
   now_t holdoff_d;
@@ -170,6 +197,7 @@ module lfa_icred_dest
   logic [NUM_NODES-1:0] sync_d;
   epoch_t [NUM_NODES-1:0] epoch_d;
   logic [NUM_NODES-1:0] rst_pend_d;
+  logic [NUM_NODES-1:0] off_pend_d;
   logic [NUM_NODES-1:0] guard_on_d;
   now_t [NUM_NODES-1:0] gstamp_d;
   logic [NUM_NODES-1:0] dis_pend_d;
@@ -206,6 +234,7 @@ module lfa_icred_dest
     sync_d       = sync_q & ~peer_fall;
     dis_pend_d   = (dis_pend_q | peer_fall) & ~peer_rise;
     rst_pend_d   = (rst_pend_q & ~peer_fall) | peer_rise;
+    off_pend_d   = (off_pend_q | (peer_en_q & {NUM_NODES{enable_fall}})) & ~peer_fall;
     guard_on_d   = guard_on_q;
     flush_pend_d = flush_pend_q;
     epoch_d      = epoch_q;
@@ -246,15 +275,23 @@ module lfa_icred_dest
           sync_d[ap_node_o]     = 1'b0;
           guard_on_d[ap_node_o] = 1'b0;
           rst_pend_d[ap_node_o] = 1'b1;
+          off_pend_d[ap_node_o] = 1'b0;
         end
         default: begin
           sync_d[ap_node_o]       = 1'b0;
           guard_on_d[ap_node_o]   = 1'b0;
           rst_pend_d[ap_node_o]   = 1'b0;
+          off_pend_d[ap_node_o]   = 1'b0;
           dis_pend_d[ap_node_o]   = 1'b0;
           flush_pend_d[ap_node_o] = 1'b1;
         end
       endcase
+    end
+
+    // No peer is synchronised while the block is disabled or its restart waits
+    sync_d = sync_d & ~off_pend_d;
+    if (!enable_i) begin
+      sync_d = '0;
     end
   end
 
@@ -271,7 +308,8 @@ module lfa_icred_dest
 
   assign holdoff_en = !holdoff_done_q || !rst_ni;
   assign stamp_en = (ap_valid_o && (ap_kind_o == APPLY_ADOPT)) || !rst_ni;
-  assign flag_en = (peer_mask_i != peer_en_q) || pick_valid_i || cm_valid_i || kill_i ||
+  assign flag_en = (peer_mask_i != peer_en_q) || (enable_i != enable_q) || pick_valid_i ||
+      cm_valid_i || kill_i ||
       restart_taken_i || walk_restart_i || restart_again_i ||
       (walk_guard_end_i && guard_on_q[walk_node_i]) || flush_take ||
       flush_mark || ap_valid_o || !rst_ni;
@@ -320,16 +358,20 @@ module lfa_icred_dest
   always_ff @(posedge flag_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       peer_en_q    <= '0;
+      enable_q     <= 1'b0;
       sync_q       <= '0;
       rst_pend_q   <= '0;
+      off_pend_q   <= '0;
       guard_on_q   <= '0;
       dis_pend_q   <= '0;
       flush_pend_q <= '0;
       flight_q     <= '0;
     end else begin
       peer_en_q    <= peer_en_d;
+      enable_q     <= enable_i;
       sync_q       <= sync_d;
       rst_pend_q   <= rst_pend_d;
+      off_pend_q   <= off_pend_d;
       guard_on_q   <= guard_on_d;
       dis_pend_q   <= dis_pend_d;
       flush_pend_q <= flush_pend_d;
@@ -353,7 +395,7 @@ module lfa_icred_dest
               rst_ni)
   `LFA_ASSERT(
       a_flag_gate,
-      !flag_en |-> (peer_en_d == peer_en_q) && (sync_d == sync_q) && (rst_pend_d == rst_pend_q) && (guard_on_d == guard_on_q) && (dis_pend_d == dis_pend_q) && (flush_pend_d == flush_pend_q) && (flight_d == flight_q),
+      !flag_en |-> (peer_en_d == peer_en_q) && (enable_i == enable_q) && (sync_d == sync_q) && (rst_pend_d == rst_pend_q) && (off_pend_d == off_pend_q) && (guard_on_d == guard_on_q) && (dis_pend_d == dis_pend_q) && (flush_pend_d == flush_pend_q) && (flight_d == flight_q),
       clk_i, rst_ni)
   `LFA_ASSERT_HANDSHAKE(a_flush_hs, flush_valid_o, flush_ready_i, flush_voq_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_flush_known, flush_valid_o, clk_i, rst_ni)
@@ -362,6 +404,8 @@ module lfa_icred_dest
   for (genvar node = 0; node < NUM_NODES; node++) begin : g_node_checks
     `LFA_ASSERT(a_flight_bound, flight_q[node] <= flight_t'(8), clk_i, rst_ni)
   end
+  `LFA_ASSERT(a_off_unsync, !enable_q |-> (sync_q == '0), clk_i, rst_ni)
+  `LFA_COVER(c_off_apply, ap_valid_o && !apply_i && !dis_found, clk_i, rst_ni)
   `LFA_COVER(c_restart_apply, ap_valid_o && (ap_kind_o == APPLY_RESTART), clk_i, rst_ni)
   `LFA_COVER(c_adopt_apply, ap_valid_o && (ap_kind_o == APPLY_ADOPT), clk_i, rst_ni)
   `LFA_COVER(c_disable_apply, ap_valid_o && (ap_kind_o == APPLY_DISABLE), clk_i, rst_ni)

@@ -75,6 +75,7 @@ module lfa_icred_grant
   logic g_peer_ok;
   logic g_is_ack;
   logic g_is_restart;
+  timer_t g_window;
   logic g_in_guard;
   logic g_ack_new;
   logic g_restart_new;
@@ -96,7 +97,9 @@ module lfa_icred_grant
   assign g_peer_ok = enable_i && peer_en_i[g_node];
   assign g_is_ack = grant_q.restart_ack;
   assign g_is_restart = grant_q.restart && !grant_q.restart_ack;
-  assign g_in_guard = guard_on_i[g_node] && ((now_i - gstamp_i[g_node]) < now_t'(guard_time_i));
+  // The window is the smaller of our guard time and the one the destination sends
+  assign g_window = guard_window(guard_time_i, grant_guard(grant_q));
+  assign g_in_guard = guard_on_i[g_node] && ((now_i - gstamp_i[g_node]) < now_t'(g_window));
   // A synchronised source takes no answer at all, and a restarting one only a new epoch,
   // because a repeated answer from an earlier restart may still be in flight.
   assign g_ack_new = g_is_ack && holdoff_done_i && !sync_i[g_node] &&

@@ -18,6 +18,7 @@ module lfa_icred_report
     input  logic                       enable_i,
     input  logic                       holdoff_done_i,
     input  timer_t                     idle_time_i,
+    input  timer_t                     guard_time_i,
     input  stamp_t                     now_coarse_i,
     // requests
     input  logic       [  NUM_VOQ-1:0] vs_pend_i,
@@ -425,6 +426,27 @@ module lfa_icred_report
 
   assign ret_pop = ret_valid && vs_free && enable_i;
 
+  // Message build. A restart carries our guard time in its edge fields.
+  vs_msg_t built;
+
+  always_comb begin
+    built = '{
+        peer: node,
+        cls: voq_class(v),
+        epoch: epoch_i[node],
+        sent: sent,
+        demand: demand,
+        skip: ret_range ? ret_skip : sent,
+        restart: 1'b0
+    };
+    if (restart_build) begin
+      built.sent    = '0;
+      built.demand  = seq_t'(guard_time_i);
+      built.skip    = seq_t'(guard_time_i >> $bits(seq_t));
+      built.restart = 1'b1;
+    end
+  end
+
   // Message register, clocked when a message loads or leaves
   logic vs_clk;
 
@@ -445,15 +467,7 @@ module lfa_icred_report
         vs_q       <= ret_head;
       end else if (build || restart_build) begin
         vs_valid_q <= 1'b1;
-        vs_q <= '{
-            peer: node,
-            cls: voq_class(v),
-            epoch: epoch_i[node],
-            sent: restart_build ? dseq : sent,
-            demand: demand,
-            skip: restart_build ? dseq : (ret_range ? ret_skip : sent),
-            restart: restart_build
-        };
+        vs_q       <= built;
       end else if (vs_ready_i) begin
         vs_valid_q <= 1'b0;
       end
@@ -468,6 +482,8 @@ module lfa_icred_report
   `LFA_ASSERT_HANDSHAKE(a_vs_hs, vs_valid_o, vs_ready_i, vs_o, clk_i, rst_ni)
   `LFA_ASSERT(a_nothing_when_off, !enable_i |-> !build && !ret_pop && !give_back, clk_i, rst_ni)
   `LFA_ASSERT(a_restart_after_holdoff, restart_sent_o |-> holdoff_done_i, clk_i, rst_ni)
+  // A restart goes out only after the destination's counters were zeroed
+  `LFA_ASSERT(a_restart_zeroed, restart_build |-> (dseq == '0), clk_i, rst_ni)
   `LFA_ASSERT(a_one_return, give_back |-> !ret_busy, clk_i, rst_ni)
   `LFA_ASSERT(a_return_first, (build || restart_build) |-> !ret_busy && !ret_valid, clk_i, rst_ni)
   `LFA_ASSERT(a_ret_fifo_room, ret_push_i |-> (ret_count < RET_CNT_W'(RET_DEPTH)), clk_i, rst_ni)

@@ -136,6 +136,7 @@ module lfa_icred_vs
       .enable_i       (enable_i),
       .holdoff_done_i (holdoff_done_i),
       .idle_time_i    (idle_time_i),
+      .guard_time_i   (guard_time_i),
       .now_coarse_i   (now_i[NOW_W-1:VOQ_W]),
       .vs_pend_i      (vs_pend_q),
       .chk_i          (chk_q),

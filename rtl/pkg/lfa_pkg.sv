@@ -317,6 +317,23 @@ package lfa_pkg;
     logic      restart_ack;
   } grant_msg_t;
 
+  // Restart messages carry the sender's GUARD_TIME in their edge fields, the low
+  // 16 bits in demand or sent_edge and the rest in skip or grant_edge
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic timer_t vs_guard(vs_msg_t msg);
+    return timer_t'({msg.skip, msg.demand});
+  endfunction
+
+  function automatic timer_t grant_guard(grant_msg_t msg);
+    return timer_t'({msg.grant_edge, msg.sent_edge});
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The smaller of our own guard time and the peer's
+  function automatic timer_t guard_window(timer_t own, timer_t peer);
+    return (peer < own) ? peer : own;
+  endfunction
+
   // Link-local cell received on one link, handed from lrx to ltx
   typedef struct packed {
     ctype_e                 ctype;
