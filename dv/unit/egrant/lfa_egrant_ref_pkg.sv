@@ -41,6 +41,7 @@ package lfa_egrant_ref_pkg;
     longint last_restart_grant[NUM_NODES];
     longint last_node_alloc[NUM_NODES];
     epoch_t request_epoch[NUM_NODES];
+    longint request_cycle[NUM_NODES];
     chunk_no_t repeat_min[NUM_NODES];
     longint holdoff_end;
 
@@ -101,6 +102,8 @@ package lfa_egrant_ref_pkg;
     int n_repeat_moved;
     int n_holdoff_ignored;
     int n_guard_renewed;
+    int n_peer_window;
+    int n_epoch_new;
     longint first_ack_cycle[NUM_NODES];
 
     function new();
@@ -128,6 +131,7 @@ package lfa_egrant_ref_pkg;
         last_restart_grant[n] = now;
         last_node_alloc[n] = -1000000;
         request_epoch[n] = '0;
+        request_cycle[n] = -1000000;
         repeat_min[n] = '0;
         first_ack_cycle[n] = -1000000;
       end
@@ -222,23 +226,31 @@ package lfa_egrant_ref_pkg;
       end
 
       if (vs.restart) begin
+        // The window is the smaller of our guard time and the source's, and a RESTART with
+        // our current epoch is always new
+        longint window = longint'(guard_window(cfg.guard_time, vs_guard(vs)));
+        bit repeat_epoch = vs.epoch != epoch[n];
         if (pstate[n] == PS_REQ || pstate[n] == PS_FLUSHED) return;
-        if (pstate[n] == PS_SYNC && cycle - ack_cycle[n] < longint'(cfg.guard_time) + 100 &&
-            cycle - ack_cycle[n] >= longint'(cfg.guard_time) - 100) begin
+        if (pstate[n] == PS_SYNC && repeat_epoch && cycle - ack_cycle[n] < window + 100 &&
+            cycle - ack_cycle[n] >= window - 100) begin
           error($sformatf("stimulus: RESTART from %0d at the guard boundary", n));
         end
+        if (vs.sent != '0) error($sformatf("stimulus: RESTART from %0d with sent edge", n));
+        if (window < longint'(cfg.guard_time)) n_peer_window++;
         // A repeat is answered with the current class 3 edge and restarts the guard
-        if (pstate[n] == PS_SYNC && cycle - ack_cycle[n] < longint'(cfg.guard_time)) begin
+        if (pstate[n] == PS_SYNC && repeat_epoch && cycle - ack_cycle[n] < window) begin
           repeat_due[n]++;
           exp_repeat++;
           n_repeats++;
-          if (cycle - first_ack_cycle[n] >= longint'(cfg.guard_time) + 100) n_guard_renewed++;
+          if (cycle - first_ack_cycle[n] >= window + 100) n_guard_renewed++;
           ack_cycle[n]  = cycle;
           repeat_min[n] = gedge[voq_of(n, class_t'(3))];
           if (repeat_min[n] != chunk_no_t'(cfg.standing_credit)) n_repeat_moved++;
           return;
         end
+        if (pstate[n] == PS_SYNC && cycle - ack_cycle[n] < window) n_epoch_new++;
         request_epoch[n] = vs.epoch;
+        request_cycle[n] = cycle;
         pstate[n] = PS_REQ;
         restart_due[n] = 0;
         for (int c = 0; c < NUM_CLASSES; c++) answer_due[voq_of(n, class_t'(c))] = 0;
@@ -258,8 +270,11 @@ package lfa_egrant_ref_pkg;
             answer_min[ctx] = gedge[ctx];
           end
         end
+        PS_REQ: begin
+          // Draining: ignored
+        end
         PS_FLUSHED: begin
-          // The design may already have answered this restart: stale then, else a RESTART
+          // Draining and ignored, or answered already and then stale
           exp_stale_open++;
         end
         default: begin
@@ -500,6 +515,15 @@ package lfa_egrant_ref_pkg;
         n_restart_grants++;
         if (pstate[n] == PS_SYNC || pstate[n] == PS_OFF) begin
           error($sformatf("GRANT RESTART to peer %0d in state %s", n, pstate[n].name()));
+        end
+        // A VOQ_STATE that reaches a draining context is ignored, so only a GRANT RESTART
+        // queued before the restart began may leave during it
+        if ((pstate[n] == PS_REQ || pstate[n] == PS_FLUSHED) && cycle - request_cycle[n] > 200) begin
+          error($sformatf("GRANT RESTART to peer %0d while it drains", n));
+        end
+        if (g.epoch != '0 || grant_guard(g) != cfg.guard_time) begin
+          error($sformatf("GRANT RESTART to peer %0d with epoch %0d and guard %0d", n, g.epoch,
+                          grant_guard(g)));
         end
         restart_due[n] = 0;
         last_restart_grant[n] = cycle;

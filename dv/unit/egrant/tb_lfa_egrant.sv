@@ -113,6 +113,10 @@ module tb_lfa_egrant;
   // Sources
   src_state_e src_state[NUM_NODES];
   epoch_t src_epoch[NUM_NODES];
+  // Epoch at the start of the restart, carried by every repeat of it
+  epoch_t src_restart_epoch[NUM_NODES];
+  // GUARD_TIME of the source adapter, sent in its RESTART, or 0 for our own
+  timer_t src_guard[NUM_NODES];
   int src_deaf[NUM_NODES];
   longint src_restart_cycle[NUM_NODES];
   longint src_ack_cycle[NUM_NODES];
@@ -210,6 +214,7 @@ module tb_lfa_egrant;
     for (int n = 0; n < NUM_NODES; n++) begin
       src_state[n] = SRC_IDLE;
       src_epoch[n] = '0;
+      src_restart_epoch[n] = '0;
       src_deaf[n] = 0;
       src_plan[n] = PLAN_NONE;
       src_repeats_left[n] = 0;
@@ -233,6 +238,12 @@ module tb_lfa_egrant;
     m.demand = src_demand[ctx];
     m.skip = src_sent[ctx];
     m.restart = restart;
+    if (restart) begin
+      m.epoch = src_restart_epoch[voq_node(ctx)];
+      m.sent = '0;
+      m.demand = seq_t'(guard_of(voq_node(ctx)));
+      m.skip = seq_t'(guard_of(voq_node(ctx)) >> $bits(seq_t));
+    end
     // RESTART goes ahead of queued reports so that its timing against the guard holds
     if (restart && !vs_hold) vs_queue.push_front(m);
     else vs_queue.push_back(m);
@@ -251,8 +262,18 @@ module tb_lfa_egrant;
     return src_old_valid[ctx] && cycle - src_old_cycle[ctx] < longint'(cfg.drain_time);
   endfunction
 
+  function automatic timer_t guard_of(int n);
+    return (src_guard[n] != '0) ? src_guard[n] : cfg.guard_time;
+  endfunction
+
+  // Repeat window of the destination for this source
+  function automatic longint window_of(int n);
+    return longint'(guard_window(cfg.guard_time, guard_of(n)));
+  endfunction
+
   function automatic void source_restart(int n);
     src_state[n] = SRC_RESTARTING;
+    src_restart_epoch[n] = src_epoch[n];
     src_restart_cycle[n] = cycle;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       ctx_t ctx = voq_of(node_t'(n), class_t'(c));
@@ -287,11 +308,11 @@ module tb_lfa_egrant;
             // Two repeats, the second past the guard of the first answer but inside the
             // guard of the repeated one
             src_plan[n] = PLAN_REPEAT;
-            src_plan_cycle[n] = cycle + longint'(cfg.guard_time) / 2;
+            src_plan_cycle[n] = cycle + window_of(n) / 2;
             src_repeats_left[n] = chance(50) ? 2 : 1;
           end else begin
             src_plan[n] = PLAN_RESTART;
-            src_plan_cycle[n] = cycle + longint'(cfg.guard_time) + 300;
+            src_plan_cycle[n] = cycle + window_of(n) + 300;
           end
         end
       end
@@ -325,7 +346,7 @@ module tb_lfa_egrant;
         src_plan[p] = PLAN_NONE;
         if (src_repeats_left[p] > 0) begin
           src_plan[p] = PLAN_REPEAT;
-          src_plan_cycle[p] = cycle + 3 * longint'(cfg.guard_time) / 4;
+          src_plan_cycle[p] = cycle + 3 * window_of(p) / 4;
         end
       end
       if (src_state[p] == SRC_RESTARTING && cycle - src_restart_cycle[p] > 8000) begin
@@ -735,7 +756,9 @@ module tb_lfa_egrant;
              model.n_top_waiting, model.n_owner_waiting, model.n_drops);
     $display("    %0d epoch skips, %0d repeats after G moved, %0d past the first guard,",
              model.n_epoch_skips, model.n_repeat_moved, model.n_guard_renewed);
-    $display("    %0d reports ignored in hold-off", model.n_holdoff_ignored);
+    $display("    %0d reports ignored in hold-off, %0d restarts in the source's window,",
+             model.n_holdoff_ignored, model.n_peer_window);
+    $display("    %0d new restarts with our epoch inside the window", model.n_epoch_new);
     $display("    packets %0d/%0d/%0d, %0d errors", packets_done[0], packets_done[1],
              packets_done[2], model.errors);
     if (model.n_alloc == 0 || model.n_acks == 0) begin
@@ -771,6 +794,11 @@ module tb_lfa_egrant;
     pick_peers(p.peers);
     for (int k = 0; k < p.peers; k++) begin
       if (chance(p.deaf_pct)) src_deaf[active_nodes[k]] = rand_range(1, 2);
+    end
+
+    // Half the sources hold a shorter guard time than ours
+    for (int n = 0; n < NUM_NODES; n++) begin
+      src_guard[n] = chance(50) ? timer_t'(3 * int'(cfg.guard_time) / 4) : '0;
     end
 
     // Traffic from peers while the block is disabled is dropped
@@ -910,6 +938,7 @@ module tb_lfa_egrant;
     model.holdoff_end = reset_cycle + 2 * longint'(cfg.guard_time);
     model.top_traffic = 1'b1;
     pick_peers(peers);
+    for (int n = 0; n < NUM_NODES; n++) src_guard[n] = '0;
     traffic_on = 0;
     cfg.enable = 1'b1;
     model.set_cfg(cfg);
@@ -1210,6 +1239,56 @@ module tb_lfa_egrant;
     finish_directed();
   endtask
 
+  // The source holds a shorter guard time than ours. A re-enabled source restarts with our
+  // current epoch and a reset one with epoch 0, both after its own guard time and inside ours,
+  // and both are new restarts, while a repeat inside its window is still answered as one. A
+  // VOQ_STATE of the old epoch that reaches the draining context gets no answer.
+  task automatic case_peer_guard();
+    cfg_t c;
+    int n;
+    int done;
+    int repeats;
+    vs_msg_t m;
+    c = directed_cfg();
+    c.guard_time = timer_t'(3000);
+    c.drain_time = timer_t'(1500);
+    start_directed("peer_guard", 1, c);
+    n = active_nodes[0];
+    src_guard[n] = timer_t'(600);
+
+    // Re-enabled source
+    ctrl_step(1000);
+    done = model.exp_done;
+    source_restart(n);
+    wait_synced(n, 6000);
+    if (model.exp_done != done + 1) model.error("peer_guard: re-enabled source not restarted");
+
+    // Repeat inside the window
+    ctrl_step(300);
+    repeats = model.exp_repeat;
+    send_vs(voq_of(node_t'(n), 2'd3), 1'b1);
+    ctrl_step(200);
+    if (model.exp_repeat != repeats + 1) model.error("peer_guard: repeat not answered as one");
+
+    // Reset source, and a report of the old epoch during the drain
+    ctrl_step(1000);
+    m.peer = node_t'(n);
+    m.cls = 2'd1;
+    m.epoch = src_epoch[n];
+    m.sent = '0;
+    m.demand = seq_t'(8);
+    m.skip = '0;
+    m.restart = 1'b0;
+    src_epoch[n] = '0;
+    done = model.exp_done;
+    source_restart(n);
+    ctrl_step(400);
+    vs_queue.push_back(m);
+    wait_synced(n, 6000);
+    if (model.exp_done != done + 1) model.error("peer_guard: reset source not restarted");
+    finish_directed();
+  endtask
+
   initial begin
     int seed;
     phase_t p;
@@ -1264,7 +1343,7 @@ module tb_lfa_egrant;
     c.standing_credit = 3'(rand_range(1, 3));
     run_phase(p, c);
     if (model.n_epoch_skips == 0 || model.n_repeat_moved == 0 || model.n_guard_renewed == 0 ||
-        model.n_holdoff_ignored == 0) begin
+        model.n_holdoff_ignored == 0 || model.n_peer_window == 0) begin
       $display("ERROR phase mixed missed a restart case");
       total_errors++;
     end
@@ -1418,6 +1497,7 @@ module tb_lfa_egrant;
     case_grant_loss();
     case_source_cap();
     case_repeat_vs();
+    case_peer_guard();
 
     if (total_errors == 0) begin
       $display("TEST PASSED");

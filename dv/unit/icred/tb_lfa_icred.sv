@@ -265,6 +265,26 @@ module tb_lfa_icred;
       end
     endfunction
 
+    // Clearing CTRL.enable restarts every enabled peer, and no RESTART goes out until it is set
+    function void block_off(longint t);
+      off_t = t;
+      for (int d = 0; d < NUM_NODES; d++) begin
+        if (!enabled[d]) continue;
+        if (sync[d]) sync_t[d] = t;
+        sync[d] = 1'b0;
+        cut(d, t);
+        adopt_t[d] = -1000000;
+      end
+    endfunction
+
+    function void block_on(longint t);
+      for (int d = 0; d < NUM_NODES; d++) begin
+        restart_base_t[d] = t;
+        restart_vs_t[d] = t;
+        restart_vs_n[d] = 0;
+      end
+    endfunction
+
     function void set_peer(int d, bit on, longint t);
       if (on && !enabled[d]) begin
         enabled[d] = 1'b1;
@@ -346,7 +366,8 @@ module tb_lfa_icred;
         gedge_t[voq_of(g.peer, 2'd3)] = t;
         for (int c = 0; c < NUM_CLASSES; c++) last_out_t[voq_of(g.peer, class_t'(c))] = t;
       end else if (g.restart) begin
-        if ((t - adopt_t[d]) < longint'(cfg.guard_time)) return;
+        // The window is the smaller of our guard time and the destination's
+        if ((t - adopt_t[d]) < longint'(guard_window(cfg.guard_time, grant_guard(g)))) return;
         cut(d, t);
         restarts_cut++;
         if (sync[d]) sync_t[d] = t;
@@ -485,7 +506,11 @@ module tb_lfa_icred;
       if (m.restart) begin
         if (t < holdoff_end) fail($sformatf("RESTART to %0d inside the hold-off", d));
         if (sync[d] && (t > sync_t[d] + SETTLE)) fail($sformatf("RESTART to synchronised %0d", d));
-        if ((m.sent != '0) || (m.skip != '0)) fail("RESTART with counters");
+        if ((m.sent != '0) || (vs_guard(m) != cfg.guard_time) ||
+            (m.skip >> (TIMER_W - $bits(seq_t)) != '0)) begin
+          fail($sformatf("RESTART to %0d with sent %0h demand %0h skip %0h", d, m.sent, m.demand,
+                         m.skip));
+        end
         // The request carries the current epoch, 0 after reset
         if ((m.epoch != epoch[d]) && !((t <= adopt_t[d] + SETTLE) && (m.epoch == pre_adopt_epoch[d])))
           fail($sformatf("RESTART to %0d with epoch %0d, expected %0d", d, m.epoch, epoch[d]));
@@ -666,6 +691,12 @@ module tb_lfa_icred;
     int acks_sent;
     bit reset_pending[NUM_NODES];
     longint reset_post_t[NUM_NODES];
+    // GUARD_TIME of the destination adapter, or 0 for the same as ours
+    timer_t dest_guard;
+
+    function timer_t guard();
+      return (dest_guard != '0) ? dest_guard : cfg.guard_time;
+    endfunction
 
     function new();
       for (int d = 0; d < NUM_NODES; d++) begin
@@ -676,6 +707,7 @@ module tb_lfa_icred;
         reset_pending[d] = 1'b0;
         reset_post_t[d] = 0;
       end
+      dest_guard = '0;
       for (int v = 0; v < NUM_VOQ; v++) begin
         gedge[v] = '0;
         demand[v] = '0;
@@ -769,8 +801,10 @@ module tb_lfa_icred;
       int v = int'(voq_of(m.peer, m.cls));
       if (m.restart) begin
         reset_pending[d] = 1'b0;
-        // A repeat gets the current class 3 edge and restarts the guard
-        if (running[d] && (t - ack_t[d] < longint'(cfg.guard_time))) begin
+        // A repeat gets the current class 3 edge and restarts the guard. It carries the
+        // epoch from before the answer, so a RESTART with the current epoch is new.
+        if (running[d] && (m.epoch != epoch[d]) &&
+            (t - ack_t[d] < longint'(guard_window(guard(), vs_guard(m))))) begin
           grant_msg_t msg = grant_of(int'(voq_of(m.peer, 2'd3)));
           msg.restart_ack = 1'b1;
           ack_t[d] = t;
@@ -820,6 +854,8 @@ module tb_lfa_icred;
       msg.cls = class_t'($urandom);
       msg.epoch = epoch_t'($urandom);
       msg.restart = 1'b1;
+      msg.sent_edge = seq_t'(guard());
+      msg.grant_edge = chunk_no_t'(guard() >> $bits(seq_t));
       post(t, msg);
     endfunction
 
@@ -832,6 +868,8 @@ module tb_lfa_icred;
           msg.peer = node_t'(d);
           msg.cls = class_t'($urandom);
           msg.restart = 1'b1;
+          msg.sent_edge = seq_t'(guard());
+          msg.grant_edge = chunk_no_t'(guard() >> $bits(seq_t));
           reset_post_t[d] = t;
           post(t, msg);
         end
@@ -1657,6 +1695,25 @@ module tb_lfa_icred;
         end
         run(1000);
         if (ref_model.acks_ignored_sync < 3) $fatal(1, "stray answers not seen by the source");
+
+        // A destination with a shorter guard time asks again past its own guard time but
+        // inside ours, as after its reset, and the source restarts
+        begin
+          int cuts;
+          run(2 * int'(cfg.guard_time));
+          dest.dest_reset(restart_node, cyc);
+          wait_adopt(restart_node);
+          dest.dest_guard = timer_t'(int'(cfg.guard_time) / 8);
+          run(int'(cfg.guard_time) / 4);
+          cuts = ref_model.restarts_cut;
+          dest.post(cyc, restart_grant(restart_node));
+          run(200);
+          if (ref_model.restarts_cut != cuts + 1) begin
+            $fatal(1, "RESTART past the destination's guard time was ignored");
+          end
+          wait_adopt(restart_node);
+          dest.dest_guard = '0;
+        end
       end
       // idle gap for credit returns
       if (round == 3) begin
@@ -1669,10 +1726,11 @@ module tb_lfa_icred;
     // Unit off: nothing dequeued or sent
     cfg.enable = 1'b0;
     enable_off_t = cyc;
-    ref_model.off_t = cyc;
+    ref_model.block_off(cyc);
     ref_model.stall_check = 1'b0;
     run(500);
     cfg.enable = 1'b1;
+    ref_model.block_on(cyc);
     run(2000);
     ref_model.arm_stall(cyc);
 
@@ -2265,6 +2323,8 @@ module tb_lfa_icred;
     msg.cls = 2'd0;
     msg.epoch = dest.epoch[d];
     msg.restart = 1'b1;
+    msg.sent_edge = seq_t'(dest.guard());
+    msg.grant_edge = chunk_no_t'(dest.guard() >> $bits(seq_t));
     return msg;
   endfunction
 
