@@ -539,6 +539,6 @@ task automatic run_c3tx();
         $fatal(1, "%s: a command waited %0d cycles at egress, bound %0d", name, worst, bound);
     end
 
-    default: $fatal(1, "unknown test %s", name);
+    default: run_owner();
   endcase
 endtask

@@ -48,6 +48,9 @@ class lfa_env;
   // PARK_CTRL written at configuration, or -1 to keep the reset value. Parking is
   // on after reset, and tests that do not measure it run with every link.
   int park_ctrl = 0;
+  // Registers of one adapter alone, written after the common ones
+  int port_addr[PORTS][$];
+  int port_data[PORTS][$];
   longint unsigned extra_peers[PORTS];
   int ghost_node = -1;
   int more_ghosts[$];
@@ -271,9 +274,11 @@ class lfa_env;
       if (extra_addr[index] >= 'h030 && extra_addr[index] < 'h040)
         m_set_admission(port, (extra_addr[index] - 'h030) / 4, -1, extra_data[index]);
     end
+    for (int index = 0; index < port_addr[port].size(); index++)
+      apb[port].write(port_addr[port][index], port_data[port][index]);
     for (int cls = 0; cls < NUM_CLASSES; cls++) m_set_alloc(port, cls, link_alloc);
     fabric.adapter_alloc = link_alloc;
-    m_set_guard(port, guard_time);
+    m_set_guard(port, guard_of(port));
     m_config(port, node[port], longint'(mask), int'(enable));
     if (enable) begin
       apb[port].write(REG_CTRL, 1);
@@ -411,6 +416,13 @@ class lfa_env;
       if (allow_missing && cycle - last_progress > quiet_cycles) break;
     end
   endtask
+
+  function int guard_of(int port);
+    int value = guard_time;
+    for (int index = 0; index < port_addr[port].size(); index++)
+    if (port_addr[port][index] == REG_GUARD_TIME) value = port_data[port][index];
+    return value;
+  endfunction
 
   // Value a test programmed into a register before enable, or its reset value
   function int programmed(int address, int reset_value);

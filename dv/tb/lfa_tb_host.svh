@@ -159,6 +159,13 @@ class lfa_egress_sink;
   lfa_tb_knobs knobs;
   int port;
   bit stall;
+  // tready held low for hold_cycles once the open packet of hold_class from node hold_source has
+  // hold_beat beats out
+  int hold_source = -1;
+  int hold_class;
+  int hold_beat;
+  int hold_cycles;
+  int hold_left;
   bit held;
   logic [HOST_W-1:0] held_data;
   logic [KEEP_W-1:0] held_keep;
@@ -197,6 +204,16 @@ class lfa_egress_sink;
   endfunction
 
   function void drive();
+    if (hold_source >= 0 && open_source[hold_class] == hold_source &&
+        open_beats[hold_class] == hold_beat) begin
+      hold_left   = hold_cycles;
+      hold_source = -1;
+    end
+    if (hold_left > 0) begin
+      hold_left--;
+      vif.out_tready = 1'b0;
+      return;
+    end
     vif.out_tready = !stall && $urandom_range(99) < knobs.out_ready_pct;
   endfunction
 

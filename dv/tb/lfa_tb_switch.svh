@@ -71,6 +71,11 @@ class lfa_switch;
   int cell_log_link[PORTS][$];
   int cell_log_dest[PORTS][$];
 
+  // End-to-end cells as their header leaves each adapter, for the restart field checks
+  bit log_messages;
+  longint message_cycle[PORTS][$];
+  logic [HDR_W-1:0] message_header[PORTS][$];
+
   // Data cells as their last word reaches each adapter
   longint arrival_cycle[PORTS][$];
   int arrival_source[PORTS][$];
@@ -356,6 +361,10 @@ class lfa_switch;
     if (ctype != CT_DATA && ctype != CT_VOQ_STATE && ctype != CT_GRANT) begin
       link_cell(port, link, header);
       return;
+    end
+    if (log_messages) begin
+      message_cycle[port].push_back(cycle);
+      message_header[port].push_back(header);
     end
 
     // End-to-end cells need an initialised link and a known destination

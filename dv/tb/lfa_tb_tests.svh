@@ -226,6 +226,8 @@ class lfa_test;
   `include "lfa_tb_admit_tests.svh"
   `include "lfa_tb_c3_tests.svh"
   `include "lfa_tb_c3tx_tests.svh"
+  `include "lfa_tb_owner_tests.svh"
+  `include "lfa_tb_sync_tests.svh"
 
   task run();
     case (name)
