@@ -1711,7 +1711,8 @@ module tb_lfa_icred;
           if (ref_model.restarts_cut != cuts + 1) begin
             $fatal(1, "RESTART past the destination's guard time was ignored");
           end
-          wait_adopt(restart_node);
+          for (int k = 0; k < 20000 && !ref_model.sync[restart_node]; k++) run(1);
+          if (!ref_model.sync[restart_node]) $fatal(1, "no adopt for %0d", restart_node);
           dest.dest_guard = '0;
         end
       end
