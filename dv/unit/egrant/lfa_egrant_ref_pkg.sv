@@ -522,8 +522,9 @@ package lfa_egrant_ref_pkg;
           error($sformatf("GRANT RESTART to peer %0d while it drains", n));
         end
         if (g.epoch != '0 || grant_guard(g) != cfg.guard_time) begin
-          error($sformatf("GRANT RESTART to peer %0d with epoch %0d and guard %0d", n, g.epoch,
-                          grant_guard(g)));
+          error($sformatf(
+                "GRANT RESTART to peer %0d with epoch %0d and guard %0d", n, g.epoch, grant_guard(g)
+                ));
         end
         restart_due[n] = 0;
         last_restart_grant[n] = cycle;

@@ -239,10 +239,10 @@ module tb_lfa_egrant;
     m.skip = src_sent[ctx];
     m.restart = restart;
     if (restart) begin
-      m.epoch = src_restart_epoch[voq_node(ctx)];
-      m.sent = '0;
+      m.epoch  = src_restart_epoch[voq_node(ctx)];
+      m.sent   = '0;
       m.demand = seq_t'(guard_of(voq_node(ctx)));
-      m.skip = seq_t'(guard_of(voq_node(ctx)) >> $bits(seq_t));
+      m.skip   = seq_t'(guard_of(voq_node(ctx)) >> $bits(seq_t));
     end
     // RESTART goes ahead of queued reports so that its timing against the guard holds
     if (restart && !vs_hold) vs_queue.push_front(m);

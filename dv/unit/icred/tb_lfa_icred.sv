@@ -280,8 +280,8 @@ module tb_lfa_icred;
     function void block_on(longint t);
       for (int d = 0; d < NUM_NODES; d++) begin
         restart_base_t[d] = t;
-        restart_vs_t[d] = t;
-        restart_vs_n[d] = 0;
+        restart_vs_t[d]   = t;
+        restart_vs_n[d]   = 0;
       end
     endfunction
 
@@ -506,10 +506,13 @@ module tb_lfa_icred;
       if (m.restart) begin
         if (t < holdoff_end) fail($sformatf("RESTART to %0d inside the hold-off", d));
         if (sync[d] && (t > sync_t[d] + SETTLE)) fail($sformatf("RESTART to synchronised %0d", d));
-        if ((m.sent != '0) || (vs_guard(m) != cfg.guard_time) ||
-            (m.skip >> (TIMER_W - $bits(seq_t)) != '0)) begin
-          fail($sformatf("RESTART to %0d with sent %0h demand %0h skip %0h", d, m.sent, m.demand,
-                         m.skip));
+        if ((m.sent != '0) || (vs_guard(
+                m
+            ) != cfg.guard_time) || (m.skip >> (TIMER_W - $bits(
+                seq_t
+            )) != '0)) begin
+          fail($sformatf(
+               "RESTART to %0d with sent %0h demand %0h skip %0h", d, m.sent, m.demand, m.skip));
         end
         // The request carries the current epoch, 0 after reset
         if ((m.epoch != epoch[d]) && !((t <= adopt_t[d] + SETTLE) && (m.epoch == pre_adopt_epoch[d])))
@@ -803,8 +806,9 @@ module tb_lfa_icred;
         reset_pending[d] = 1'b0;
         // A repeat gets the current class 3 edge and restarts the guard. It carries the
         // epoch from before the answer, so a RESTART with the current epoch is new.
-        if (running[d] && (m.epoch != epoch[d]) &&
-            (t - ack_t[d] < longint'(guard_window(guard(), vs_guard(m))))) begin
+        if (running[d] && (m.epoch != epoch[d]) && (t - ack_t[d] < longint'(guard_window(
+                guard(), vs_guard(m)
+            )))) begin
           grant_msg_t msg = grant_of(int'(voq_of(m.peer, 2'd3)));
           msg.restart_ack = 1'b1;
           ack_t[d] = t;
@@ -1725,7 +1729,7 @@ module tb_lfa_icred;
     end
 
     // Unit off: nothing dequeued or sent
-    cfg.enable = 1'b0;
+    cfg.enable   = 1'b0;
     enable_off_t = cyc;
     ref_model.block_off(cyc);
     ref_model.stall_check = 1'b0;
