@@ -288,8 +288,11 @@ module lfa_icred_dest
       endcase
     end
 
-    // No peer is synchronised while the block is disabled or its restart waits
+    // No peer is synchronised while the block is disabled or its restart waits. The
+    // walker's repeats would set rst_pend meanwhile, and a RESTART must not go out before
+    // that restart has zeroed the counters.
     sync_d = sync_d & ~off_pend_d;
+    rst_pend_d = rst_pend_d & ~off_pend_d;
     if (!enable_i) begin
       sync_d = '0;
     end
@@ -405,6 +408,7 @@ module lfa_icred_dest
     `LFA_ASSERT(a_flight_bound, flight_q[node] <= flight_t'(8), clk_i, rst_ni)
   end
   `LFA_ASSERT(a_off_unsync, !enable_q |-> (sync_q == '0), clk_i, rst_ni)
+  `LFA_ASSERT(a_off_no_restart, (rst_req & off_pend_q) == '0, clk_i, rst_ni)
   `LFA_COVER(c_off_apply, ap_valid_o && !apply_i && !dis_found, clk_i, rst_ni)
   `LFA_COVER(c_restart_apply, ap_valid_o && (ap_kind_o == APPLY_RESTART), clk_i, rst_ni)
   `LFA_COVER(c_adopt_apply, ap_valid_o && (ap_kind_o == APPLY_ADOPT), clk_i, rst_ni)
