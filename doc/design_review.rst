@@ -541,7 +541,8 @@ same properties in simulation.
        ``restart_reset_window``), ``make model-findings`` (``no_min_guard``,
        ``old_guard_peer_mask``, ``no_epoch_new``), ``tb_lfa_egrant`` case
        ``peer_guard`` and ``tb_lfa_icred`` destination with a shorter guard
-       time (``make test-unit``)
+       time (``make test-unit``), ``guard_mask_toggle`` and
+       ``guard_peer_reset`` (``make test-top``)
 
 Design decision
 ---------------
