@@ -52,6 +52,11 @@ module lfa_egrant_restart
     output logic                   stale_vs_o
 );
 
+  // One bit more than a timer, so an age of the largest guard time plus a sweep never wraps
+  localparam int unsigned STAMP_W = TIMER_W + 1;
+  localparam logic [STAMP_W:0] AGE_LIMIT = (STAMP_W + 1)'((1 << TIMER_W) + NUM_NODES);
+  typedef logic [STAMP_W-1:0] stamp_t;
+
   typedef enum logic [2:0] {
     RS_IDLE,
     RS_START,
@@ -83,8 +88,8 @@ module lfa_egrant_restart
   logic [TIMER_W:0] holdoff_q;
   logic holdoff_done_q;
   logic holdoff_end;
-  timer_t [NUM_NODES-1:0] ack_time_q;
-  timer_t now_q;
+  stamp_t [NUM_NODES-1:0] ack_time_q;
+  stamp_t now_q;
   node_t sweep_q;
   timer_t resync_q;
   logic resync_tick;
@@ -106,7 +111,9 @@ module lfa_egrant_restart
   // VOQ_STATE classification
   assign vs_live = vs_valid_i && en_q[vs_node_i] && holdoff_done_q;
   assign vs_window = guard_window(guard_time_i, vs_guard_i);
-  assign vs_in_guard = guard_q[vs_node_i] && (timer_t'(now_q - ack_time_q[vs_node_i]) < vs_window);
+  // The window bit, not the stamp alone, says the answer is recent. The sweep clears it
+  // once the age reaches our guard time, which is never less than the window.
+  assign vs_in_guard = guard_q[vs_node_i] && ((now_q - ack_time_q[vs_node_i]) < stamp_t'(vs_window));
   // A repeat carries the epoch the source had before our answer, and the answer never has
   // that epoch. A RESTART with our current epoch comes from a source that had adopted it.
   assign vs_repeat = vs_live && vs_restart_i && !busy_q[vs_node_i] && sync_q[vs_node_i] &&
@@ -256,7 +263,7 @@ module lfa_egrant_restart
 
   // Guard clock and expiry sweep
   assign sweep_expired = guard_q[sweep_q] &&
-      (timer_t'(now_q - ack_time_q[sweep_q]) >= guard_time_i);
+      ((now_q - ack_time_q[sweep_q]) >= stamp_t'(guard_time_i));
 
   lfa_clk_gate u_guard_gate (
       .clk_i    (clk_i),
@@ -427,7 +434,7 @@ module lfa_egrant_restart
   end
 
   // Answer times, clocked only when an answer goes out
-  timer_t [NUM_NODES-1:0] ack_time_d;
+  stamp_t [NUM_NODES-1:0] ack_time_d;
   logic ack_time_en;
   logic ack_time_clk;
 
@@ -474,6 +481,9 @@ module lfa_egrant_restart
   `LFA_ASSERT(a_rs_holdoff_quiet,
               !holdoff_done_q |-> (ack_set_o == '0) && (restart_set_o == '0) && !vs_start, clk_i,
               rst_ni)
+  `LFA_ASSERT(a_rs_guard_age,
+              guard_q[sweep_q] |-> {1'b0, stamp_t'(now_q - ack_time_q[sweep_q])} < AGE_LIMIT,
+              clk_i, rst_ni)
   `LFA_ASSERT(a_rs_sync_not_busy, (sync_q & busy_q) == '0, clk_i, rst_ni)
   `LFA_ASSERT(a_rs_req_busy, (req_q & ~busy_q) == '0, clk_i, rst_ni)
   `LFA_ASSERT(a_rs_cur_busy, (state_q != RS_IDLE && !cur_drop_q) |-> busy_q[cur_q], clk_i, rst_ni)

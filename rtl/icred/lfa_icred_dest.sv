@@ -407,6 +407,12 @@ module lfa_icred_dest
   for (genvar node = 0; node < NUM_NODES; node++) begin : g_node_checks
     `LFA_ASSERT(a_flight_bound, flight_q[node] <= flight_t'(8), clk_i, rst_ni)
   end
+  // The walker clears a guard bit within a lap of the guard time, so with one stamp bit more
+  // than a timer a set bit's age never wraps
+  `LFA_ASSERT(
+      a_guard_age,
+      guard_on_q[walk_node_i] |-> 32'(now_t'(now_i - gstamp_q[walk_node_i])) < (1 << TIMER_W) + NUM_VOQ,
+      clk_i, rst_ni)
   `LFA_ASSERT(a_off_unsync, !enable_q |-> (sync_q == '0), clk_i, rst_ni)
   `LFA_ASSERT(a_off_no_restart, (rst_req & off_pend_q) == '0, clk_i, rst_ni)
   `LFA_COVER(c_off_apply, ap_valid_o && !apply_i && !dis_found, clk_i, rst_ni)

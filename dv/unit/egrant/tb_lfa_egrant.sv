@@ -1289,6 +1289,39 @@ module tb_lfa_egrant;
     finish_directed();
   endtask
 
+  // Both ends hold the largest guard time. After a full wrap of a timer and a little more, a
+  // reset source's RESTART with epoch 0 must be a new restart, because the window has passed
+  // even though a 20-bit stamp would read a young age.
+  task automatic case_guard_wrap();
+    cfg_t c;
+    int   n;
+    int   done;
+    c = directed_cfg();
+    start_directed("guard_wrap", 1, c);
+    n = active_nodes[0];
+
+    // Restart inside the largest window
+    cfg.guard_time = '1;
+    model.set_cfg(cfg);
+    done = model.exp_done;
+    source_restart(n);
+    wait_synced(n, 3000);
+    if (model.exp_done != done + 1) model.error("guard_wrap: first restart not taken");
+
+    // Reset source past the wrap
+    ctrl_step((1 << TIMER_W) + 3000);
+    src_epoch[n] = '0;
+    done = model.exp_done;
+    source_restart(n);
+    wait_synced(n, 3000);
+    if (model.exp_done != done + 1)
+      model.error("guard_wrap: restart after the wrap taken as a repeat");
+
+    cfg.guard_time = c.guard_time;
+    model.set_cfg(cfg);
+    finish_directed();
+  endtask
+
   initial begin
     int seed;
     phase_t p;
@@ -1498,6 +1531,7 @@ module tb_lfa_egrant;
     case_source_cap();
     case_repeat_vs();
     case_peer_guard();
+    case_guard_wrap();
 
     if (total_errors == 0) begin
       $display("TEST PASSED");
