@@ -1401,9 +1401,13 @@ at the source is ignored.
 
 Block disable. Clearing ``CTRL.enable`` makes every peer unsynchronised in
 both directions at once, so ``TX_SYNC`` and ``RX_SYNC`` read 0 while the
-block is disabled. The cells queued at the source are kept. Setting
-``CTRL.enable`` again starts step 1 towards every enabled peer before any
-data cell or VOQ_STATE of the old epoch is sent.
+block is disabled. The cells queued at the source are kept. Once a
+destination's cells in transit at the source have drained, its counters and
+edges are zeroed and the rest of each started packet is marked for dropping,
+as in step 1. No VOQ_STATE is sent while the block is disabled. Setting
+``CTRL.enable`` again sends the VOQ_STATE ``restart`` of step 1 to every
+enabled peer, and ``RESTART_SENT`` counts it then, before any data cell or
+VOQ_STATE of the old epoch is sent.
 
 Software rule. A peer that is disabled in ``PEER_MASK`` (or an adapter with
 ``CTRL.enable`` cleared) must stay disabled for at least ``GUARD_TIME``

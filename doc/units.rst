@@ -1246,8 +1246,11 @@ since the adopt is below the smaller of ``GUARD_TIME`` and the guard time
 that the GRANT carries in its edge fields. When ``CTRL.enable`` falls, every
 enabled destination loses ``sync`` and is marked for a restart, which is
 applied like one asked for by a GRANT as soon as the destination has
-drained. A destination that waits for it stays unsynchronised, so nothing is
-picked for it and no report of the old epoch is built. The queued cells are
+drained, while the block is still disabled. A destination that waits for it
+stays unsynchronised, so nothing is picked for it and no report of the old
+epoch is built. The report stage builds no VOQ_STATE while the block is
+disabled, so the RESTART is built, and counted in ``RESTART_SENT``, only
+after ``CTRL.enable`` is set again. The queued cells are
 kept, and the restart's drop flags discard the rest of each started packet.
 The RESTART that follows carries a zero ``sent`` and our ``GUARD_TIME`` in
 ``demand`` and ``skip``.
