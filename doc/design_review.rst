@@ -25,7 +25,9 @@ the egress port, and found the text right in both.
 Row R47 comes from a top-level test that missed its target, not from a
 review. It is kept here because the fault lies in the class 3 credit loop
 of the plan. Rows R48 and R49 come from top-level runs that hung or cut packets. The fix
-of R48 changes the credit rules of the destination.
+of R48 changes the credit rules of the destination. Row R50 comes from a fault report
+against the restart protocol after its RTL was written, and the protocol was changed in the
+model before the RTL.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -557,6 +559,26 @@ same properties in simulation.
        the last chunk is standing credit and the pool stays free.
      - ``class3_standing_zero`` large4 seed 202 (``make test-top``), a
        known issue
+   * - R50
+     - Two adapters hold different ``GUARD_TIME`` values that both keep the
+       software rule, 6,000 and 900. The adapter with 900 clears the other
+       in ``PEER_MASK`` for 900 cycles, or resets. Its restart reaches the
+       other inside the 6,000-cycle guard and is taken for a repeat. After
+       the clear the answer carries the epoch the source already holds, so
+       the pair never synchronises. After the reset the answer carries the
+       old epoch and grant edge, and the new cells are spliced onto the old
+       context.
+     - high
+     - Restart messages carry the sender's ``GUARD_TIME``, and each end uses
+       the smaller of its own and the peer's value as its window. A
+       VOQ_STATE ``restart`` with the destination's current epoch is always
+       new, which also covers a clear while a repeat is still in flight.
+     - ``make model`` (``restart_peer_mask``, ``restart_mask_window``,
+       ``restart_reset_window``), ``make model-findings`` (``no_min_guard``,
+       ``old_guard_peer_mask``, ``no_epoch_new``), ``tb_lfa_egrant`` case
+       ``peer_guard`` and ``tb_lfa_icred`` destination with a shorter guard
+       time (``make test-unit``), ``guard_mask_toggle`` and
+       ``guard_peer_reset`` (``make test-top``)
 
 Design decision
 ---------------

@@ -2,8 +2,10 @@
 // reset, each enabled peer that is not synchronised is asked to restart until its VOQ_STATE
 // with RESTART arrives. Restarts run one at a time, and for each we flush the four contexts
 // in rob, wait out the drain time, clear the flow, take the next epoch, place the standing
-// class-3 chunks and answer with RESTART_ACK. A disabled peer goes through the same flush and
-// clear, without the epoch, the chunks or the answer.
+// class-3 chunks and answer with RESTART_ACK. A RESTART inside the window after an answer is
+// a repeat and is answered again, where the window is the smaller of our guard time and the
+// one the source sends. A disabled peer goes through the same flush and clear, without the
+// epoch, the chunks or the answer.
 
 `include "lfa_assert.svh"
 
@@ -23,6 +25,7 @@ module lfa_egrant_restart
     input  node_t                  vs_node_i,
     input  epoch_t                 vs_epoch_i,
     input  logic                   vs_restart_i,
+    input  timer_t                 vs_guard_i,
     output logic                   vs_update_o,
     // per peer
     output logic   [NUM_NODES-1:0] node_en_o,
@@ -48,6 +51,11 @@ module lfa_egrant_restart
     output logic                   restart_repeat_o,
     output logic                   stale_vs_o
 );
+
+  // One bit more than a timer, so an age of the largest guard time plus a sweep never wraps
+  localparam int unsigned STAMP_W = TIMER_W + 1;
+  localparam logic [STAMP_W:0] AGE_LIMIT = (STAMP_W + 1)'((1 << TIMER_W) + NUM_NODES);
+  typedef logic [STAMP_W-1:0] stamp_t;
 
   typedef enum logic [2:0] {
     RS_IDLE,
@@ -80,8 +88,8 @@ module lfa_egrant_restart
   logic [TIMER_W:0] holdoff_q;
   logic holdoff_done_q;
   logic holdoff_end;
-  timer_t [NUM_NODES-1:0] ack_time_q;
-  timer_t now_q;
+  stamp_t [NUM_NODES-1:0] ack_time_q;
+  stamp_t now_q;
   node_t sweep_q;
   timer_t resync_q;
   logic resync_tick;
@@ -89,6 +97,7 @@ module lfa_egrant_restart
   logic pick_valid;
   node_t pick_node;
   logic vs_live;
+  timer_t vs_window;
   logic vs_in_guard;
   logic vs_start;
   logic vs_repeat;
@@ -101,14 +110,18 @@ module lfa_egrant_restart
 
   // VOQ_STATE classification
   assign vs_live = vs_valid_i && en_q[vs_node_i] && holdoff_done_q;
-  assign vs_in_guard = guard_q[vs_node_i] &&
-      (timer_t'(now_q - ack_time_q[vs_node_i]) < guard_time_i);
+  assign vs_window = guard_window(guard_time_i, vs_guard_i);
+  // The window bit, not the stamp alone, says the answer is recent. The sweep clears it
+  // once the age reaches our guard time, which is never less than the window.
+  assign vs_in_guard = guard_q[vs_node_i] && ((now_q - ack_time_q[vs_node_i]) < stamp_t'(vs_window));
+  // A repeat carries the epoch the source had before our answer, and the answer never has
+  // that epoch. A RESTART with our current epoch comes from a source that had adopted it.
   assign vs_repeat = vs_live && vs_restart_i && !busy_q[vs_node_i] && sync_q[vs_node_i] &&
-      vs_in_guard;
+      vs_in_guard && (vs_epoch_i != epoch_q[vs_node_i]);
   assign vs_start = vs_live && vs_restart_i && !busy_q[vs_node_i] && !vs_repeat;
   assign vs_update_o = vs_live && !vs_restart_i && sync_q[vs_node_i] &&
       (vs_epoch_i == epoch_q[vs_node_i]);
-  assign vs_unsync = vs_live && !vs_restart_i && !sync_q[vs_node_i];
+  assign vs_unsync = vs_live && !vs_restart_i && !sync_q[vs_node_i] && !busy_q[vs_node_i];
   assign stale_vs_o = vs_live && !vs_restart_i && sync_q[vs_node_i] && !vs_update_o;
   assign restart_repeat_o = vs_repeat;
 
@@ -250,7 +263,7 @@ module lfa_egrant_restart
 
   // Guard clock and expiry sweep
   assign sweep_expired = guard_q[sweep_q] &&
-      (timer_t'(now_q - ack_time_q[sweep_q]) >= guard_time_i);
+      ((now_q - ack_time_q[sweep_q]) >= stamp_t'(guard_time_i));
 
   lfa_clk_gate u_guard_gate (
       .clk_i    (clk_i),
@@ -421,7 +434,7 @@ module lfa_egrant_restart
   end
 
   // Answer times, clocked only when an answer goes out
-  timer_t [NUM_NODES-1:0] ack_time_d;
+  stamp_t [NUM_NODES-1:0] ack_time_d;
   logic ack_time_en;
   logic ack_time_clk;
 
@@ -468,13 +481,21 @@ module lfa_egrant_restart
   `LFA_ASSERT(a_rs_holdoff_quiet,
               !holdoff_done_q |-> (ack_set_o == '0) && (restart_set_o == '0) && !vs_start, clk_i,
               rst_ni)
+  `LFA_ASSERT(a_rs_guard_age,
+              guard_q[sweep_q] |-> {1'b0, stamp_t'(now_q - ack_time_q[sweep_q])} < AGE_LIMIT,
+              clk_i, rst_ni)
   `LFA_ASSERT(a_rs_sync_not_busy, (sync_q & busy_q) == '0, clk_i, rst_ni)
   `LFA_ASSERT(a_rs_req_busy, (req_q & ~busy_q) == '0, clk_i, rst_ni)
   `LFA_ASSERT(a_rs_cur_busy, (state_q != RS_IDLE && !cur_drop_q) |-> busy_q[cur_q], clk_i, rst_ni)
   `LFA_ASSERT(a_rs_inject_placed, inject_valid_o |-> placed_q < standing_i, clk_i, rst_ni)
   `LFA_ASSERT(a_rs_done_flush, flush_done_i |-> state_q == RS_WAIT, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_rs_flush_known, flush_valid_o, clk_i, rst_ni)
+  `LFA_ASSERT(a_rs_drain_quiet,
+              (vs_live && busy_q[vs_node_i]) |-> !vs_unsync && !vs_start && !vs_repeat, clk_i,
+              rst_ni)
   `LFA_COVER(c_rs_repeat, vs_repeat, clk_i, rst_ni)
+  `LFA_COVER(c_rs_peer_window, vs_repeat && (vs_guard_i < guard_time_i), clk_i, rst_ni)
+  `LFA_COVER(c_rs_epoch_new, vs_start && sync_q[vs_node_i] && vs_in_guard, clk_i, rst_ni)
   `LFA_COVER(c_rs_epoch_skip, clear_epoch && (epoch_q[cur_q] + 2'd1 == req_epoch_q[cur_q]), clk_i,
              rst_ni)
   `LFA_COVER(c_rs_queue, vs_start && state_q != RS_IDLE, clk_i, rst_ni)
