@@ -224,8 +224,10 @@ task automatic run_sync();
 
     "restart_grant_fields": begin
       // CTRL.enable cleared for longer than the guard time and set again, with traffic towards
-      // the adapter only. Every GRANT restart carries epoch 0 and grant edge 0.
+      // the adapter only. Every GRANT restart carries epoch 0 and the sender's GUARD_TIME in its
+      // edge fields.
       int checked = 0;
+      int guard = env.guard_of(source);
       lfa_packet packets[$];
       longint disabled;
       env.strict = 1'b0;
@@ -250,16 +252,18 @@ task automatic run_sync();
             ) || !header[38])
           continue;
         checked++;
-        if (header[5:4] != 2'd3 || header[7:6] != 2'd0 || header[37:24] != 0)
+        if (header[5:4] != 2'd3 || header[7:6] != 2'd0 || header[37:24] != 14'(guard[19:16]) ||
+            header[55:40] != guard[15:0])
           $fatal(
               1,
-              "%s: node %0d sent %s at cycle %0d, expected class 3, epoch 0 and grant_edge 0",
+              "%s: node %0d sent %s at cycle %0d, expected class 3, epoch 0 and GUARD_TIME %0d",
               name,
               env.node[source],
               describe(
                   header
               ),
-              env.fabric.message_cycle[source][index]
+              env.fabric.message_cycle[source][index],
+              guard
           );
       end
       if (checked == 0)
@@ -413,9 +417,8 @@ task automatic run_sync();
 
     "restart_report_fields": begin
       // The peer resets while cells of every class wait for it. The VOQ_STATE restart that
-      // follows its hold-off carries class 3, sent 0 and none of the queued cells. Its demand and
-      // skip are taken as right when both are 0 or when they carry the source's GUARD_TIME,
-      // because a restart request may report the guard time in those fields.
+      // follows its hold-off carries class 3, sent 0, and the source's GUARD_TIME in demand and
+      // skip in place of the queued cells.
       int checked = 0;
       int guard = env.guard_of(source);
       longint seen;
@@ -437,18 +440,18 @@ task automatic run_sync();
             ) || !header[72])
           continue;
         checked++;
-        if (header[5:4] != 2'd3 || header[39:24] != 0 ||
-            !((header[55:40] == 0 && header[71:56] == 0) ||
-              (header[55:40] == guard[15:0] && header[71:56] == 16'(guard[19:16]))))
+        if (header[5:4] != 2'd3 || header[39:24] != 0 || header[55:40] != guard[15:0] ||
+            header[71:56] != 16'(guard[19:16]))
           $fatal(
               1,
-              "%s: node %0d sent %s at cycle %0d, expected class 3, sent 0 and no queued demand",
+              "%s: node %0d sent %s at cycle %0d, expected class 3, sent 0 and GUARD_TIME %0d in demand and skip",
               name,
               env.node[source],
               describe(
                   header
               ),
-              env.fabric.message_cycle[source][index]
+              env.fabric.message_cycle[source][index],
+              guard
           );
       end
       $display("%s: %0d VOQ_STATE restart checked", name, checked);
