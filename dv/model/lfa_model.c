@@ -292,6 +292,11 @@ static long max_rob_chunks_seen;
 static long reorder_arrivals;
 // Cells a source abandoned on a link that went down. CELL_OUT may or may not count them.
 static long abandoned_cells[MAX_PORTS][NUM_CLASSES];
+// A clear of an UP link discards the cells committed to it and not yet started, and the adapter
+// may have counted them as sent. The specification bounds neither, so when a test allows it an
+// adapter that cleared an UP link is held only to the lower bound of CELL_OUT and PKT_OUT.
+static int clear_slack;
+static int cleared_up[MAX_PORTS];
 static long max_reorder_spread;
 static long insertions;
 static char error_text[1024];
@@ -403,6 +408,8 @@ void m_init(int small, int strict, int port_count) {
   memset(ghost, 0, sizeof(ghost));
   reorder_arrivals = 0;
   memset(abandoned_cells, 0, sizeof(abandoned_cells));
+  clear_slack = 0;
+  memset(cleared_up, 0, sizeof(cleared_up));
   max_reorder_spread = 0;
   memset(holdoff_armed, 0, sizeof(holdoff_armed));
   memset(holdoff_until, 0, sizeof(holdoff_until));
@@ -1290,6 +1297,7 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
         memset(state->adapter_limit, 0, sizeof(state->adapter_limit));
         memset(state->switch_sent, 0, sizeof(state->switch_sent));
         state->advertised_valid = 0;
+        cleared_up[port] = 1;
       }
       if (behind > 1)
         return fail("LINK_INIT_ACK from node %d link %d echoes %u, last LINK_INIT was %u", self->node, link,
@@ -1793,6 +1801,9 @@ int m_check_counters(int port, const svOpenArrayHandle values, int final) {
       for (int kind = 0; kind < (strict_mode ? 6 : 3); kind++) {
         int id = per_class[kind] + cls;
         long slack = per_class[kind] == CNT_CELL_OUT0 || per_class[kind] == CNT_PKT_OUT0 ? abandoned_cells[port][cls] : 0;
+        if (clear_slack && cleared_up[port] &&
+            (per_class[kind] == CNT_CELL_OUT0 || per_class[kind] == CNT_PKT_OUT0))
+          slack = counter[id];
         if (counter[id] < self->predicted[id] || counter[id] > self->predicted[id] + slack)
           return fail("node %d counter %d (class %d) is %ld, model %ld", self->node, id, cls, counter[id], self->predicted[id]);
       }
@@ -1889,6 +1900,8 @@ int m_flow_grant(int source_port, int dest_port, int cls) {
 }
 
 void m_set_fate_checks(int on) { fate_checks = on; }
+
+void m_set_clear_slack(int on) { clear_slack = on; }
 
 // Loss counters of a destination in a run with fabric loss and no restart. Every cell sent that never
 // arrived whole is lost, and every cell that arrived after a lost cell of its packet, or in a packet

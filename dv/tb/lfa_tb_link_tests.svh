@@ -86,6 +86,7 @@ task automatic link_reset_cell();
   env.fabric.direct = 1'b1;
   all_links();
   env.start();
+  m_set_clear_slack(1);
   for (int count = 0; count < 24; count++) begin
     env.send(0, count % NUM_CLASSES, pick_length(3000, 9000));
     env.send(1, count % NUM_CLASSES, pick_length(3000, 9000));

@@ -150,6 +150,7 @@ package lfa_tb_pkg;
     int cls
   );
   import "DPI-C" function void m_set_fate_checks(int on);
+  import "DPI-C" function void m_set_clear_slack(int on);
   import "DPI-C" function int m_check_fates(
     int port,
     input int values[],
