@@ -233,12 +233,17 @@ task automatic link_timer_zero();
     env.apb[0].write(REG_LINK_INIT_TIMEOUT, values[index]);
     env.fabric.link_enable[0][spare] = 1'b1;
     from = env.cycle;
-    wait_cycles(20);
-    first_init = from;
-    foreach (env.fabric.link_log_cycle[0][spare][entry])
-    if (first_init == from && env.fabric.link_log_cycle[0][spare][entry] >= from &&
-        env.fabric.link_log_type[0][spare][entry] == CT_LINK_INIT)
-      first_init = env.fabric.link_log_cycle[0][spare][entry];
+
+    // The window starts at the first LINK_INIT, which waits for the fill after link-up
+    first_init = -1;
+    while (first_init < 0 && env.cycle - from < 1000) begin
+      @(negedge env.apb_vif[0].clk);
+      foreach (env.fabric.link_log_cycle[0][spare][entry])
+      if (first_init < 0 && env.fabric.link_log_cycle[0][spare][entry] >= from &&
+          env.fabric.link_log_type[0][spare][entry] == CT_LINK_INIT)
+        first_init = env.fabric.link_log_cycle[0][spare][entry];
+    end
+    if (first_init < 0) first_init = from;
     while (env.cycle < first_init + 400) @(negedge env.apb_vif[0].clk);
     count = link_cells(0, spare, CT_LINK_INIT, first_init, first_init + 400, gap);
     $display("%s: LINK_INIT_TIMEOUT %0d: %0d LINK_INIT in 400 cycles, longest gap %0d", name,
