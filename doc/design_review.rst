@@ -24,7 +24,9 @@ order while class 0 drains, and the beat order of packets and null beats at
 the egress port, and found the text right in both.
 Row R47 comes from a top-level test that missed its target, not from a
 review. It is kept here because the fault lies in the class 3 credit loop
-of the plan.
+of the plan. Row R48 comes from the review of the write streams from lrx
+into rob (Unit interfaces, link receive and reorder buffer, write streams)
+before that RTL was changed.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -521,6 +523,25 @@ same properties in simulation.
        standing chunk per peer, so a second standing chunk, or a renewal
        before the chunk has drained, has to be paid for in pool chunks.
      - ``review_r8_two_links`` (``make test-top``), a known issue
+   * - R48
+     - One peer sends 64-byte packets of one class. rob took every cell of
+       a write stream through an idle, a header and a write state, so a
+       two-beat cell held its stream for four cycles, and lrx bound each
+       group of links to one stream, so with the far end using mostly the
+       low links one stream carried nearly every cell. The egress carried a
+       beat in 0.56 of its cycles. With two peers of 64 KB packets, a class
+       3 cell also waited behind the lower cells of the other links of its
+       group, and up to 20 lower beats (28 in the small build) left after
+       it was due, against 11 and 19.
+     - high
+     - rob queues three beats per stream and checks the next header while
+       the cell before is written, so cells follow each other without a
+       gap. lrx picks one cell a cycle from any link for either stream,
+       class 3 first, and holds a long lower cell back while the other
+       stream is far from its end. The header pick and the cell memory
+       favour class 3. Text added.
+     - ``tb_lfa_rob`` ``class 3 wait`` (``make test-unit``),
+       ``c3_egress_overtake`` (``make test-top``)
 
 Design decision
 ---------------

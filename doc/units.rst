@@ -299,8 +299,26 @@ streams. A cell is a run of beats from ``rxs_sop`` to ``rxs_eop``; the header
 ``rxs_hdr`` is valid on the first beat. Beat ``b`` carries payload bytes
 ``b * BEAT_BYTES`` onwards, byte 0 in bits 7:0; bytes past the length are
 zero. The number of beats is ``ceil((len_m1 + 1) / BEAT_BYTES)``. rob may hold
-``rxs_ready`` low on any beat. The two streams carry unrelated cells, and the
-cells of one link always use the same stream.
+``rxs_ready`` low on any beat. The two streams carry unrelated cells, and a
+stream may start the next cell in the cycle after the last beat of the one
+before.
+
+lrx picks at most one cell a cycle for both streams. The picker looks at the
+head cell of every link and takes a class 3 cell first, otherwise the next
+data cell in round-robin order over the links, and hands it to a stream that
+is free or reading the last beat of its cell. Any link may use either stream.
+A link whose cell is still being read is skipped, because its buffer has one
+read port.
+
+To keep a stream within reach of class 3, a class 0 to 2 cell of more than
+``NEAR_BEATS`` (3) beats starts only while the other stream is idle or has at
+most ``NEAR_BEATS`` beats left to read. One stream is then always free within
+two cycles, so a class 3 cell waits for at most two cycles for a stream, plus
+the cell ahead of it on its own link. For example, 256-byte class 0 cells
+overlap on the two streams by two beats, so classes 0 to 2 still get 8 beats
+in 6 cycles in the large build and 16 in 14 in the small one, against one
+beat a cycle at the egress port. Cells of up to three beats (up to 96 bytes
+in the large build, 48 in the small one) are not held back.
 
 End-to-end control cells leave lrx one at a time: GRANT to icred and
 VOQ_STATE to egrant, each on a valid/ready pair with ``peer`` set to the
@@ -1116,6 +1134,46 @@ flush pushes the null beat that ends an open packet into the queue of that
 packet's class and waits for room there. From the cycle after its request
 the flush holds the arbiter, so nothing is committed while it waits for both
 queues to empty, and they drain at the port rate.
+
+Write streams
+~~~~~~~~~~~~~
+
+Each write stream from lrx enters a queue of three beats in
+``lfa_rob_arrive``. A first beat enters only in a cycle in which its header
+is picked for the header check, one header a cycle for both streams, class 3
+first and otherwise alternating. The check result (accept or drop, slot,
+last beat index and context) goes into a second queue of the stream one
+cycle later. The head beat leaves the beat queue when its cell's result is
+known and, for an accepted cell, the cell memory takes the write. A dropped
+cell leaves one beat a cycle without a write.
+
+A first beat taken in cycle ``t`` is checked in ``t + 1`` and written in
+``t + 2``, the same latency as before, while the beats of the cell before it
+are still being written. With two beats in the queue and one free entry, the
+stream takes a beat in every cycle in which the write goes through, so a
+two-beat cell takes two cycles of a stream. ``rxs_ready`` comes from the
+queue count alone and never from the cell memory grant.
+
+The egress read always wins its macro. When both streams want one macro, a
+class 3 cell wins, and otherwise the streams take turns. The table below
+lists what a stream holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - contents
+   * - beat queue (3 entries)
+     - data, first and last flags
+   * - result queue (3 entries)
+     - accept, slot, last beat index, context of a checked cell whose first
+       beat is still queued
+   * - open cell
+     - slot, beat index, last beat index and context of the cell whose
+       first beat has left
+
+A restart flush waits while any stream holds an accepted cell of the
+flushed source, in the open cell or in the result queue.
 
 Header check
 ~~~~~~~~~~~~
