@@ -93,8 +93,8 @@ Reorder pipeline model
 ----------------------
 
 The model is one rule per clock cycle. Its nondeterministic inputs are the
-receive stream (idle, a cell header, or the cell's last beat), a chunk
-allocation from egrant, whether the sweep's timeout has run out, and egress
+receive stream (a cell header or none, and whether the cell being written
+ends), a chunk allocation from egrant, whether the sweep's timeout has run out, and egress
 ready. Two contexts share two physical chunks of two slots each, and each
 context is granted two chunks over the run, so a chunk freed by one context
 is granted to the other.
@@ -109,9 +109,12 @@ through the chunk table, so the list serves the checks. The stages and the
 only bypasses are those the design states:
 
 * Lookup (cycle ``t``) reads the window, the chunk table and the slot state.
-* Accept (cycle ``t + 1``) marks the slot filling, or arrived when the last
-  beat comes in the same cycle, and sees the sweep's mark of the same cycle.
-  A slot that becomes arrived while it is the expected slot sets ``ready``.
+* Accept (cycle ``t + 1``) marks the slot filling and sees the sweep's mark
+  of the same cycle. The stream may still be writing the cell before, and
+  the checked cell then waits behind it.
+* The cell being written ends in any later cycle, which marks its slot
+  arrived. A slot that becomes arrived while it is the expected slot sets
+  ``ready``.
 * The sweep visits one physical chunk per cycle, takes ``E`` from the
   chunk's expected slot, and may mark that slot lost when it is empty.
 * Release picks a ready context in stage A and finds its head chunk and
@@ -132,7 +135,9 @@ whose head chunk is granted, and ``ready`` set exactly when that slot has
 settled, except while the context is being committed.
 
 What the pipeline model leaves out: the second receive stream (two cells for
-one slot in one cycle are settled by the rule that one wins), returned slots
+one slot in one cycle are settled by the rule that one wins), a third cell
+behind the cell being written (the design queues up to two checked cells
+and a header in lookup, the model one checked cell or one header), returned slots
 from credit return, egress class arbitration and the owner idle timeout,
 sequence wrap, and the evidence for the sweep (its timeout may run out in
 any cycle).

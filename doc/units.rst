@@ -1154,9 +1154,13 @@ stream takes a beat in every cycle in which the write goes through, so a
 two-beat cell takes two cycles of a stream. ``rxs_ready`` comes from the
 queue count alone and never from the cell memory grant.
 
-The egress read always wins its macro. When both streams want one macro, a
-class 3 cell wins, and otherwise the streams take turns. The table below
-lists what a stream holds.
+The cell memory has one macro per column and bank, and beat ``b`` of slot
+``s`` is placed in column ``(b + s) mod BEATS_PER_CELL``, as in the ingress
+buffer. Without the rotation, a stream that writes two-beat cells at the
+egress rate falls into step with the reader, and the two keep meeting in
+one column. The egress read always wins its macro. When both
+streams want one macro, a class 3 cell wins, and otherwise the streams take
+turns. The table below lists what a stream holds.
 
 .. list-table::
    :header-rows: 1

@@ -48,6 +48,22 @@ bind lfa_rob_arrive lfa_gate_stable_props #(
     .en_i  (u_check_gate.en_i),
     .q_i   ({check_stream_q, check_hdr_q})
 );
+bind lfa_rob_arrive lfa_gate_stable_props #(
+    .WIDTH($bits(beat_q))
+) u_beat_gate_props (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (u_beat_gate.en_i),
+    .q_i   (beat_q)
+);
+bind lfa_rob_arrive lfa_gate_stable_props #(
+    .WIDTH($bits(cell_q))
+) u_cell_gate_props (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (u_cell_gate.en_i),
+    .q_i   (cell_q)
+);
 // The forwarding registers are read only under their valid bits, so we check what a read can
 // see: the payload loads freely in the proof while valid is low, which the real gate prevents.
 bind lfa_rob_check lfa_gate_props #(

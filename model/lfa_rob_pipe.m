@@ -38,18 +38,30 @@ type
     chunks: array [0..CHUNKS_PER_CTX - 1] of pchunk_t;   -- by chunk number
   end;
 
-  stream_state_t: enum {ST_IDLE, ST_LOOKUP, ST_BODY, ST_DISCARD};
-  stream_rec_t: record
-    state: stream_state_t;
+  -- A stream holds the cell being written (body), one checked cell whose
+  -- first beat waits behind it (queued), and one header in lookup
+  cell_state_t: enum {ST_IDLE, ST_BODY, ST_DISCARD};
+  cell_rec_t: record
+    state: cell_state_t;
+    ctx: ctx_t;
+    seq: seq_t;
+    pchunk: pchunk_t;
+  end;
+  lookup_rec_t: record
+    valid: boolean;
     ctx: ctx_t;
     seq: seq_t;
     hit: boolean;        -- lookup result
     pchunk: pchunk_t;
   end;
+  stream_rec_t: record
+    body: cell_rec_t;
+    queued: cell_rec_t;
+    lookup: lookup_rec_t;
+  end;
 
-  -- One cycle of inputs: 0 none or stall, 1 end-of-cell beat,
-  -- 2.. header of cell (ctx, seq)
-  input_t: 0..1 + NUM_CTX * SEQ_END;
+  -- One cycle of header input: 0 none, 1.. header of cell (ctx, seq)
+  input_t: 0..NUM_CTX * SEQ_END;
 
 var
   table: array [pchunk_t] of entry_t;
@@ -96,11 +108,19 @@ begin
     ready[c] := false;
   end;
   for s: stream_t do
-    stream[s].state := ST_IDLE;
-    undefine stream[s].ctx;
-    undefine stream[s].seq;
-    undefine stream[s].hit;
-    undefine stream[s].pchunk;
+    stream[s].body.state := ST_IDLE;
+    undefine stream[s].body.ctx;
+    undefine stream[s].body.seq;
+    undefine stream[s].body.pchunk;
+    stream[s].queued.state := ST_IDLE;
+    undefine stream[s].queued.ctx;
+    undefine stream[s].queued.seq;
+    undefine stream[s].queued.pchunk;
+    stream[s].lookup.valid := false;
+    undefine stream[s].lookup.ctx;
+    undefine stream[s].lookup.seq;
+    undefine stream[s].lookup.hit;
+    undefine stream[s].lookup.pchunk;
   end;
   b_valid := false;
   undefine b_ctx;
@@ -112,14 +132,16 @@ end;
 -- One clock cycle. Every stage reads the state at the start of the cycle
 -- and its writes take effect at the end, except where a rule below names a
 -- same-cycle bypass.
-ruleset in0: input_t; alloc: 0..NUM_PCHUNKS * NUM_CTX; sweep_fire: boolean;
+ruleset in0: input_t; end0: boolean; alloc: 0..NUM_PCHUNKS * NUM_CTX; sweep_fire: boolean;
         egress_ready: boolean do
 rule "cycle"
-  -- inputs a stream can take in its state
-  ((stream[0].state = ST_IDLE & (in0 = 0 | in0 >= 2))
-   | (stream[0].state != ST_IDLE & in0 <= 1))
+  -- the last beat of the cell being written may come in any cycle, and a
+  -- header enters only when the checked cell will find a place
+  (end0 -> stream[0].body.state != ST_IDLE)
+  & (in0 != 0 -> (stream[0].queued.state = ST_IDLE
+                  & !(stream[0].lookup.valid & stream[0].body.state != ST_IDLE)))
   -- a header names a cell the destination granted
-  & (in0 >= 2 -> ((in0 - 2) % SEQ_END) / SLOTS < ctx[(in0 - 2) / SEQ_END].grant)
+  & (in0 != 0 -> ((in0 - 1) % SEQ_END) / SLOTS < ctx[(in0 - 1) / SEQ_END].grant)
   -- egrant grants the next chunk of a context from a chunk free at cycle start
   & (alloc = 0
      | (!table[(alloc - 1) % NUM_PCHUNKS].valid
@@ -127,6 +149,8 @@ rule "cycle"
 ==>
 var
   input: array [stream_t] of input_t;
+  last: array [stream_t] of boolean;
+  checked: cell_rec_t;
   old_slots: array [pchunk_t] of array [slot_idx_t] of slot_t;
   old_table: array [pchunk_t] of entry_t;
   old_ctx: array [ctx_t] of context_t;
@@ -145,6 +169,7 @@ var
   next_k: slot_idx_t;
 begin
   input[0] := in0;
+  last[0] := end0;
   old_slots := slots;
   old_table := table;
   old_ctx := ctx;
@@ -171,14 +196,35 @@ begin
     end;
   end;
 
-  -- Accept stage: the header looked up last cycle marks its slot filling
   for s: stream_t do
-    if stream[s].state = ST_LOOKUP then
-      c := stream[s].ctx;
-      seq := stream[s].seq;
-      ok := stream[s].hit;
+    -- Last beat of the cell being written; the queued cell moves up
+    if last[s] then
+      if stream[s].body.state = ST_BODY then
+        p := stream[s].body.pchunk;
+        k := stream[s].body.seq % SLOTS;
+        c := stream[s].body.ctx;
+        assert slots[p][k].state = FILLING & slots[p][k].ctx = c
+               & slots[p][k].seq = stream[s].body.seq "payload written into a slot the cell lost";
+        slots[p][k].state := ARRIVED;
+        if old_expect[p][k] then
+          ready[c] := true;
+        end;
+      end;
+      stream[s].body := stream[s].queued;
+      stream[s].queued.state := ST_IDLE;
+      undefine stream[s].queued.ctx;
+      undefine stream[s].queued.seq;
+      undefine stream[s].queued.pchunk;
+    end;
+
+    -- Accept stage: the header looked up last cycle marks its slot filling,
+    -- also while the cell before it is still being written
+    if stream[s].lookup.valid then
+      c := stream[s].lookup.ctx;
+      seq := stream[s].lookup.seq;
+      ok := stream[s].lookup.hit;
       if ok then
-        p := stream[s].pchunk;
+        p := stream[s].lookup.pchunk;
         k := seq % SLOTS;
         ok := old_slots[p][k].state = EMPTY;
         if LOST_BYPASS = 1 then
@@ -187,71 +233,49 @@ begin
           ok := ok & slots[p][k].state = EMPTY;
         end;
       end;
+      checked.ctx := c;
+      checked.seq := seq;
       if ok then
         assert table[p].valid & table[p].ctx = c & table[p].cno = seq / SLOTS
           "cell written into a chunk it does not own";
         assert slots[p][k].state = EMPTY "filling slot marked lost, or owned twice";
         slots[p][k].ctx := c;
         slots[p][k].seq := seq;
-        if input[s] = 1 then
-          slots[p][k].state := ARRIVED;
-          if old_expect[p][k] then
-            ready[c] := true;
-          end;
-          stream[s].state := ST_IDLE;
-          undefine stream[s].ctx;
-          undefine stream[s].seq;
-          undefine stream[s].pchunk;
-        else
-          slots[p][k].state := FILLING;
-          stream[s].state := ST_BODY;
-        end;
+        slots[p][k].state := FILLING;
+        checked.state := ST_BODY;
+        checked.pchunk := p;
       else
-        if input[s] = 1 then
-          stream[s].state := ST_IDLE;
-          undefine stream[s].ctx;
-          undefine stream[s].seq;
-          undefine stream[s].pchunk;
-        else
-          stream[s].state := ST_DISCARD;
-          undefine stream[s].pchunk;
-        end;
+        checked.state := ST_DISCARD;
+        undefine checked.pchunk;
       end;
-      undefine stream[s].hit;
-
-    elsif stream[s].state = ST_BODY & input[s] = 1 then
-      p := stream[s].pchunk;
-      k := stream[s].seq % SLOTS;
-      assert slots[p][k].state = FILLING & slots[p][k].ctx = stream[s].ctx
-             & slots[p][k].seq = stream[s].seq "payload written into a slot the cell lost";
-      slots[p][k].state := ARRIVED;
-      if old_expect[p][k] then
-        ready[stream[s].ctx] := true;
+      if stream[s].body.state = ST_IDLE then
+        stream[s].body := checked;
+      else
+        assert stream[s].queued.state = ST_IDLE "checked cell finds no place";
+        stream[s].queued := checked;
       end;
-      stream[s].state := ST_IDLE;
-      undefine stream[s].ctx;
-      undefine stream[s].seq;
-      undefine stream[s].pchunk;
+      undefine checked;
+      stream[s].lookup.valid := false;
+      undefine stream[s].lookup.ctx;
+      undefine stream[s].lookup.seq;
+      undefine stream[s].lookup.hit;
+      undefine stream[s].lookup.pchunk;
+    end;
 
-    elsif stream[s].state = ST_DISCARD & input[s] = 1 then
-      stream[s].state := ST_IDLE;
-      undefine stream[s].ctx;
-      undefine stream[s].seq;
-
-    elsif stream[s].state = ST_IDLE & input[s] >= 2 then
-      -- Lookup stage: window, chunk table and slot state at cycle start
-      c := (input[s] - 2) / SEQ_END;
-      seq := (input[s] - 2) % SEQ_END;
-      stream[s].state := ST_LOOKUP;
-      stream[s].ctx := c;
-      stream[s].seq := seq;
-      stream[s].hit := false;
+    -- Lookup stage: window, chunk table and slot state at cycle start
+    if input[s] != 0 then
+      c := (input[s] - 1) / SEQ_END;
+      seq := (input[s] - 1) % SEQ_END;
+      stream[s].lookup.valid := true;
+      stream[s].lookup.ctx := c;
+      stream[s].lookup.seq := seq;
+      stream[s].lookup.hit := false;
       if seq >= old_ctx[c].expect then
         for q: pchunk_t do
           if old_table[q].valid & old_table[q].ctx = c & old_table[q].cno = seq / SLOTS
              & old_slots[q][seq % SLOTS].state = EMPTY then
-            stream[s].hit := true;
-            stream[s].pchunk := q;
+            stream[s].lookup.hit := true;
+            stream[s].lookup.pchunk := q;
           end;
         end;
       end;

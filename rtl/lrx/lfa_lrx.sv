@@ -1,4 +1,7 @@
-// Link receive: per-link framing and buffers, write streams to rob, control fan-out
+// Link receive: per-link framing and buffers, write streams to rob, control fan-out.
+// One cell a cycle is picked from the heads of all links, class 3 first, and goes
+// to any stream that is free. A long lower cell waits while the other stream is far
+// from its end, so that class 3 finds a stream within two cycles.
 
 `include "lfa_assert.svh"
 
@@ -50,7 +53,7 @@ module lfa_lrx
   logic [NUM_LINKS-1:0] grant_pop;
   logic [NUM_LINKS-1:0] release_cell;
   logic [NUM_LINKS-1:0] rd_en;
-  ring_row_t [WR_STREAMS-1:0] rd_addr;
+  ring_row_t [NUM_LINKS-1:0] rd_addr;
   logic [NUM_LINKS-1:0][HOST_W-1:0] rd_data;
 
   // Receive links
@@ -72,7 +75,7 @@ module lfa_lrx
         .pop_i       (data_pop[link] || vs_pop[link] || grant_pop[link]),
         .release_i   (release_cell[link]),
         .rd_en_i     (rd_en[link]),
-        .rd_addr_i   (rd_addr[link/LINKS_PER_STREAM]),
+        .rd_addr_i   (rd_addr[link]),
         .rd_data_o   (rd_data[link]),
         .msg_valid_o (link_msg_valid_o[link]),
         .msg_o       (link_msg_o[link]),
@@ -85,29 +88,133 @@ module lfa_lrx
     );
   end
 
-  // Write streams, links of one group always share a stream
-  for (genvar stream = 0; stream < WR_STREAMS; stream++) begin : g_stream
-    localparam int unsigned BASE = stream * LINKS_PER_STREAM;
+  // Cell picker
+  logic [WR_STREAMS-1:0] stream_free;
+  logic [WR_STREAMS-1:0] stream_near;
+  logic [WR_STREAMS-1:0] stream_hold;
+  logic [WR_STREAMS-1:0] stream_top;
+  logic [WR_STREAMS-1:0][LINK_IDX_W-1:0] stream_link;
+  logic [WR_STREAMS-1:0] stream_take;
+  logic [WR_STREAMS-1:0][NUM_LINKS-1:0] stream_rd_en;
+  logic [WR_STREAMS-1:0][NUM_LINKS-1:0] stream_release;
+  ring_row_t [WR_STREAMS-1:0] stream_rd_addr;
 
-    lfa_lrx_stream #(
-        .LINKS(LINKS_PER_STREAM)
-    ) u_stream (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .head_valid_i(head_valid[BASE+:LINKS_PER_STREAM]),
-        .head_i      (head[BASE+:LINKS_PER_STREAM]),
-        .pop_o       (data_pop[BASE+:LINKS_PER_STREAM]),
-        .release_o   (release_cell[BASE+:LINKS_PER_STREAM]),
-        .rd_en_o     (rd_en[BASE+:LINKS_PER_STREAM]),
-        .rd_addr_o   (rd_addr[stream]),
-        .rd_data_i   (rd_data[BASE+:LINKS_PER_STREAM]),
-        .valid_o     (rxs_valid_o[stream]),
-        .ready_i     (rxs_ready_i[stream]),
-        .sop_o       (rxs_sop_o[stream]),
-        .eop_o       (rxs_eop_o[stream]),
-        .hdr_o       (rxs_hdr_o[stream]),
-        .data_o      (rxs_data_o[stream])
+  logic [NUM_LINKS-1:0] link_busy;
+  // The picker reads only the class and length of each head
+  // verilator lint_off UNUSEDSIGNAL
+  data_desc_t [NUM_LINKS-1:0] link_desc;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_LINKS-1:0] link_top;
+  logic [NUM_LINKS-1:0] link_short;
+  logic [NUM_LINKS-1:0] eligible;
+  logic [NUM_LINKS-1:0] top_eligible;
+  logic [NUM_LINKS-1:0] top_grant;
+  logic [NUM_LINKS-1:0] low_grant;
+  logic [LINK_IDX_W-1:0] top_idx;
+  logic [LINK_IDX_W-1:0] low_idx;
+  logic [LINK_IDX_W-1:0] pick_link;
+  logic top_any;
+  logic low_any;
+  logic stream_any;
+  logic target;
+  logic lower_room;
+  logic pick;
+  data_desc_t pick_desc;
+
+  if (WR_STREAMS != 2) begin : g_bad_streams
+    $error("lfa_lrx: the picker serves exactly two streams");
+  end
+
+  always_comb begin
+    link_busy = '0;
+    for (int s = 0; s < WR_STREAMS; s++) begin
+      if (stream_hold[s]) begin
+        link_busy[stream_link[s]] = 1'b1;
+      end
+    end
+  end
+
+  // A lower cell longer than NEAR_BEATS needs the other stream near its end
+  assign stream_any = |stream_free;
+  assign target = !stream_free[0];
+  assign lower_room = stream_near[!target];
+
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      link_desc[link] = data_desc_t'(head[link].body[DATA_DESC_W-1:0]);
+      link_top[link] = link_desc[link].hdr.cls == 2'd3;
+      link_short[link] = (link_desc[link].hdr.len_m1 >> BEAT_SHIFT) < LEN_W'(NEAR_BEATS);
+      eligible[link] = head_valid[link] && (head[link].kind == DK_DATA) && !link_busy[link]
+          && (link_top[link] || link_short[link] || lower_room);
+    end
+  end
+
+  assign top_eligible = eligible & link_top;
+
+  lfa_lrx_arb #(
+      .N(NUM_LINKS)
+  ) u_top_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (top_eligible),
+      .take_i(pick && top_any),
+      .gnt_o (top_grant),
+      .idx_o (top_idx),
+      .any_o (top_any)
+  );
+
+  lfa_lrx_arb #(
+      .N(NUM_LINKS)
+  ) u_low_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (eligible),
+      .take_i(pick && !top_any),
+      .gnt_o (low_grant),
+      .idx_o (low_idx),
+      .any_o (low_any)
+  );
+
+  assign pick = stream_any && low_any;
+  assign pick_link = top_any ? top_idx : low_idx;
+  assign pick_desc = data_desc_t'(head[pick_link].body[DATA_DESC_W-1:0]);
+  assign data_pop = !pick ? '0 : (top_any ? top_grant : low_grant);
+
+  // Write streams
+  for (genvar stream = 0; stream < WR_STREAMS; stream++) begin : g_stream
+    assign stream_take[stream] = pick && (target == 1'(stream));
+
+    lfa_lrx_stream u_stream (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .take_i     (stream_take[stream]),
+        .take_link_i(pick_link),
+        .take_desc_i(pick_desc),
+        .free_o     (stream_free[stream]),
+        .near_o     (stream_near[stream]),
+        .hold_o     (stream_hold[stream]),
+        .top_o      (stream_top[stream]),
+        .link_o     (stream_link[stream]),
+        .release_o  (stream_release[stream]),
+        .rd_en_o    (stream_rd_en[stream]),
+        .rd_addr_o  (stream_rd_addr[stream]),
+        .rd_data_i  (rd_data),
+        .valid_o    (rxs_valid_o[stream]),
+        .ready_i    (rxs_ready_i[stream]),
+        .sop_o      (rxs_sop_o[stream]),
+        .eop_o      (rxs_eop_o[stream]),
+        .hdr_o      (rxs_hdr_o[stream]),
+        .data_o     (rxs_data_o[stream])
     );
+  end
+
+  // Link buffer reads, one stream per link at a time
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      rd_en[link] = stream_rd_en[0][link] || stream_rd_en[1][link];
+      release_cell[link] = stream_release[0][link] || stream_release[1][link];
+      rd_addr[link] = stream_rd_en[1][link] ? stream_rd_addr[1] : stream_rd_addr[0];
+    end
   end
 
   // GRANT to icred, VOQ_STATE to egrant
@@ -148,7 +255,18 @@ module lfa_lrx
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_pop_check
     `LFA_ASSERT(a_single_consumer, $onehot0({data_pop[link], vs_pop[link], grant_pop[link]}), clk_i,
                 rst_ni)
+    `LFA_ASSERT(a_one_reader, !(stream_rd_en[0][link] && stream_rd_en[1][link]), clk_i, rst_ni)
   end
+  `LFA_ASSERT(a_pop_onehot, $onehot0(data_pop), clk_i, rst_ni)
+  `LFA_ASSERT(a_pick_not_busy, !pick || !link_busy[pick_link], clk_i, rst_ni)
+  `LFA_ASSERT(a_top_first, !(pick && (top_eligible != '0)) || pick_desc.hdr.cls == 2'd3, clk_i,
+              rst_ni)
+  // A stream stays within NEAR_BEATS of its end while the other one holds a long lower cell
+  `LFA_ASSERT(a_stream_near, !(stream_hold[0] && stream_hold[1]) || (|stream_near) || (|stream_top),
+              clk_i, rst_ni)
+  `LFA_COVER(c_both_streams_long, stream_take[1] && stream_hold[0] && !link_short[pick_link],
+             clk_i, rst_ni)
+  `LFA_COVER(c_top_passes_lower, pick && top_any && (eligible != top_eligible), clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_rx_ready_known, rx_ready_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_link_msg_valid_known, link_msg_valid_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_evt_known, evt_o, clk_i, rst_ni)

@@ -14,7 +14,9 @@ package lfa_lrx_pkg;
   localparam int unsigned DESC_DEPTH = LBUF_GRANULES;
   localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH) + 1;
 
-  localparam int unsigned LINKS_PER_STREAM = NUM_LINKS / WR_STREAMS;
+  // A class 0 to 2 cell longer than this starts only while the other write stream
+  // has at most this many beats left, so class 3 never waits long for a stream
+  localparam int unsigned NEAR_BEATS = 3;
   localparam int unsigned COST_W = 5;
 
   typedef logic [RING_AW-1:0] ring_row_t;

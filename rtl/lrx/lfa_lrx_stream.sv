@@ -1,37 +1,41 @@
-// One write stream to rob, shared by a fixed group of links
+// One write stream to rob
 //
-// A round-robin arbiter picks the next link whose oldest committed cell is a
-// data cell, in the same cycle as the last row read of the cell before, so
-// cells follow each other without a gap. Rows are read one per cycle while the
-// output FIFO has room for every read in flight, and payload past the cell
-// length is zeroed on the way out.
+// The picker in lfa_lrx hands the stream a cell and its link, at the earliest in
+// the cycle of the last row read of the cell before, so cells follow each other
+// without a gap. Rows are read one per cycle while the output FIFO has room for
+// every read in flight, and payload past the cell length is zeroed on the way out.
 
 `include "lfa_assert.svh"
 
 module lfa_lrx_stream
   import lfa_pkg::*;
   import lfa_lrx_pkg::*;
-#(
-    parameter int unsigned LINKS = 4
-) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic      [ LINKS-1:0]             head_valid_i,
-    input  lrx_desc_t [ LINKS-1:0]             head_i,
-    output logic      [ LINKS-1:0]             pop_o,
-    output logic      [ LINKS-1:0]             release_o,
-    output logic      [ LINKS-1:0]             rd_en_o,
-    output ring_row_t                          rd_addr_o,
-    input  logic      [ LINKS-1:0][HOST_W-1:0] rd_data_i,
-    output logic                               valid_o,
-    input  logic                               ready_i,
-    output logic                               sop_o,
-    output logic                               eop_o,
-    output rx_cell_t                           hdr_o,
-    output logic      [HOST_W-1:0]             data_o
+(
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    // cell start from the picker
+    input  logic                                    take_i,
+    input  logic       [LINK_IDX_W-1:0]             take_link_i,
+    input  data_desc_t                              take_desc_i,
+    output logic                                    free_o,
+    output logic                                    near_o,
+    output logic                                    hold_o,
+    output logic                                    top_o,
+    output logic       [LINK_IDX_W-1:0]             link_o,
+    // link buffer reads
+    output logic       [ NUM_LINKS-1:0]             release_o,
+    output logic       [ NUM_LINKS-1:0]             rd_en_o,
+    output ring_row_t                               rd_addr_o,
+    input  logic       [ NUM_LINKS-1:0][HOST_W-1:0] rd_data_i,
+    // cells to rob
+    output logic                                    valid_o,
+    input  logic                                    ready_i,
+    output logic                                    sop_o,
+    output logic                                    eop_o,
+    output rx_cell_t                                hdr_o,
+    output logic       [    HOST_W-1:0]             data_o
 );
 
-  localparam int unsigned LINK_SEL_W = (LINKS > 1) ? $clog2(LINKS) : 1;
   localparam int unsigned BEAT_W = LEN_W - BEAT_SHIFT;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_AW = $clog2(OUT_DEPTH);
@@ -45,14 +49,14 @@ module lfa_lrx_stream
 
   // Cell being read
   logic active_q;
-  logic [LINK_SEL_W-1:0] link_q;
+  logic [LINK_IDX_W-1:0] link_q;
   rx_cell_t cell_q;
   ring_row_t row_q;
   logic [BEAT_W-1:0] beat_q;
 
   // Read in flight, one cycle behind the issue
   logic pending_q;
-  logic [LINK_SEL_W-1:0] pending_link_q;
+  logic [LINK_IDX_W-1:0] pending_link_q;
   logic pending_sop_q;
   logic pending_eop_q;
   rx_cell_t pending_cell_q;
@@ -63,38 +67,21 @@ module lfa_lrx_stream
   logic [OUT_AW-1:0] out_wr_q;
   logic [OUT_AW:0] out_count_q;
 
-  logic [LINKS-1:0] request;
-  logic [LINKS-1:0] grant;
-  logic [LINK_SEL_W-1:0] grant_idx;
-  logic grant_any;
+  logic [BEAT_W-1:0] final_beat;
   logic issue;
   logic last_beat;
-  logic pick;
   logic out_pop;
-  data_desc_t pick_desc;
 
-  for (genvar link = 0; link < LINKS; link++) begin : g_request
-    assign request[link] = head_valid_i[link] && (head_i[link].kind == DK_DATA);
-  end
-
+  assign final_beat = cell_q.len_m1[LEN_W-1:BEAT_SHIFT];
   assign issue = active_q && ((out_count_q + (OUT_AW + 1)'(pending_q)) < (OUT_AW + 1)'(OUT_DEPTH));
-  assign last_beat = beat_q == cell_q.len_m1[LEN_W-1:BEAT_SHIFT];
-  assign pick = (!active_q || (issue && last_beat)) && grant_any;
-  assign pick_desc = data_desc_t'(head_i[grant_idx].body[DATA_DESC_W-1:0]);
+  assign last_beat = beat_q == final_beat;
 
-  lfa_lrx_arb #(
-      .N(LINKS)
-  ) u_arb (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .req_i (request),
-      .take_i(pick),
-      .gnt_o (grant),
-      .idx_o (grant_idx),
-      .any_o (grant_any)
-  );
-
-  assign pop_o = pick ? grant : '0;
+  // State for the picker
+  assign free_o = !active_q || (issue && last_beat);
+  assign hold_o = active_q && !(issue && last_beat);
+  assign near_o = !active_q || ((final_beat - beat_q) < BEAT_W'(NEAR_BEATS));
+  assign top_o = active_q && (cell_q.cls == 2'd3);
+  assign link_o = link_q;
 
   always_comb begin
     rd_en_o = '0;
@@ -126,10 +113,10 @@ module lfa_lrx_stream
         row_q <= row_q + ring_row_t'(1);
         beat_q <= beat_q + BEAT_W'(1);
       end
-      if (pick) begin
+      if (take_i) begin
         active_q <= 1'b1;
-        link_q <= grant_idx;
-        row_q <= pick_desc.start[RING_AW-1:0];
+        link_q <= take_link_i;
+        row_q <= take_desc_i.start[RING_AW-1:0];
         beat_q <= '0;
       end else if (issue && last_beat) begin
         active_q <= 1'b0;
@@ -143,9 +130,9 @@ module lfa_lrx_stream
   logic cell_en;
   logic cell_clk;
 
-  assign cell_d = pick ? pick_desc.hdr : cell_q;
+  assign cell_d = take_i ? take_desc_i.hdr : cell_q;
   assign pending_cell_d = issue ? cell_q : pending_cell_q;
-  assign cell_en = pick || issue || !rst_ni;
+  assign cell_en = take_i || issue || !rst_ni;
 
   lfa_clk_gate u_cell_gate (
       .clk_i    (clk_i),
@@ -230,15 +217,14 @@ module lfa_lrx_stream
   `LFA_ASSERT_HANDSHAKE(a_out, valid_o, ready_i, {sop_o, eop_o, hdr_o, data_o}, clk_i, rst_ni)
   `LFA_ASSERT(a_out_no_overflow, !pending_q || (out_count_q < (OUT_AW + 1)'(OUT_DEPTH)) || out_pop,
               clk_i, rst_ni)
-  `LFA_ASSERT(a_pop_onehot, $onehot0(pop_o), clk_i, rst_ni)
+  `LFA_ASSERT(a_take_free, !take_i || free_o, clk_i, rst_ni)
   `LFA_ASSERT(a_read_onehot, $onehot0(rd_en_o), clk_i, rst_ni)
-  `LFA_ASSERT(a_beat_in_cell, !active_q || (beat_q <= cell_q.len_m1[LEN_W-1:BEAT_SHIFT]), clk_i,
-              rst_ni)
+  `LFA_ASSERT(a_beat_in_cell, !active_q || (beat_q <= final_beat), clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_out_known, valid_o ? {sop_o, eop_o, hdr_o, data_o} : '0, clk_i, rst_ni)
   `LFA_ASSERT(a_cell_gate, !cell_en |-> (cell_d == cell_q) && (pending_cell_d == pending_cell_q),
               clk_i, rst_ni)
   `LFA_ASSERT(a_out_gate, !out_en |-> out_d == out_q, clk_i, rst_ni)
-  `LFA_COVER(c_back_to_back, issue && last_beat && pick, clk_i, rst_ni)
+  `LFA_COVER(c_back_to_back, issue && last_beat && take_i, clk_i, rst_ni)
   `LFA_COVER(c_stalled, valid_o && !ready_i, clk_i, rst_ni)
 
 endmodule

@@ -64,8 +64,14 @@ module lfa_rob
 
   // Write streams and header check
   logic [WR_STREAMS-1:0] ws_req;
+  logic [WR_STREAMS-1:0] ws_top;
+  logic [WR_STREAMS-1:0][HOST_W-1:0] ws_data;
+  logic ws_src_busy;
   logic [WR_STREAMS-1:0] ws_grant;
+  // Read by the hazard probes of the unit testbench
+  // verilator lint_off UNUSEDSIGNAL
   logic [WR_STREAMS-1:0] ws_writing;
+  // verilator lint_on UNUSEDSIGNAL
   logic [WR_STREAMS-1:0] ws_complete;
   rslot_t [WR_STREAMS-1:0] ws_slot;
   logic [WR_STREAMS-1:0][BEAT_IDX_W-1:0] ws_beat;
@@ -178,6 +184,7 @@ module lfa_rob
       .rxs_sop_i    (rxs_sop_i),
       .rxs_eop_i    (rxs_eop_i),
       .rxs_hdr_i    (rxs_hdr_i),
+      .rxs_data_i   (rxs_data_i),
       .pick_valid_o (h_pick_valid),
       .pick_ctx_o   (h_pick_ctx),
       .pick_chunk_o (h_pick_chunk),
@@ -186,12 +193,16 @@ module lfa_rob
       .accept_i     (h_accept),
       .accept_slot_i(h_slot),
       .wr_req_o     (ws_req),
+      .wr_top_o     (ws_top),
       .wr_slot_o    (ws_slot),
       .wr_beat_o    (ws_beat),
+      .wr_data_o    (ws_data),
       .wr_grant_i   (ws_grant),
       .writing_o    (ws_writing),
       .done_o       (ws_complete),
-      .ctx_o        (ws_ctx)
+      .ctx_o        (ws_ctx),
+      .flush_src_i  (fl_src),
+      .src_busy_o   (ws_src_busy)
   );
 
   lfa_rob_check u_check (
@@ -243,9 +254,10 @@ module lfa_rob
       .rd_beat_i (rd_beat),
       .rd_data_o (rd_data),
       .wr_valid_i(ws_req),
+      .wr_top_i  (ws_top),
       .wr_slot_i (ws_slot),
       .wr_beat_i (ws_beat),
-      .wr_data_i (rxs_data_i),
+      .wr_data_i (ws_data),
       .wr_grant_o(ws_grant)
   );
 
@@ -433,18 +445,11 @@ module lfa_rob
         !((|bits) && fl_index < expect_index(bits));
   end
 
-  always_comb begin
-    fl_quiet = !rel_busy && q_idle;
-    for (int w = 0; w < WR_STREAMS; w++) begin
-      if (ws_writing[w] && voq_node(ws_ctx[w]) == fl_src) begin
-        fl_quiet = 1'b0;
-      end
-    end
-    fl_owner = own_valid[fl_cls] && own_node[fl_cls] == fl_src;
-  end
+  assign fl_quiet = !rel_busy && q_idle && !ws_src_busy;
+  assign fl_owner = own_valid[fl_cls] && own_node[fl_cls] == fl_src;
 
   // The null beat goes into the queue of its own class
-  assign fl_room = (fl_cls == 2'd3) ? (q_top_room != '0) : (q_low_room != '0);
+  assign fl_room  = (fl_cls == 2'd3) ? (q_top_room != '0) : (q_low_room != '0);
 
   lfa_rob_flush u_flush (
       .clk_i        (clk_i),

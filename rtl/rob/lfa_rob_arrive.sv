@@ -1,6 +1,8 @@
-// Write streams from lrx. A stream holds its first beat while the header is
-// looked up and checked (two cycles, one header per cycle for both streams),
-// then writes the accepted cell beat by beat or swallows a dropped one.
+// Write streams from lrx. Each stream feeds a queue of three beats, and a first
+// beat enters only when its header is picked for the check (one header per cycle,
+// class 3 first). The check result joins a result queue of the stream a cycle
+// later, and the head beat is then written or, for a dropped cell, discarded, so
+// the next cell is checked while the cell before it is still being written.
 
 `include "lfa_assert.svh"
 
@@ -18,6 +20,7 @@ module lfa_rob_arrive
     input  logic      [WR_STREAMS-1:0]                 rxs_sop_i,
     input  logic      [WR_STREAMS-1:0]                 rxs_eop_i,
     input  rx_cell_t  [WR_STREAMS-1:0]                 rxs_hdr_i,
+    input  logic      [WR_STREAMS-1:0][    HOST_W-1:0] rxs_data_i,
     // header lookup this cycle, check next cycle
     output logic                                       pick_valid_o,
     output ctx_t                                       pick_ctx_o,
@@ -28,24 +31,55 @@ module lfa_rob_arrive
     input  rslot_t                                     accept_slot_i,
     // beat writes
     output logic      [WR_STREAMS-1:0]                 wr_req_o,
+    output logic      [WR_STREAMS-1:0]                 wr_top_o,
     output rslot_t    [WR_STREAMS-1:0]                 wr_slot_o,
     output logic      [WR_STREAMS-1:0][BEAT_IDX_W-1:0] wr_beat_o,
+    output logic      [WR_STREAMS-1:0][    HOST_W-1:0] wr_data_o,
     input  logic      [WR_STREAMS-1:0]                 wr_grant_i,
     // cells being written and cells completed
     output logic      [WR_STREAMS-1:0]                 writing_o,
     output logic      [WR_STREAMS-1:0]                 done_o,
-    output ctx_t      [WR_STREAMS-1:0]                 ctx_o
+    output ctx_t      [WR_STREAMS-1:0]                 ctx_o,
+    // accepted cells of a source still held, for the restart flush
+    input  node_t                                      flush_src_i,
+    output logic                                       src_busy_o
 );
 
+  localparam int unsigned DEPTH = 3;
   localparam int unsigned BYTE_IDX_W = $clog2(BEAT_BYTES);
 
-  wstream_e [WR_STREAMS-1:0] state_q;
-  rslot_t [WR_STREAMS-1:0] slot_q;
-  logic [WR_STREAMS-1:0][BEAT_IDX_W-1:0] beat_q;
-  logic [WR_STREAMS-1:0][BEAT_IDX_W-1:0] final_q;
-  ctx_t [WR_STREAMS-1:0] ctx_q;
-  logic [WR_STREAMS-1:0] xfer;
+  typedef logic [1:0] index_t;
+
+  if (WR_STREAMS != 2) begin : g_bad_streams
+    $error("lfa_rob_arrive: the header pick takes turns between exactly two streams");
+  end
+
+  function automatic index_t next_index(index_t index);
+    return (index == index_t'(DEPTH - 1)) ? '0 : index + index_t'(1);
+  endfunction
+
+  arrive_beat_t [WR_STREAMS-1:0][DEPTH-1:0] beat_q;
+  index_t [WR_STREAMS-1:0] beat_rd_q;
+  index_t [WR_STREAMS-1:0] beat_wr_q;
+  index_t [WR_STREAMS-1:0] beat_count_q;
+  arrive_cell_t [WR_STREAMS-1:0][DEPTH-1:0] cell_q;
+  logic [WR_STREAMS-1:0][DEPTH-1:0] cell_valid_q;
+  index_t [WR_STREAMS-1:0] cell_rd_q;
+  index_t [WR_STREAMS-1:0] cell_wr_q;
+  logic [WR_STREAMS-1:0][BEAT_IDX_W-1:0] index_q;
+
+  logic [WR_STREAMS-1:0] room;
   logic [WR_STREAMS-1:0] waiting;
+  logic [WR_STREAMS-1:0] top;
+  logic [WR_STREAMS-1:0] picked;
+  logic [WR_STREAMS-1:0] take;
+  logic [WR_STREAMS-1:0] go;
+  logic [WR_STREAMS-1:0] pop;
+  logic [WR_STREAMS-1:0] cell_push;
+  arrive_beat_t [WR_STREAMS-1:0] head;
+  arrive_cell_t [WR_STREAMS-1:0] head_cell;
+  arrive_cell_t result;
+
   logic pick_stream;
   rx_cell_t pick_hdr;
   logic favour_q;
@@ -53,13 +87,19 @@ module lfa_rob_arrive
   logic check_stream_q;
   rx_cell_t check_hdr_q;
 
-  // One header per cycle, alternating between streams
+  // Header pick
   always_comb begin
     for (int w = 0; w < WR_STREAMS; w++) begin
-      waiting[w] = (state_q[w] == WS_IDLE) && rxs_valid_i[w] && rxs_sop_i[w];
+      room[w] = beat_count_q[w] != index_t'(DEPTH);
+      waiting[w] = rxs_valid_i[w] && rxs_sop_i[w] && room[w];
+      top[w] = waiting[w] && (rxs_hdr_i[w].cls == 2'd3);
     end
     pick_valid_o = |waiting;
-    pick_stream = waiting[favour_q] ? favour_q : !favour_q;
+    if (top != '0) begin
+      pick_stream = top[favour_q] ? favour_q : !favour_q;
+    end else begin
+      pick_stream = waiting[favour_q] ? favour_q : !favour_q;
+    end
     pick_hdr = rxs_hdr_i[pick_stream];
     pick_ctx_o = voq_of(pick_hdr.src, pick_hdr.cls);
     pick_chunk_o = pick_hdr.seq[SEQ_W-1:2];
@@ -96,62 +136,137 @@ module lfa_rob_arrive
   assign check_valid_o = check_valid_q;
   assign check_hdr_o   = check_hdr_q;
 
-  // Streams
+  // Intake
   always_comb begin
     for (int w = 0; w < WR_STREAMS; w++) begin
-      wr_req_o[w] = (state_q[w] == WS_WRITE) && rxs_valid_i[w];
-      rxs_ready_o[w] = (state_q[w] == WS_DISCARD) || ((state_q[w] == WS_WRITE) && wr_grant_i[w]);
-      xfer[w] = rxs_valid_i[w] && rxs_ready_o[w];
-      done_o[w] = xfer[w] && (state_q[w] == WS_WRITE) && (beat_q[w] == final_q[w]);
-      writing_o[w] = (state_q[w] == WS_WRITE);
+      picked[w] = pick_valid_o && (pick_stream == 1'(w));
+      rxs_ready_o[w] = room[w] && (!rxs_sop_i[w] || picked[w]);
+      take[w] = rxs_valid_i[w] && rxs_ready_o[w];
     end
   end
 
-  assign wr_slot_o = slot_q;
-  assign wr_beat_o = beat_q;
-  assign ctx_o = ctx_q;
+  // Check results
+  always_comb begin
+    result.accept = accept_i;
+    result.slot = accept_slot_i;
+    result.final_beat = BEAT_IDX_W'(check_hdr_q.len_m1 >> BYTE_IDX_W);
+    result.ctx = voq_of(check_hdr_q.src, check_hdr_q.cls);
+    for (int w = 0; w < WR_STREAMS; w++) begin
+      cell_push[w] = check_valid_q && (check_stream_q == 1'(w));
+    end
+  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= '{default: WS_IDLE};
-      beat_q  <= '0;
-    end else begin
-      for (int w = 0; w < WR_STREAMS; w++) begin
-        unique case (state_q[w])
-          WS_IDLE: begin
-            if (pick_valid_o && pick_stream == 1'(w)) begin
-              state_q[w] <= WS_HDR;
-            end
-          end
-          WS_HDR: begin
-            if (check_valid_q && check_stream_q == 1'(w)) begin
-              state_q[w] <= accept_i ? WS_WRITE : WS_DISCARD;
-              beat_q[w]  <= '0;
-            end
-          end
-          WS_WRITE: begin
-            if (done_o[w]) begin
-              state_q[w] <= WS_IDLE;
-            end else if (xfer[w]) begin
-              beat_q[w] <= beat_q[w] + BEAT_IDX_W'(1);
-            end
-          end
-          default: begin
-            if (xfer[w] && rxs_eop_i[w]) begin
-              state_q[w] <= WS_IDLE;
-            end
-          end
-        endcase
+  // Writes
+  always_comb begin
+    for (int w = 0; w < WR_STREAMS; w++) begin
+      head[w] = beat_q[w][beat_rd_q[w]];
+      head_cell[w] = cell_q[w][cell_rd_q[w]];
+      go[w] = (beat_count_q[w] != '0) && cell_valid_q[w][cell_rd_q[w]];
+      wr_req_o[w] = go[w] && head_cell[w].accept;
+      wr_top_o[w] = voq_class(head_cell[w].ctx) == 2'd3;
+      wr_slot_o[w] = head_cell[w].slot;
+      wr_beat_o[w] = index_q[w];
+      wr_data_o[w] = head[w].data;
+      pop[w] = go[w] && (!head_cell[w].accept || wr_grant_i[w]);
+      done_o[w] = pop[w] && head_cell[w].accept && head[w].eop;
+      writing_o[w] = cell_valid_q[w][cell_rd_q[w]] && head_cell[w].accept;
+      ctx_o[w] = head_cell[w].ctx;
+    end
+  end
+
+  always_comb begin
+    src_busy_o = 1'b0;
+    for (int w = 0; w < WR_STREAMS; w++) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        logic held;
+        held = cell_valid_q[w][i] && cell_q[w][i].accept;
+        if (held && voq_node(cell_q[w][i].ctx) == flush_src_i) begin
+          src_busy_o = 1'b1;
+        end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Queue pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_rd_q <= '0;
+      beat_wr_q <= '0;
+      beat_count_q <= '0;
+      cell_valid_q <= '0;
+      cell_rd_q <= '0;
+      cell_wr_q <= '0;
+      index_q <= '0;
+    end else begin
+      for (int w = 0; w < WR_STREAMS; w++) begin
+        if (take[w]) begin
+          beat_wr_q[w] <= next_index(beat_wr_q[w]);
+        end
+        if (pop[w]) begin
+          beat_rd_q[w] <= next_index(beat_rd_q[w]);
+          index_q[w]   <= head[w].eop ? '0 : index_q[w] + BEAT_IDX_W'(1);
+        end
+        if (take[w] != pop[w]) begin
+          beat_count_q[w] <= take[w] ? beat_count_q[w] + index_t'(1) :
+              beat_count_q[w] - index_t'(1);
+        end
+        if (cell_push[w]) begin
+          cell_valid_q[w][cell_wr_q[w]] <= 1'b1;
+          cell_wr_q[w] <= next_index(cell_wr_q[w]);
+        end
+        if (pop[w] && head[w].eop) begin
+          cell_valid_q[w][cell_rd_q[w]] <= 1'b0;
+          cell_rd_q[w] <= next_index(cell_rd_q[w]);
+        end
+      end
+    end
+  end
+
+  // Queue entries, clocked only when written
+  logic beat_clk;
+  logic cell_clk;
+
+  lfa_clk_gate u_beat_gate (
+      .clk_i    (clk_i),
+      .en_i     (|take),
+      .test_en_i(1'b0),
+      .gclk_o   (beat_clk)
+  );
+
+  lfa_clk_gate u_cell_gate (
+      .clk_i    (clk_i),
+      .en_i     (check_valid_q),
+      .test_en_i(1'b0),
+      .gclk_o   (cell_clk)
+  );
+
+  always_ff @(posedge beat_clk) begin
     for (int w = 0; w < WR_STREAMS; w++) begin
-      if (state_q[w] == WS_HDR && check_valid_q && check_stream_q == 1'(w)) begin
-        slot_q[w]  <= accept_slot_i;
-        final_q[w] <= BEAT_IDX_W'(check_hdr_q.len_m1 >> BYTE_IDX_W);
-        ctx_q[w]   <= voq_of(check_hdr_q.src, check_hdr_q.cls);
+      if (take[w]) begin
+        beat_q[w][beat_wr_q[w]] <= '{sop: rxs_sop_i[w], eop: rxs_eop_i[w], data: rxs_data_i[w]};
+      end
+    end
+  end
+
+  always_ff @(posedge cell_clk) begin
+    for (int w = 0; w < WR_STREAMS; w++) begin
+      if (cell_push[w]) begin
+        cell_q[w][cell_wr_q[w]] <= result;
+      end
+    end
+  end
+
+  // Stream framing as lrx sends it
+  logic [WR_STREAMS-1:0] in_cell_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_cell_q <= '0;
+    end else begin
+      for (int w = 0; w < WR_STREAMS; w++) begin
+        if (take[w]) begin
+          in_cell_q[w] <= !rxs_eop_i[w];
+        end
       end
     end
   end
@@ -159,13 +274,23 @@ module lfa_rob_arrive
   for (genvar w = 0; w < WR_STREAMS; w++) begin : g_stream_assert
     `LFA_ASSERT_HANDSHAKE(a_rxs, rxs_valid_i[w], rxs_ready_o[w], {rxs_sop_i[w], rxs_eop_i[w]},
                           clk_i, rst_ni)
-    `LFA_ASSERT(a_rxs_sop_first, !(rxs_valid_i[w] && state_q[w] == WS_IDLE) || rxs_sop_i[w], clk_i,
-                rst_ni)
+    `LFA_ASSERT(a_rxs_sop_first, !rxs_valid_i[w] || (rxs_sop_i[w] == !in_cell_q[w]), clk_i, rst_ni)
     `LFA_ASSERT(a_rxs_eop_count,
-                !(xfer[w] && state_q[w] == WS_WRITE) || (rxs_eop_i[w] == (beat_q[w] == final_q[w])),
+                !(pop[w] && head_cell[w].accept) || (head[w].eop == (index_q[w] ==
+                head_cell[w].final_beat)),
                 clk_i, rst_ni)
-    `LFA_ASSERT(a_rxs_header_held, !(state_q[w] == WS_HDR) || (rxs_valid_i[w] && rxs_sop_i[w]),
+    `LFA_ASSERT(a_head_first, !go[w] || (head[w].sop == (index_q[w] == '0)), clk_i, rst_ni)
+    `LFA_ASSERT(a_open_cell_checked, !(beat_count_q[w] != '0 && !head[w].sop) || go[w], clk_i,
+                rst_ni)
+    `LFA_ASSERT(a_result_room, !cell_push[w] || !cell_valid_q[w][cell_wr_q[w]], clk_i, rst_ni)
+    `LFA_ASSERT(a_result_in_order,
+                !(cell_push[w] && cell_valid_q[w][cell_rd_q[w]]) || cell_wr_q[w] != cell_rd_q[w],
                 clk_i, rst_ni)
+    `LFA_COVER(c_next_behind_last, pop[w] && head[w].eop && take[w] && rxs_sop_i[w], clk_i, rst_ni)
+    `LFA_COVER(c_queue_full, beat_count_q[w] == index_t'(DEPTH), clk_i, rst_ni)
   end
+
+  `LFA_ASSERT(a_pick_taken, !pick_valid_o || take[pick_stream], clk_i, rst_ni)
+  `LFA_COVER(c_top_header_first, pick_valid_o && (top != '0) && (waiting != top), clk_i, rst_ni)
 
 endmodule

@@ -1,6 +1,7 @@
-// Egress cell memory: beat b of slot s in column b, bank s / bank depth.
-// The egress read always wins its macro and the two write streams share the
-// rest, alternating when both want the same macro.
+// Egress cell memory: beat b of slot s in column (b + s) mod BEATS_PER_CELL, bank
+// s / bank depth. The egress read always wins its macro and the two write streams
+// share the rest. When both want one macro a class 3 cell goes first, otherwise they
+// alternate.
 
 `include "lfa_assert.svh"
 
@@ -18,6 +19,7 @@ module lfa_rob_cellmem
     input  logic   [BEAT_IDX_W-1:0]                 rd_beat_i,
     output logic   [    HOST_W-1:0]                 rd_data_o,
     input  logic   [WR_STREAMS-1:0]                 wr_valid_i,
+    input  logic   [WR_STREAMS-1:0]                 wr_top_i,
     input  rslot_t [WR_STREAMS-1:0]                 wr_slot_i,
     input  logic   [WR_STREAMS-1:0][BEAT_IDX_W-1:0] wr_beat_i,
     input  logic   [WR_STREAMS-1:0][    HOST_W-1:0] wr_data_i,
@@ -32,8 +34,12 @@ module lfa_rob_cellmem
 
   typedef logic [MACRO_W-1:0] macro_t;
 
+  // The column turns with the slot, so that a stream writing at the egress rate
+  // does not fall into step with the reader on one column and lose every other cycle
   function automatic macro_t macro_of(rslot_t slot, logic [BEAT_IDX_W-1:0] beat);
-    return macro_t'(beat) + macro_t'(BEATS_PER_CELL * (32'(slot) >> BANK_AW));
+    logic [BEAT_IDX_W-1:0] column;
+    column = beat + slot[BEAT_IDX_W-1:0];
+    return macro_t'(column) + macro_t'(BEATS_PER_CELL * (32'(slot) >> BANK_AW));
   endfunction
 
   macro_t rd_macro;
@@ -41,6 +47,8 @@ module lfa_rob_cellmem
   macro_t [WR_STREAMS-1:0] wr_macro;
   logic [WR_STREAMS-1:0] wr_blocked;
   logic wr_clash;
+  logic wr_turn;
+  logic wr_second;
   logic wr_favour_q;
   logic [MACROS-1:0][HOST_W-1:0] macro_rdata;
 
@@ -53,14 +61,16 @@ module lfa_rob_cellmem
       wr_blocked[w] = rd_valid_i && (wr_macro[w] == rd_macro);
     end
     wr_clash = &wr_valid_i && (wr_macro[0] == wr_macro[1]) && !wr_blocked[0];
-    wr_grant_o[0] = wr_valid_i[0] && !wr_blocked[0] && !(wr_clash && wr_favour_q);
-    wr_grant_o[1] = wr_valid_i[1] && !wr_blocked[1] && !(wr_clash && !wr_favour_q);
+    wr_turn = wr_top_i[0] == wr_top_i[1];
+    wr_second = wr_turn ? wr_favour_q : wr_top_i[1];
+    wr_grant_o[0] = wr_valid_i[0] && !wr_blocked[0] && !(wr_clash && wr_second);
+    wr_grant_o[1] = wr_valid_i[1] && !wr_blocked[1] && !(wr_clash && !wr_second);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_favour_q <= 1'b0;
-    end else if (wr_clash) begin
+    end else if (wr_clash && wr_turn) begin
       wr_favour_q <= !wr_favour_q;
     end
   end

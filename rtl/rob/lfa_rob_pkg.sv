@@ -16,13 +16,19 @@ package lfa_rob_pkg;
     SLOT_RETURNED = 3'd4
   } slot_state_e;
 
-  // Write stream state
-  typedef enum logic [1:0] {
-    WS_IDLE    = 2'd0,
-    WS_HDR     = 2'd1,
-    WS_WRITE   = 2'd2,
-    WS_DISCARD = 2'd3
-  } wstream_e;
+  // Write streams: beats waiting for the cell memory, and header check results
+  typedef struct packed {
+    logic              sop;
+    logic              eop;
+    logic [HOST_W-1:0] data;
+  } arrive_beat_t;
+
+  typedef struct packed {
+    logic                  accept;
+    rslot_t                slot;
+    logic [BEAT_IDX_W-1:0] final_beat;
+    ctx_t                  ctx;
+  } arrive_cell_t;
 
   // Restart flush
   typedef enum logic [2:0] {

@@ -244,6 +244,7 @@ module tb_lfa_rob;
   int stream_gap[WR_STREAMS];
   int stall_per_mille;
   int oldest_per_mille;
+  int streams_used;
 
   // host side
   int ready_per_mille;
@@ -770,6 +771,10 @@ module tb_lfa_rob;
     // lrx streams
     for (int w = 0; w < WR_STREAMS; w++) begin
       // a gap only follows an accepted beat, so valid may drop
+      if (w >= streams_used && stream_cell[w] == null) begin
+        rxs_valid[w] = 1'b0;
+        continue;
+      end
       if (stream_gap[w] > 0) begin
         stream_gap[w]--;
         rxs_valid[w] = 1'b0;
@@ -906,6 +911,7 @@ module tb_lfa_rob;
     junk_per_mille = 0;
     stall_per_mille = 0;
     oldest_per_mille = 600;
+    streams_used = WR_STREAMS;
     ready_per_mille = 1000;
     long_stall = 0;
     pending_flush = 1'b0;
@@ -1414,9 +1420,11 @@ module tb_lfa_rob;
   // ---------------------------------------------------------------------------
 
   // Each cell completes while the one before it is being committed, and the
-  // egress port must stay busy.
-  task automatic scenario_stream();
+  // egress port must stay busy. With one stream, the stream alone has to start
+  // each cell in the cycle after the last beat of the one before.
+  task automatic scenario_stream(string name, int len, int cells, int per_packet, int streams);
     int  ctx;
+    int  beats;
     real busy;
     set_config(20000, (1 << TIMER_W) - 1);
     dut_reset();
@@ -1424,16 +1432,25 @@ module tb_lfa_rob;
     add_context(ctx);
     send_per_mille   = 1000;
     oldest_per_mille = 1000;
-    for (int i = 0; i < 240; i++) begin
-      voq[ctx].push_back(fixed_cell(ctx, 0, 256, (i % 4) == 0, (i % 4) == 3));
+    streams_used     = streams;
+    for (int i = 0; i < cells; i++) begin
+      voq[ctx].push_back(fixed_cell(
+                         ctx, 0, len, (i % per_packet) == 0, (i % per_packet) == per_packet - 1));
     end
     drain(20000);
-    check_counts("stream", 1'b1);
-    busy = real'(beats_seen) / real'(last_beat_cycle - first_beat_cycle + 1);
-    $display("stream: %0d beats in %0d cycles, egress busy %0.1f%%", beats_seen,
+    check_counts(name, 1'b1);
+    beats = cells * ((len + BEAT_BYTES - 1) / BEAT_BYTES);
+    busy  = real'(beats_seen) / real'(last_beat_cycle - first_beat_cycle + 1);
+    $display("%s: %0d beats in %0d cycles, egress busy %0.1f%%", name, beats_seen,
              last_beat_cycle - first_beat_cycle + 1, 100.0 * busy);
-    if (beats_seen != 240 * BEATS_PER_CELL) fail("stream: beats missing");
-    if (busy < 0.97) fail("stream: egress busy below 97%");
+    if (beats_seen != beats) fail($sformatf("%s: beats missing", name));
+
+    // A write that loses its macro to the egress read costs a lone stream a cycle it
+    // cannot make up. Four-beat cells of the small build meet the reader that way
+    // now and then, so there only two streams are held to the egress rate.
+    if ((streams == WR_STREAMS || BEATS_PER_CELL <= 8) && busy < 0.97) begin
+      fail($sformatf("%s: egress busy below 97%%", name));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1805,7 +1822,10 @@ module tb_lfa_rob;
     scenario_race();
     scenario_flush_idle();
     scenario_priority();
-    scenario_stream();
+    scenario_stream("stream", 256, 240, 4, WR_STREAMS);
+    scenario_stream("stream 64", 64, 600, 1, WR_STREAMS);
+    scenario_stream("stream 64 one", 64, 600, 1, 1);
+    scenario_stream("stream 65 one", 65, 600, 1, 1);
     scenario_top_wait();
     scenario_reset();
     scenario_hazards();
