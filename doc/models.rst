@@ -147,8 +147,10 @@ Results
 
 ``make model`` builds each run with rumur, compiles it with
 ``gcc -O2 -mcx16``, and fails on any error. Run times are wall-clock with
-two verifier threads, and the whole target takes about two and a half
-minutes.
+two verifier threads. The ``rob_pipe`` time was taken on a machine loaded
+about four times over, where the run used 168 s of CPU, so on an idle
+machine it takes about a minute and a half. The other runs took about two
+and a half minutes together.
 
 .. list-table::
    :header-rows: 1
@@ -175,8 +177,8 @@ minutes.
      - 19 s
    * - ``rob_pipe``
      - reorder pipeline
-     - 97,410
-     - 10 s
+     - 672,370
+     - 453 s
 
 ``make model-findings`` switches off, one at a time, each rule that a
 finding below led to, and passes only if every such run fails.

@@ -202,11 +202,11 @@ through the switch-element model, whose fixed latency is 16 cycles.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| zero-load latency of a 200-byte class-3 packet, first ingress beat to last egress beat | 90 cycles plus the switch latency | 89 cycles including the 16 of the switch | `make test-top` (`latency`) |
-| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 33 cycles (150 alone, 183 loaded), 47.6% delivered; 48 cycles (198 loaded) on the same tree without the class 3 egress queue of rob | `make test-top` (`review_r8_class3_vs_class0`) |
+| zero-load latency of a 200-byte class-3 packet, first ingress beat to last egress beat | 90 cycles plus the switch latency | 88 cycles including the 16 of the switch | `make test-top` (`latency`) |
+| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 36 cycles (145 alone, 181 loaded), 47.6% delivered; 48 cycles (198 loaded) on an earlier tree without the class 3 egress queue of rob | `make test-top` (`review_r8_class3_vs_class0`) |
 | the same rise with links 2 and up parked through `PARK_MASK` (class 3 at 24% of the two links) | at most 80 cycles | missed at large seed 150, 82 cycles (140 alone, 222 loaded); met at small seed 151, 73 cycles (155 alone, 228 loaded), with class 0 delivering 40.5% and 37.9% of the two links | `make test-top` (`review_r8_two_links`) |
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.4% of line rate | `make test-top` (`case_class3_rate`) |
-| one class-0 flow each way, 64 KB packets, two large adapters | | 99.9% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
+| one class-0 flow each way, 64 KB packets, two large adapters | | 99.8% and 99.7% of line rate at the two egress ports | `make test-top` (`throughput_pair`) |
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 73.5% to 99.1% at egress (lowest at node 5, offered 97.1% of line rate) over a window of 13,375 cycles, seed 44 | `make test-top` (`throughput4`) |
 | the same over a window of 401,731 cycles, 400 packets a host, seed 113 | at least 97% at ingress and egress | missed, 92.1% to 96.9% at ingress, 91.9% to 95.2% at egress, lowest at node 5's egress (per node under Known issues) | `make perf` (`throughput4_long`) |
 | loss, one cell in 10,000 dropped and one in 10,000 corrupted, four large adapters | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: every affected packet counted, credit settled 3,072 cycles after the last delivery (resync period 4,096) | `make test-top` (`loss4`, large4) |
@@ -456,13 +456,11 @@ Each line names the issue and its reason.
 - `c3_egress_overtake` (`make test-top`) measures the time from the arrival
   of a class-3 command cell at the far adapter to its last egress beat while
   a 64 KB class-0 packet drains there, against the idle figure plus the rest
-  of one lower cell and the four beats of the egress output FIFO. With the
-  class 3 egress queue of rob it took at most 45 cycles against 25 alone and
-  a bound of 36 in the large build (69 before), and 58 against 37 and 56 in
-  the small build (99 before). The rob unit testbench sees at most 7 lower
-  beats at the port against its bound of 11, so the extra cycles arise
-  before the egress queue or in the test's idle reference, which is not yet
-  known. The test is a listed known issue.
+  of one lower cell and the four beats of the egress output FIFO. Since the
+  write streams start cells without a gap and lrx picks class 3 first from
+  any link for either stream, it takes at most 32 cycles against 25 alone
+  and a bound of 36 in the large build (seed 180), and 52 against 37 and 56
+  in the small build (seed 181). Before, it took 45 and 58.
 - With links 2 and up parked, `review_r8_two_links` (`make test-top`) misses
   the 80-cycle rise. At large seed 150 the class-3 p99 latency is 140 cycles
   alone and 222 under class-0 load, a rise of 82. The small build meets it
