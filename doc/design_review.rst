@@ -540,8 +540,9 @@ same properties in simulation.
        class 3 first, and holds a long lower cell back while the other
        stream is far from its end. The header pick and the cell memory
        favour class 3. Text added.
-     - ``tb_lfa_rob`` ``class 3 wait`` (``make test-unit``),
-       ``c3_egress_overtake`` (``make test-top``)
+     - ``tb_lfa_rob`` ``stream 64``, ``stream 64 one``, ``stream 65 one``
+       and ``class 3 wait`` (``make test-unit``), ``c3_egress_overtake``
+       (``make test-top``)
 
 Design decision
 ---------------

@@ -215,8 +215,8 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | the same after 4,000 cycles of full load on every link | at most 2 | at reset values the full-load phase runs on two parked-down links and leaves a backlog. Met at seed 114 on both adapters and at seed 117 on node 3 (node 12 is not checked because the run stops at node 3's class-3 latency), two links throughout and no unpark. Missed at seed 118, where the backlog report came during a burst, 2,054 to 3,078 cycles after the fall, and brought back four links until 13,318 to 14,342 cycles after it. With the park settings written when the load falls (`+park_settings`, older tree, not rerun) met at seeds 114 and 118 | `make test-long` (`park_after_full_load`) |
 | class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | with the class 3 egress queue of rob and the present park reset values: alone 88 to 91 cycles; p99 at the worse node 136, 165, 140, 167 and 142 cycles at seeds 114, 115, 116, 118 and 119 (met), 225 at seed 117 (node 3) and 192 at seed 120 (node 12) (missed), the same two figures as on the same tree without the class 3 egress queue | `make test-long` (`park_low_load`; seeds 115 to 118 and 120 run with the same build and arguments outside the list) |
 | a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,682 cycles, five links back (large build, seed 130), and 8,869 cycles, three of four links back (small build, seed 130, run outside the list) | `make test-top` (`park_backlog_unpark`) |
-| flop bits with a running clock per idle cycle, large build | under 5% | 3.92% | `make power-idle` |
-| flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,557, of which 46,099 behind 238 clock gates (250 more gate the RAM macro clocks) | `make power-idle` |
+| flop bits with a running clock per idle cycle, large build | under 5% | 3.92% on an earlier tree, not rerun since the write stream queues of rob were added | `make power-idle` |
+| flop bits of the large build (Yosys count, macros excluded) | under 50,000 | missed, 51,958, of which 50,354 behind clock gates; 50,296 on the tree just before the write stream queues of rob (flop count step of `make power-idle` only) | `make power-idle` |
 | synthesis of the large build on ASAP7 (flat, area mapping, library clock-gate cells) | | 481,461 cells, 199 macros, 49,253 flop bits, no latch, 230,580 um2 (RTL before the class 3 egress queue, the host-load unpark, the admission factors and the icred split) | `make synth` |
 | worst setup slack at 3.0 ns, slow corner (WC) | no negative slack | missed, -30.8 ps on 157 endpoints (TNS -2,634.7 ps), from the input port `link_up_i` through link ready, the ltx dispatcher and the icred commit into `vs_pend_q` of lfa_icred (same RTL) | `make synth` |
 | worst setup slack at 3.0 ns, fast corner (BC) | no negative slack | +760.5 ps (same RTL) | `make synth` |
