@@ -1148,8 +1148,8 @@ known and, for an accepted cell, the cell memory takes the write. A dropped
 cell leaves one beat a cycle without a write.
 
 A first beat taken in cycle ``t`` is checked in ``t + 1`` and written in
-``t + 2``, the same latency as before, while the beats of the cell before it
-are still being written. With two beats in the queue and one free entry, the
+``t + 2`` at the earliest, and the check overlaps the writes of the cell
+before it. With two beats in the queue and one free entry, the
 stream takes a beat in every cycle in which the write goes through, so a
 two-beat cell takes two cycles of a stream. ``rxs_ready`` comes from the
 queue count alone and never from the cell memory grant.
@@ -1170,14 +1170,13 @@ turns. The table below lists what a stream holds.
    * - beat queue (3 entries)
      - data, first and last flags
    * - result queue (3 entries)
-     - accept, slot, last beat index, context of a checked cell whose first
-       beat is still queued
-   * - open cell
-     - slot, beat index, last beat index and context of the cell whose
-       first beat has left
+     - accept, slot, last beat index and context of a checked cell, from
+       its check until its last beat leaves
+   * - beat index
+     - position of the head beat in its cell
 
-A restart flush waits while any stream holds an accepted cell of the
-flushed source, in the open cell or in the result queue.
+A restart flush waits while the result queue of either stream holds an
+accepted cell of the flushed source.
 
 Header check
 ~~~~~~~~~~~~
