@@ -147,10 +147,7 @@ Results
 
 ``make model`` builds each run with rumur, compiles it with
 ``gcc -O2 -mcx16``, and fails on any error. Run times are wall-clock with
-two verifier threads. The ``rob_pipe`` time was taken on a machine loaded
-about four times over, where the run used 168 s of CPU, so on an idle
-machine it takes about a minute and a half. The other runs took about two
-and a half minutes together.
+two verifier threads, and the whole target takes about four minutes.
 
 .. list-table::
    :header-rows: 1
@@ -178,7 +175,7 @@ and a half minutes together.
    * - ``rob_pipe``
      - reorder pipeline
      - 672,370
-     - 453 s
+     - 116 s
 
 ``make model-findings`` switches off, one at a time, each rule that a
 finding below led to, and passes only if every such run fails.
