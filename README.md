@@ -202,12 +202,12 @@ through the switch-element model, whose fixed latency is 16 cycles.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| zero-load latency of a 200-byte class-3 packet, first ingress beat to last egress beat | 90 cycles plus the switch latency | 89 cycles including the 16 of the switch | `make test-top` (`latency`) |
-| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 33 cycles (150 alone, 183 loaded), 47.6% delivered; 48 cycles (198 loaded) on the same tree without the class 3 egress queue of rob | `make test-top` (`review_r8_class3_vs_class0`) |
+| zero-load latency of a 200-byte class-3 packet, first ingress beat to last egress beat | 90 cycles plus the switch latency | 88 cycles including the 16 of the switch | `make test-top` (`latency`) |
+| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 36 cycles (145 alone, 181 loaded), 47.6% delivered; 48 cycles (198 loaded) on an earlier tree without the class 3 egress queue of rob | `make test-top` (`review_r8_class3_vs_class0`) |
 | the same rise with links 2 and up parked through `PARK_MASK` (class 3 at 24% of the two links) | at most 80 cycles | missed at large seed 150, 82 cycles (140 alone, 222 loaded); met at small seed 151, 73 cycles (155 alone, 228 loaded), with class 0 delivering 40.5% and 37.9% of the two links | `make test-top` (`review_r8_two_links`) |
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.4% of line rate | `make test-top` (`case_class3_rate`) |
 | class-3 rate with one flow at full rate each way at once | none is promised | not measured, no test runs it | none |
-| one class-0 flow each way, 64 KB packets, two large adapters | | 99.9% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
+| one class-0 flow each way, 64 KB packets, two large adapters | | 99.8% and 99.7% of line rate at the two egress ports | `make test-top` (`throughput_pair`) |
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 73.5% to 99.1% at egress (lowest at node 5, offered 97.1% of line rate) over a window of 13,375 cycles, seed 44 | `make test-top` (`throughput4`) |
 | the same over a window of 401,731 cycles, 400 packets a host, seed 113 | at least 97% at ingress and egress | missed, 92.8% to 96.1% at ingress, 92.1% to 94.9% at egress, lowest at node 5's egress (per node under Known issues) | `make perf` (`throughput4_long`) |
 | throughput of the small build | none, the target covers four large adapters only | not measured | none |
@@ -219,8 +219,8 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | the same after 4,000 cycles of full load on every link | at most 2 | at reset values the full-load phase runs on two parked-down links and leaves a backlog. Met at seeds 114 and 117 on both adapters, two links throughout and no unpark. Missed at seed 118, where the backlog report came during a burst, 2,054 to 3,078 cycles after the fall, and brought back four links until 13,318 to 14,342 cycles after it. With the park settings written when the load falls (`+park_settings`, older tree, not rerun) met at seeds 114 and 118 | `make test-long` (`park_after_full_load`) |
 | class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | with the class 3 egress queue of rob and the present park reset values: alone 88 to 91 cycles; p99 at the worse node 136, 165, 140, 167 and 142 cycles at seeds 114, 115, 116, 118 and 119 (met), 225 at seed 117 (node 3) and 192 at seed 120 (node 12) (missed), the same two figures as on the same tree without the class 3 egress queue | `make test-long` (`park_low_load`; seeds 115 to 118 and 120 run with the same build and arguments outside the list) |
 | a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,682 cycles, five links back (large build, seed 130), and 8,869 cycles, three of four links back (small build, seed 130, run outside the list) | `make test-top` (`park_backlog_unpark`) |
-| flop bits with a running clock per idle cycle, large build | under 5% | 3.92% | `make power-idle` |
-| flop bits of the large build (Yosys count, macros excluded) | under 50,000 | 47,557, of which 46,099 behind 238 clock gates (250 more gate the RAM macro clocks) | `make power-idle` |
+| flop bits with a running clock per idle cycle, large build | under 5% | 3.92% on an earlier tree, not rerun since the write stream queues of rob were added | `make power-idle` |
+| flop bits of the large build (Yosys count, macros excluded) | under 50,000 | missed, 51,958, of which 50,354 behind clock gates; 50,296 on the tree just before the write stream queues of rob (flop count step of `make power-idle` only) | `make power-idle` |
 | synthesis of the large build on ASAP7 (flat, area mapping, library clock-gate cells) | | 481,461 cells, 199 macros, 49,253 flop bits, no latch, 230,580 um2 (RTL before the class 3 egress queue, the host-load unpark, the admission factors and the icred split) | `make synth` |
 | worst setup slack at 3.0 ns, slow corner (WC) | no negative slack | missed, -30.8 ps on 157 endpoints (TNS -2,634.7 ps), from the input port `link_up_i` through link ready, the ltx dispatcher and the icred commit into `vs_pend_q` of lfa_icred (same RTL) | `make synth` |
 | worst setup slack at 3.0 ns, fast corner (BC) | no negative slack | +760.5 ps (same RTL) | `make synth` |
@@ -469,13 +469,11 @@ Each line names the issue and its reason.
 - `c3_egress_overtake` (`make test-top`) measures the time from the arrival
   of a class-3 command cell at the far adapter to its last egress beat while
   a 64 KB class-0 packet drains there, against the idle figure plus the rest
-  of one lower cell and the four beats of the egress output FIFO. With the
-  class 3 egress queue of rob it took at most 45 cycles against 25 alone and
-  a bound of 36 in the large build (69 before), and 58 against 37 and 56 in
-  the small build (99 before). The rob unit testbench sees at most 7 lower
-  beats at the port against its bound of 11, so the extra cycles arise
-  before the egress queue or in the test's idle reference, which is not yet
-  known. The test is a listed known issue.
+  of one lower cell and the four beats of the egress output FIFO. Since the
+  write streams start cells without a gap and lrx picks class 3 first from
+  any link for either stream, it takes at most 32 cycles against 25 alone
+  and a bound of 36 in the large build (seed 180), and 52 against 37 and 56
+  in the small build (seed 181). Before, it took 45 and 58.
 - With links 2 and up parked, `review_r8_two_links` (`make test-top`) misses
   the 80-cycle rise. At large seed 150 the class-3 p99 latency is 140 cycles
   alone and 222 under class-0 load, a rise of 82. The small build meets it
