@@ -23,13 +23,15 @@ That review also worked through a class 3 packet whose cells arrive out of
 order while class 0 drains, and the beat order of packets and null beats at
 the egress port, and found the text right in both.
 Row R47 comes from a top-level test that missed its target, not from a
-review. It is kept here because the fault lies in the class 3 credit loop
-of the plan. Rows R48 and R49 come from top-level runs that hung or cut packets. The fix
-of R48 changes the credit rules of the destination. Row R50 comes from a fault report
-against the restart protocol after its RTL was written, and the protocol was changed in the
-model before the RTL. Row R51 comes from the review of the write streams from lrx
-into rob (Unit interfaces, link receive and reorder buffer, write streams)
-before that RTL was changed.
+review. It is kept here because the fault lies in the class 3 credit loop of
+the plan. Rows R48 and R49 come from top-level runs that hung or cut
+packets. The fix of R48 changes the credit rules of the destination. Row R50
+comes from a fault report against the restart protocol after its RTL was
+written, and the protocol was changed in the model before the RTL. Row R51
+comes from the review of the write streams from lrx into rob (Unit
+interfaces, link receive and reorder buffer, write streams) before that RTL
+was changed. Rows R52 to R54 come from the review of the plans of R48, R50
+and R51.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -601,6 +603,45 @@ same properties in simulation.
      - ``tb_lfa_rob`` ``stream 64``, ``stream 64 one``, ``stream 65 one``
        and ``class 3 wait`` (``make test-unit``), ``c3_egress_overtake``
        (``make test-top``)
+   * - R52
+     - Review of R51. Peers stream 64 KB class 0 packets to one adapter,
+       and a full class 0 cell and then a one-cell class 3 command arrive
+       on the same link. The link buffer has one read port, so the command
+       waits while the class 0 cell is read onto a stream, which starts
+       only once the other stream is near its end. Meanwhile the egress
+       reader starts further lower cells, and up to 20 lower beats (36 in
+       the small build) leave after the command was due, against 11 and 19.
+     - high
+     - None yet. A class 3 path with no added delay is needed, for example
+       a read port of its own for the class 3 cells of each link buffer.
+     - ``egress_c3_wait`` small4 (``make test-top``), a known issue. The
+       large build meets the bound in ``egress_c3_wait`` and
+       ``c3_egress_overtake``.
+   * - R53
+     - Review of R48. The pools and standing credit come within 8 chunks of
+       the buffer, the owner of class 0 holds its last chunk and other
+       sources fill the pool. Further peers are enabled, and their restart
+       standing chunks, which never wait for the spare chunks, take the
+       last free chunks. The host then holds ``tready`` low in the owner's
+       last released cell. The owner's next chunk finds no free chunk until
+       the port moves, and ``OWNER_IDLE`` can cut the packet.
+     - medium
+     - None yet. The interface specification states the exception (peers
+       enabled while the pools are full). A restart's first standing chunk
+       could wait for the spare chunks like a pool grant.
+     - not covered
+   * - R54
+     - Review of R50. Both adapters hold ``GUARD_TIME`` near its largest
+       value. The source restarts, stays synchronised for about 2^20 cycles
+       and then resets. The destination's 20-bit answer stamp has wrapped,
+       so the age it reads is short, the restart is taken for a repeat, and
+       the new cells are spliced onto the old context.
+     - medium
+     - The answer stamp has one bit more than the guard timer, the sweep
+       clears the window bit of every node whose age has reached its
+       window, and an assertion bounds the age of a set bit. The source's
+       adopt stamp already had the extra bit and gets the same assertion.
+     - ``tb_lfa_egrant`` case ``guard_wrap`` (``make test-unit``)
 
 Design decision
 ---------------
