@@ -97,9 +97,14 @@ module lfa_ltx
   assign link_parked_o = link_parked;
   assign link_usable_o = usable;
 
-  // Shared link timers
-  assign sync_tick = sync_count_q >= cfg_i.link_sync_period - timer_t'(1);
-  assign init_tick = init_count_q >= cfg_i.link_init_timeout - timer_t'(1);
+  // Shared link timers. A period of 0 runs as 1.
+  timer_t sync_last;
+  timer_t init_last;
+
+  assign sync_last = (cfg_i.link_sync_period == '0) ? '0 : cfg_i.link_sync_period - timer_t'(1);
+  assign init_last = (cfg_i.link_init_timeout == '0) ? '0 : cfg_i.link_init_timeout - timer_t'(1);
+  assign sync_tick = sync_count_q >= sync_last;
+  assign init_tick = init_count_q >= init_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,6 +228,10 @@ module lfa_ltx
   end
 
   // Assertions
+  `LFA_ASSERT(a_sync_tick_due, sync_count_q < timer_t'(cfg_i.link_sync_period) || sync_tick, clk_i,
+              rst_ni)
+  `LFA_ASSERT(a_init_tick_due, init_count_q < timer_t'(cfg_i.link_init_timeout) || init_tick,
+              clk_i, rst_ni)
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link_check
     logic [RD_STREAMS-1:0] writers;
     for (genvar stream = 0; stream < RD_STREAMS; stream++) begin : g_writer
