@@ -24,7 +24,9 @@ order while class 0 drains, and the beat order of packets and null beats at
 the egress port, and found the text right in both.
 Row R47 comes from a top-level test that missed its target, not from a
 review. It is kept here because the fault lies in the class 3 credit loop
-of the plan.
+of the plan. Row R48 comes from a top-level case, a reset of one adapter in
+the middle of a cell, and is kept here because the fault lies in the link
+rules of the plan.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -521,6 +523,25 @@ same properties in simulation.
        standing chunk per peer, so a second standing chunk, or a renewal
        before the chunk has drained, has to be paid for in pool chunks.
      - ``review_r8_two_links`` (``make test-top``), a known issue
+   * - R48
+     - Two adapters joined link by link with ``link_up_i`` high throughout.
+       One adapter is reset while it sends full data cells, a few words into
+       each. The far end ends a cell only at the length its header gave, so
+       it takes the next words, the reset adapter's ``LINK_INIT`` cells, as
+       the rest of the cut cell. Up to 16 of them are swallowed, and the link
+       stays dead for about 16 ``LINK_INIT_TIMEOUT``. The far end keeps the
+       link ``UP`` and sends cells that the reset end discards, and packets
+       sent after both sides have synchronised again are lost. A switch
+       element at the far end is caught the same way.
+     - high
+     - After reset and whenever ``link_up_i`` rises, an end sends 34 fill
+       words of all ones before its first ``LINK_INIT`` (Interface
+       specification, Link initialisation). The fill ends any cut cell,
+       which fails its CRC, and fails every header check, so the far end
+       hunts and frames the ``LINK_INIT``. A receive rule that abandons a
+       cell on a ``LINK_INIT`` inside its body was not taken, because
+       payload can carry such a word pair.
+     - ``tb_lfa_link`` ``adapter reset in a cell`` (``make test-unit``)
 
 Design decision
 ---------------

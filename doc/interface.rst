@@ -753,10 +753,11 @@ has not started onwards and clears the park state. These discards are not
 counted, and neither are the cells that a link in ``INIT`` discards. Header
 and CRC failures are counted in every state.
 
-* In ``INIT`` an end sends ``LINK_INIT`` at once and again every
-  ``LINK_INIT_TIMEOUT`` cycles, each time with a new initialisation number in
-  ``count[0]`` (one more than the last, from 0 after reset). It also answers
-  as below, and discards every other cell it receives.
+* In ``INIT`` an end sends ``LINK_INIT`` as soon as its fill (below) is out
+  and again every ``LINK_INIT_TIMEOUT`` cycles, each time with a new
+  initialisation number in ``count[0]`` (one more than the last, from 0 after
+  reset). It also answers as below, and discards every other cell it
+  receives.
 * On ``LINK_INIT``, in either state, an end clears the link and sends
   ``LINK_INIT_ACK`` with the received ``count[0]``. If it is ``UP`` it
   follows that with ``LINK_CREDIT``.
@@ -764,6 +765,25 @@ and CRC failures are counted in every state.
   the last ``LINK_INIT`` it sent, an end clears the link, goes ``UP`` and
   sends ``LINK_CREDIT``. Any other ``LINK_INIT_ACK`` is ignored.
 * Data and end-to-end control cells go only on ``UP`` links with credit.
+
+After reset and whenever ``link_up_i`` rises, an end sends 34 fill words
+on the link before anything else. A fill word has every bit set
+(``0xFFFFFFFFFFFFFFFF``). The receiver ends a cell only at the length its
+header gave, so when an end resets or loses the link in the middle of a
+cell, the far end may still be inside that cell. The longest cell is 34
+words, so the fill always ends it, and the cut cell then fails its CRC. Every
+header candidate that starts with a fill word has ``ctype`` 15 and fails, so
+the far end hunts through the rest of the fill and frames the ``LINK_INIT``
+that follows. The repeats of ``LINK_INIT`` and every other cell go without a
+fill.
+
+At the far end the fill shows in the counters. A receiver that was between
+cells discards all 34 words in the hunt, so ``HDR_FAIL`` counts 1 and
+``HUNT_WORD`` 34. For example, when the far end still expects 20 words of a
+full data cell cut by a reset, the first 20 fill words end that cell
+(``CRC_FAIL`` 1), and the other 14 are hunted (``HDR_FAIL`` 1, ``HUNT_WORD``
+14). The ``LINK_INIT`` after the fill is then answered like any other, so the
+link is normally ``UP`` again one round trip after the fill.
 
 A clear also discards the cells that the adapter has committed to the link
 and not yet started. Their loss is recovered end to end like a cell lost in

@@ -1610,7 +1610,7 @@ flags module keeps the per-VOQ flag bitmaps. ``lfa_icred_fifo`` and
      - free clock
      - gated clock
    * - ltx link
-     - link state, LINK_INIT numbers, pending ``LINK_INIT``,
+     - link state, fill count, LINK_INIT numbers, pending ``LINK_INIT``,
        ``LINK_INIT_ACK``, ``LINK_CREDIT`` and ``LINK_SYNC`` requests, clear
        hold-off, park state, owed park cell, retry timer
      - credit counts and limits, the allocation seen, advertised limit,

@@ -21,6 +21,9 @@ extern "C" {
 #define CELL_BYTES 256
 #define MAX_PKT_BYTES 65536
 #define MAX_SKIPS 64
+// Fill words an adapter sends after reset and link-up, ahead of its first cell
+#define FILL_WORDS (2 + 2 * CELL_BYTES / 16)
+#define FILL_WORD 0xFFFFFFFFFFFFFFFFull
 
 enum {
   CT_DATA = 0,
@@ -193,6 +196,7 @@ typedef struct {
   int total;
   int hunting;
   int misrouted;
+  int fill_seen;
   uint64_t buffer[2 + 2 * 16];
 } framer_t;
 
@@ -1506,6 +1510,14 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
 int m_link_word(int port, int link, int direction, long long word) {
   link_t *state = &ports[port].link[link];
   framer_t *framer = &state->framer[direction];
+  // A cleared framer stands at a reset or link-up, so the fill comes first
+  if (!direction && framer->fill_seen < FILL_WORDS) {
+    if ((uint64_t)word != FILL_WORD)
+      return fail("node %d link %d: transmit word %d after reset or link-up is %016llx, not a fill word",
+                  ports[port].node, link, framer->fill_seen, (unsigned long long)word);
+    framer->fill_seen++;
+    return 0;
+  }
   framer->buffer[framer->words++] = (uint64_t)word;
   if (framer->words == 2) {
     if (header_check(framer->buffer) != (uint8_t)(framer->buffer[1] >> 24)) {

@@ -1,12 +1,13 @@
 // Transmit side of one fabric link.
 //
 // The link state, the park handshake and the two transmit queues sit in their
-// own modules. Here we choose what starts at each cell boundary, a pending
-// link-local cell first, then the class 3 queue head, then the lower queue
-// head, and send it one word per cycle through lfa_ltx_frame. While the class
-// 3 head waits for its first row, no lower cell starts. Cells killed by link-down or a received LINK_INIT are
-// not sent, but we still drain their buffer rows once the read streams have
-// written them, so every slot read finishes.
+// own modules. After reset and link-up we first send the fill words. Then we
+// choose what starts at each cell boundary, a pending link-local cell first,
+// then the class 3 queue head, then the lower queue head, and send it one word
+// per cycle through lfa_ltx_frame. While the class 3 head waits for its first
+// row, no lower cell starts. Cells killed by link-down or a received LINK_INIT
+// are not sent, but we still drain their buffer rows once the read streams
+// have written them, so every slot read finishes.
 //
 // The park handshake runs on the free clock. While the link is parked
 // everything else here stops on a gated clock.
@@ -68,6 +69,8 @@ module lfa_ltx_link
   logic credit_pending;
   start_e local_start;
   logic [HDR_W-1:0] local_hdr;
+  logic fill_pending;
+  logic fill;
 
   logic park_active;
   logic quiet;
@@ -146,6 +149,8 @@ module lfa_ltx_link
       .link_ready_o    (link_ready_o),
       .sync_tick_i     (sync_tick_i),
       .init_tick_i     (init_tick_i),
+      .fill_sent_i     (fill),
+      .fill_pending_o  (fill_pending),
       .quiet_i         (quiet),
       .park_send_i     (park_send),
       .park_wait_i     (park_wait),
@@ -272,13 +277,16 @@ module lfa_ltx_link
 
   always_comb begin
     start = START_NONE;
+    fill  = 1'b0;
     if (!cur_active_q) begin
       if (head_valid && head_kill) begin
         if (!head.data || head_filled >= ROW_CNT_W'(head.beats)) begin
           start = START_DRAIN;
         end
       end else if (link_up_i && space) begin
-        if (local_start != START_NONE) begin
+        if (fill_pending) begin
+          fill = 1'b1;
+        end else if (local_start != START_NONE) begin
           start = local_start;
         end else if (head_valid && (!head.data || head_filled != '0 || head_written)) begin
           start = START_QUEUE;
@@ -322,14 +330,14 @@ module lfa_ltx_link
     end
   end
 
-  assign emit = step || (start != START_NONE && start != START_DRAIN);
+  assign emit = step || fill || (start != START_NONE && start != START_DRAIN);
 
   always_comb begin
     req = '0;
     req_row = {cur_upper_q, cur_row + REGION_W'(row_offset)};
     if (!cur_active_q) begin
       req.word0 = 1'b1;
-      req.hdr   = start_hdr[63:0];
+      req.hdr   = fill ? FILL_WORD : start_hdr[63:0];
     end else begin
       req.word1 = cur_word_q == WORD_W'(1);
       req.last  = cur_word_q == cur_last_q;
@@ -428,7 +436,7 @@ module lfa_ltx_link
   `LFA_ASSERT(a_live_queue_up, !head_live || link_is_up, clk_i, rst_ni)
   `LFA_ASSERT(
       a_gate_open_when_busy,
-      gate_en || !(clear || commit_i || wr_valid_i || msg_credit || start != START_NONE || head_valid || tx_valid_o),
+      gate_en || !(clear || commit_i || wr_valid_i || msg_credit || fill || start != START_NONE || head_valid || tx_valid_o),
       clk_i, rst_ni)
   `LFA_ASSERT(a_parked_link_idle, !parked_o || (!head_valid && !usable_o), clk_i, rst_ni)
   `LFA_ASSERT(a_no_data_while_quiet,

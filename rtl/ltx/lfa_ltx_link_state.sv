@@ -1,9 +1,10 @@
 // Link state and link credit of one fabric link.
 //
-// We run the INIT/UP handshake, keep the per-class counts of granules sent and
-// the limits the switch element returned, and decide which link-local cell is
-// due at the next cell boundary. The sequencer in lfa_ltx_link makes the final
-// choice between that cell and the head of the transmit queue.
+// We run the INIT/UP handshake with the fill ahead of it, keep the per-class
+// counts of granules sent and the limits the switch element returned, and
+// decide which link-local cell is due at the next cell boundary. The sequencer
+// in lfa_ltx_link makes the final choice between that cell and the head of the
+// transmit queue.
 
 `include "lfa_assert.svh"
 
@@ -25,6 +26,9 @@ module lfa_ltx_link_state
     // shared timers
     input  logic                                    sync_tick_i,
     input  logic                                    init_tick_i,
+    // fill words
+    input  logic                                    fill_sent_i,
+    output logic                                    fill_pending_o,
     // park handshake
     input  logic                                    quiet_i,
     input  logic                                    park_send_i,
@@ -65,6 +69,7 @@ module lfa_ltx_link_state
   logic [1:0] clear_hold_q;
   logic credit_sent_q;
   logic link_clear_q;
+  logic [FILL_W-1:0] fill_left_q;
   logic msg_init;
   logic msg_ack;
   logic msg_credit;
@@ -156,6 +161,7 @@ module lfa_ltx_link_state
       clear_hold_q   <= '0;
       credit_sent_q  <= 1'b0;
       link_clear_q   <= 1'b0;
+      fill_left_q    <= FILL_W'(FILL_WORDS);
     end else begin
       clear_hold_q <= {clear_hold_q[0], clear};
       if (start_i != START_NONE && start_i != START_DRAIN) begin
@@ -167,6 +173,17 @@ module lfa_ltx_link_state
         state_q <= LS_INIT;
       end else if (msg_ack) begin
         state_q <= LS_UP;
+      end
+
+      // The far end may still be inside a cell that we cut at reset or at
+      // link-down. The fill ends that cell and fails every header check, so
+      // the far end hunts and frames our first LINK_INIT.
+      if (!link_up_i) begin
+        if (fill_left_q != FILL_W'(FILL_WORDS)) begin
+          fill_left_q <= FILL_W'(FILL_WORDS);
+        end
+      end else if (fill_sent_i) begin
+        fill_left_q <= fill_left_q - FILL_W'(1);
       end
 
       if (!link_up_i) begin
@@ -211,6 +228,7 @@ module lfa_ltx_link_state
     end
   end
 
+  assign fill_pending_o = fill_left_q != '0;
   assign link_clear_o = link_clear_q;
   assign link_ready_o = state_q == LS_UP && link_up_i;
   assign link_is_up_o = state_q == LS_UP;
@@ -384,6 +402,9 @@ module lfa_ltx_link_state
                 kill_now || limit_dropped_q,
                 clk_i, rst_ni)
   end
+  `LFA_ASSERT(a_fill_before_cells,
+              fill_left_q == '0 || start_i == START_NONE || start_i == START_DRAIN, clk_i, rst_ni)
+  `LFA_ASSERT(a_fill_counted, !fill_sent_i || fill_left_q != '0, clk_i, rst_ni)
   `LFA_ASSERT(
       a_credit_gate,
       gate_en_i && !credit_en |-> (sent_d == sent_q) && (limit_d == limit_q) && (started_d == started_q) && (adv_d == adv_q) && (alloc_d == alloc_q) && (alloc_valid_d == alloc_valid_q) && (room_next == room_q) && (any_credit_next == any_credit_q),

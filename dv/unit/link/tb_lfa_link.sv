@@ -11,6 +11,8 @@ module tb_lfa_link;
   localparam int FAR_INIT_TIMEOUT = 90;
   localparam int UNPARK_PROMPT = 40;
   localparam int PHASE_TIMEOUT = 20000;
+  localparam int FILL_WORDS = 34;
+  localparam longint unsigned FILL_WORD = 64'hFFFF_FFFF_FFFF_FFFF;
 
   // Clock, reset, ports
   logic clk;
@@ -283,6 +285,12 @@ module tb_lfa_link;
     longint rx_start_cycle;
     longint unsigned rx_words[$];
     int rx_expect;
+    int fill_seen;
+    int hunt_words;
+    int crc_fails;
+    int cuts_allowed;
+    int inits_seen;
+    longint first_init_cycle;
     int last_seq[NUM_CLASSES];
     bit sends_data;
 
@@ -315,6 +323,11 @@ module tb_lfa_link;
       unpark_seen = 0;
       unpark_cycle = 0;
       first_credit_errors = 0;
+      hunt_words = 0;
+      crc_fails = 0;
+      cuts_allowed = 0;
+      inits_seen = 0;
+      first_init_cycle = -1;
       lose_link();
     endfunction
 
@@ -342,7 +355,19 @@ module tb_lfa_link;
       sending.delete();
       rx_words.delete();
       rx_expect = 0;
+      fill_seen = 0;
       clear();
+    endfunction
+
+    // The adapter resets while this end runs on. A cell it was sending may
+    // be cut, and its fill then ends that cell with a bad CRC-32.
+    function void adapter_reset();
+      fill_seen = 0;
+      hunt_words = 0;
+      crc_fails = 0;
+      cuts_allowed = rx_words.size() != 0 ? 1 : 0;
+      inits_seen = 0;
+      first_init_cycle = -1;
     endfunction
 
     // The far end resets alone: link-up stays high and it starts LINK_INIT again
@@ -359,17 +384,36 @@ module tb_lfa_link;
       return m16(limit[cls] - sent[cls]);
     endfunction
 
-    // Adapter to far end
+    // Adapter to far end. After reset and link-up the adapter must send the
+    // fill first. Framing hunts past every header that fails its check.
     function void take_word(longint unsigned word);
+      if (fill_seen < FILL_WORDS) begin
+        if (word != FILL_WORD) begin
+          fail($sformatf(
+               "link %0d: word %0d after reset or link-up is %016x, not fill", link, fill_seen, word
+               ));
+        end
+        fill_seen++;
+      end
       if (rx_words.size() == 0) begin
         rx_start_cycle = cycle;
       end
       rx_words.push_back(word);
       if (rx_words.size() == 2) begin
         logic [HDR_W-1:0] raw;
+        byte unsigned bytes[$];
         hdr_data_t hdr;
         raw = {rx_words[1][31:0], rx_words[0]};
         hdr = raw;
+        for (int k = 0; k < 12; k++) begin
+          bytes.push_back(raw[8*k+:8]);
+        end
+        if (crc8_header(bytes) != bytes[11] || hdr.ctype > CT_LINK_INIT_ACK) begin
+          hunt_words++;
+          void'(rx_words.pop_front());
+          rx_start_cycle = cycle;
+          return;
+        end
         rx_expect = hdr.ctype == CT_DATA ? 2 + 2 * (int'(hdr.len_m1[7:4]) + 1) : 2;
       end
       if (rx_words.size() >= 2 && rx_words.size() == rx_expect) begin
@@ -398,7 +442,10 @@ module tb_lfa_link;
         bytes[bytes.size()-1], bytes[bytes.size()-2], bytes[bytes.size()-3], bytes[bytes.size()-4]
       };
       if (crc32_bytes(body) != crc) begin
-        fail($sformatf("link %0d: cell with a bad CRC-32", link));
+        crc_fails++;
+        if (crc_fails > cuts_allowed) begin
+          fail($sformatf("link %0d: cell with a bad CRC-32", link));
+        end
         return;
       end
       if (crc8_header(bytes) != bytes[11]) begin
@@ -420,6 +467,10 @@ module tb_lfa_link;
         CT_DATA: take_data(hdr, bytes);
         CT_LINK_INIT: begin
           clear();
+          inits_seen++;
+          if (first_init_cycle < 0) begin
+            first_init_cycle = cycle;
+          end
           ack_echo.push_back(int'(lhdr.count[0]));
           local_queue.push_back(CT_LINK_INIT_ACK);
           if (up) begin
@@ -1149,6 +1200,85 @@ module tb_lfa_link;
       wait_until_usable(link, "final unpark");
     end
     drain_and_check("final", may_lose);
+
+    // Adapter reset in the middle of a full data cell with link-up held high.
+    // The far end stays UP inside the cut cell until the fill ends it.
+    begin
+      int cut = -1;
+      int left;
+      longint reset_cycle;
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        far[link].sends_data = 1'b0;
+      end
+      wait_cycles(200);
+      while (cut < 0) begin
+        @(posedge clk);
+        for (int link = 0; link < NUM_LINKS; link++) begin
+          if (cut < 0 && far[link].rx_expect == FILL_WORDS &&
+              far[link].rx_words.size() inside {[4 : 20]}) begin
+            cut = link;
+          end
+        end
+      end
+      rst_n <= 1'b0;
+      traffic_on = 1'b0;
+      wait_cycles(1);
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        far[link].adapter_reset();
+      end
+      left = FILL_WORDS - far[cut].rx_words.size();
+      wait_cycles(3);
+      rst_n <= 1'b1;
+      reset_cycle = cycle;
+
+      // Cells offered before the reset are lost with it
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        foreach (offered[cls][seq]) begin
+          offered[cls][seq].received = 1'b1;
+        end
+      end
+      received_count = offered_count;
+
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        wait_until_usable(link, "adapter reset in a cell");
+        if (far[link].first_init_cycle < 0 ||
+            far[link].first_init_cycle - reset_cycle > 2 * INIT_TIMEOUT) begin
+          fail($sformatf(
+               "adapter reset in a cell: link %0d framed LINK_INIT %0d cycles after reset",
+               link,
+               far[link].first_init_cycle - reset_cycle
+               ));
+        end
+      end
+      if (cycle - reset_cycle > 3 * INIT_TIMEOUT) begin
+        fail($sformatf(
+             "adapter reset in a cell: links usable %0d cycles after reset", cycle - reset_cycle));
+      end
+      if (far[cut].crc_fails != 1 || far[cut].hunt_words != FILL_WORDS - left) begin
+        fail($sformatf(
+             "adapter reset in a cell: link %0d had %0d CRC failures, %0d hunted words",
+             cut,
+             far[cut].crc_fails,
+             far[cut].hunt_words
+             ));
+      end
+      $display("adapter reset in a cell: link %0d cut with %0d words left, usable after %0d cycles",
+               cut, left, cycle - reset_cycle);
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        far[link].sends_data = 1'b1;
+      end
+      traffic_on = 1'b1;
+      wait_cycles(300);
+      drain_and_check("after adapter reset", 0);
+    end
+
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (far[link].fill_seen != FILL_WORDS) begin
+        fail($sformatf(
+             "link %0d: %0d fill words after the last reset or link-up", link, far[link].fill_seen
+             ));
+      end
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");
