@@ -1286,9 +1286,14 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
     }
     if (header.type == CT_LINK_INIT_ACK) {
       uint16_t behind = (uint16_t)(state->switch_init_number - header.count[0]);
+      // An end that is UP takes its cleared counts with the answer, so a LINK_CREDIT it started
+      // before the answer still carries the old limits. The far end sent LINK_INIT from INIT and
+      // sends nothing that costs credit until it is UP again.
       if (state->adapter_state == LINK_UP_STATE) {
         memset(state->adapter_sent, 0, sizeof(state->adapter_sent));
         memset(state->adapter_limit, 0, sizeof(state->adapter_limit));
+        memset(state->switch_sent, 0, sizeof(state->switch_sent));
+        state->advertised_valid = 0;
       }
       if (behind > 1)
         return fail("LINK_INIT_ACK from node %d link %d echoes %u, last LINK_INIT was %u", self->node, link,

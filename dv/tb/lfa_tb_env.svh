@@ -467,7 +467,7 @@ class lfa_env;
     for (int port = 0; port < PORTS; port++) begin
       if (loss_stale_cycles == 0) model_check(m_check_link_idle(port, 0));
       for (int link = 0; link < NUM_LINKS; link++)
-      if (fabric.link_enable[port][link] && fabric.link_is_up[port][link] &&
+      if (!fabric.direct && fabric.link_enable[port][link] && fabric.link_is_up[port][link] &&
           !fabric.parked[port][link] && fabric.check_idle_credit(
               port, link, link_alloc
           ) != 0)

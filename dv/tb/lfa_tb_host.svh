@@ -183,6 +183,12 @@ class lfa_egress_sink;
   longint cut_packets;
   longint class_first_cycle[NUM_CLASSES];
   longint class_last_cycle[NUM_CLASSES];
+  // Every beat that left, for the egress timing checks
+  bit log_beats;
+  longint beat_log_cycle[$];
+  int beat_log_class[$];
+  int beat_log_source[$];
+  bit beat_log_first[$];
   bit packet_done;
   int done_class;
   int done_source;
@@ -294,6 +300,12 @@ class lfa_egress_sink;
       insertions++;
     end
     last_class = cls;
+    if (log_beats) begin
+      beat_log_cycle.push_back(cycle);
+      beat_log_class.push_back(cls);
+      beat_log_source.push_back(tid_source);
+      beat_log_first.push_back(open_beats[cls] == 0);
+    end
 
     while (count < KEEP_W && vif.out_tkeep[count]) begin
       open_bytes[cls].push_back(vif.out_tdata[8*count+:8]);

@@ -80,6 +80,29 @@ class lfa_switch;
   // Gasket transmit ready held low on one link, the receive side running
   bit tx_hold[PORTS][NUM_LINKS];
 
+  // Link-local cells as they leave each adapter, by link
+  bit log_link;
+  longint link_log_cycle[PORTS][NUM_LINKS][$];
+  int link_log_type[PORTS][NUM_LINKS][$];
+
+  // A switch end that sends nothing and answers nothing on its link
+  bit silent[PORTS][NUM_LINKS];
+
+  // Adapters joined link by link without the switch, each word arriving a fixed number of cycles
+  // after it leaves. The gaskets never back-pressure, and words wait on the wire while the far
+  // receiver is not ready.
+  bit direct;
+  int direct_latency = 16;
+  longint unsigned wire_word[PORTS][NUM_LINKS][$];
+  longint wire_due[PORTS][NUM_LINKS][$];
+  bit wire_cost[PORTS][NUM_LINKS][$];
+
+  // Cell in transmission from each adapter in direct mode: type, words so far and length
+  longint unsigned tx_first_word[PORTS][NUM_LINKS];
+  int tx_type[PORTS][NUM_LINKS];
+  int tx_position[PORTS][NUM_LINKS];
+  int tx_length[PORTS][NUM_LINKS];
+
   // Transmit side, switch to adapter
   bit [15:0] sent[PORTS][NUM_LINKS][NUM_CLASSES];
   bit [15:0] committed[PORTS][NUM_LINKS][NUM_CLASSES];
@@ -208,6 +231,7 @@ class lfa_switch;
       tx_held[port][link] = 1'b0;
       first_type_after_reset[port][link] = -1;
       inits_after_reset[port][link] = 0;
+      tx_position[port][link] = 0;
     end
   endfunction
 
@@ -354,7 +378,11 @@ class lfa_switch;
     if (ctype == CT_LINK_INIT) inits_after_reset[port][link]++;
     words = ctype == CT_DATA ? 2 + 2 * int'(cell_granules(header[47:40])) : 2;
     if (ctype != CT_DATA && ctype != CT_VOQ_STATE && ctype != CT_GRANT) begin
-      link_cell(port, link, header);
+      if (log_link) begin
+        link_log_cycle[port][link].push_back(first_word_cycle[port][link]);
+        link_log_type[port][link].push_back(ctype);
+      end
+      if (!silent[port][link]) link_cell(port, link, header);
       return;
     end
 
@@ -570,6 +598,10 @@ class lfa_switch;
   endfunction
 
   function void drive(longint cycle);
+    if (direct) begin
+      drive_direct(cycle);
+      return;
+    end
     for (int port = 0; port < PORTS; port++) dispatch(port, cycle);
     for (int port = 0; port < PORTS; port++) begin
       int start = $urandom_range(NUM_LINKS - 1);
@@ -594,7 +626,7 @@ class lfa_switch;
         stalled = cycle < stall_until[port][link];
         vif[port].tx_ready[link] = up && !stalled && !tx_hold[port][link] &&
             $urandom_range(99) < knobs.link_ready_pct;
-        if (!up) begin
+        if (!up || silent[port][link]) begin
           vif[port].rx_valid[link] = 1'b0;
           continue;
         end
@@ -669,6 +701,10 @@ class lfa_switch;
   endfunction
 
   function void sample (longint cycle);
+    if (direct) begin
+      sample_direct(cycle);
+      return;
+    end
     for (int port = 0; port < PORTS; port++) begin
       for (int link = 0; link < NUM_LINKS; link++) begin
         if (!link_enable[port][link]) continue;
@@ -720,6 +756,97 @@ class lfa_switch;
             return_credit(entry);
             sending[port][link] = null;
           end
+        end
+      end
+    end
+  endfunction
+
+  // Direct mode: the word at the head of each wire goes out once it is due
+  function void drive_direct(longint cycle);
+    for (int port = 0; port < PORTS; port++)
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      bit up = link_enable[port][link];
+      vif[port].link_up[link]  = up;
+      vif[port].tx_ready[link] = up;
+      if (link_was_enabled[port][link] && !up) begin
+        wire_word[port][link].delete();
+        wire_due[port][link].delete();
+        wire_cost[port][link].delete();
+        tx_position[port][link] = 0;
+        m_link_down(port, link);
+        last_fault_cycle = cycle;
+      end
+      link_was_enabled[port][link] = up;
+      vif[port].rx_valid[link] = up && wire_due[port][link].size() != 0 &&
+          wire_due[port][link][0] <= cycle;
+      vif[port].rx_data[link] = vif[port].rx_valid[link] ? wire_word[port][link][0] : '0;
+    end
+  endfunction
+
+  // Frame the words an adapter sends, so that tests see which cell it is in and how far
+  function bit frame_tx(int port, int link, longint unsigned word);
+    logic [HDR_W-1:0] header;
+    int ctype;
+    if (tx_position[port][link] == 0) begin
+      tx_first_word[port][link] = word;
+      tx_position[port][link]   = 1;
+      tx_type[port][link]       = -1;
+      return 1'b0;
+    end
+    if (tx_position[port][link] == 1) begin
+      header = {word[31:0], tx_first_word[port][link]};
+      if (!hdr_ok(header)) begin
+        tx_first_word[port][link] = word;
+        return 1'b0;
+      end
+      ctype = int'(header[3:0]);
+      tx_type[port][link] = ctype;
+      tx_length[port][link] = ctype == CT_DATA ? 2 + 2 * int'(cell_granules(header[47:40])) : 2;
+    end
+    if (++tx_position[port][link] == tx_length[port][link]) tx_position[port][link] = 0;
+    return tx_type[port][link] inside {CT_DATA, CT_VOQ_STATE, CT_GRANT};
+  endfunction
+
+  function void sample_direct(longint cycle);
+    for (int port = 0; port < PORTS; port++)
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      int far = (port + 1) % PORTS;
+      if (!link_enable[port][link]) continue;
+      if (in_reset[port]) begin
+        if (vif[port].tx_valid[link] !== 1'b0)
+          $fatal(1, "link %0d.%0d: tx_valid high in reset", port, link);
+        if (vif[port].rx_ready[link] !== 1'b0)
+          $fatal(1, "link %0d.%0d: rx_ready high in reset", port, link);
+        continue;
+      end
+      if ($isunknown({vif[port].tx_valid[link], vif[port].rx_ready[link]}))
+        $fatal(1, "link %0d.%0d: unknown valid or ready", port, link);
+
+      if (vif[port].tx_valid[link]) begin
+        longint unsigned word = vif[port].tx_data[link];
+        bit cost;
+        if ($isunknown(vif[port].tx_data[link]))
+          $fatal(1, "link %0d.%0d: unknown transmit word", port, link);
+        if (trace) $display("%0d link %0d.%0d tx %016x", cycle, port, link, word);
+        tx_words[port][link]++;
+        model_check(m_link_word(port, link, 0, longint'(word)));
+        cost = frame_tx(port, link, word);
+        if (link_enable[far][link]) begin
+          wire_word[far][link].push_back(word);
+          wire_due[far][link].push_back(cycle + direct_latency);
+          wire_cost[far][link].push_back(cost);
+        end
+      end
+
+      if (vif[port].rx_valid[link] && vif[port].rx_ready[link]) begin
+        longint unsigned word = wire_word[port][link].pop_front();
+        void'(wire_due[port][link].pop_front());
+        if (trace) $display("%0d link %0d.%0d rx %016x", cycle, port, link, word);
+        rx_words[port][link]++;
+        model_check(m_link_word(port, link, 1, longint'(word)));
+        if (wire_cost[port][link].pop_front()) begin
+          e2e_words++;
+          last_cost_cycle = cycle;
         end
       end
     end

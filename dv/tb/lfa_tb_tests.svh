@@ -226,6 +226,7 @@ class lfa_test;
   `include "lfa_tb_admit_tests.svh"
   `include "lfa_tb_c3_tests.svh"
   `include "lfa_tb_c3tx_tests.svh"
+  `include "lfa_tb_link_tests.svh"
 
   task run();
     case (name)
@@ -1179,6 +1180,8 @@ class lfa_test;
       "throughput4", "throughput4_long", "admit_class3_reserve", "admit_dynamic_limit",
           "admit_voq_limit", "admit_headroom", "admit_flush_reserve", "admit_reserve_raise":
       run_admit();
+
+      "link_reset_cell", "link_timer_zero", "egress_c3_wait", "egress_small_cells": run_link();
 
       "park_class3": begin
         // Software parks one link while class-3 cells are on it in both directions
