@@ -291,6 +291,8 @@ module tb_lfa_link;
     int cuts_allowed;
     int inits_seen;
     longint first_init_cycle;
+    int syncs_seen;
+    bit deaf;
     int last_seq[NUM_CLASSES];
     bit sends_data;
 
@@ -328,6 +330,8 @@ module tb_lfa_link;
       cuts_allowed = 0;
       inits_seen = 0;
       first_init_cycle = -1;
+      syncs_seen = 0;
+      deaf = 1'b0;
       lose_link();
     endfunction
 
@@ -466,11 +470,14 @@ module tb_lfa_link;
       case (hdr.ctype)
         CT_DATA: take_data(hdr, bytes);
         CT_LINK_INIT: begin
-          clear();
           inits_seen++;
           if (first_init_cycle < 0) begin
             first_init_cycle = cycle;
           end
+          if (deaf) begin
+            return;
+          end
+          clear();
           ack_echo.push_back(int'(lhdr.count[0]));
           local_queue.push_back(CT_LINK_INIT_ACK);
           if (up) begin
@@ -507,6 +514,7 @@ module tb_lfa_link;
           end
         end
         CT_LINK_SYNC: begin
+          syncs_seen++;
           if (parked) begin
             fail($sformatf("link %0d: LINK_SYNC on a parked link", link));
           end
@@ -1200,6 +1208,37 @@ module tb_lfa_link;
       wait_until_usable(link, "final unpark");
     end
     drain_and_check("final", may_lose);
+
+    // Timer values of 0 run as 1: LINK_SYNC back to back on an idle link, and
+    // LINK_INIT repeats back to back towards a far end that does not answer
+    begin
+      int syncs_before;
+      syncs_before = far[0].syncs_seen;
+      traffic_on = 1'b0;
+      cfg.link_sync_period = '0;
+      wait_cycles(400);
+      if (far[0].syncs_seen - syncs_before < 20) begin
+        fail($sformatf(
+             "LINK_SYNC_PERIOD 0: %0d LINK_SYNC in 400 cycles", far[0].syncs_seen - syncs_before));
+      end
+      cfg.link_sync_period = timer_t'(SYNC_PERIOD);
+      cfg.link_init_timeout = '0;
+      far[0].deaf = 1'b1;
+      far[0].inits_seen = 0;
+      link_bounce(0, 4);
+      wait_cycles(400);
+      if (far[0].inits_seen < 20) begin
+        fail($sformatf("LINK_INIT_TIMEOUT 0: %0d LINK_INIT in 400 cycles", far[0].inits_seen));
+      end
+      $display("timers of 0: %0d LINK_SYNC, then %0d LINK_INIT in 400 cycles each",
+               far[0].syncs_seen - syncs_before, far[0].inits_seen);
+      far[0].deaf = 1'b0;
+      cfg.link_init_timeout = timer_t'(INIT_TIMEOUT);
+      wait_until_usable(0, "timers of 0");
+      traffic_on = 1'b1;
+      wait_cycles(300);
+      drain_and_check("timers of 0", may_lose);
+    end
 
     // Adapter reset in the middle of a full data cell with link-up held high.
     // The far end stays UP inside the cut cell until the fill ends it.
