@@ -541,7 +541,8 @@ same properties in simulation.
        hunts and frames the ``LINK_INIT``. A receive rule that abandons a
        cell on a ``LINK_INIT`` inside its body was not taken, because
        payload can carry such a word pair.
-     - ``tb_lfa_link`` ``adapter reset in a cell`` (``make test-unit``)
+     - ``link_reset_cell`` (``make test-top``), ``tb_lfa_link`` ``adapter
+       reset in a cell`` (``make test-unit``)
 
 Design decision
 ---------------
