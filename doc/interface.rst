@@ -655,8 +655,13 @@ cell, and when the check passes it knows the cell's length from ``ctype`` and
 ``len_m1``. A header whose check fails, or whose ``ctype`` is 11 or above, is
 counted in ``HDR_FAIL``. The receiver then hunts word by word for the next
 word pair that forms a passing header, and every word discarded in the hunt
-counts in ``HUNT_WORD``. A cell whose CRC-32 fails is discarded and counted
-in ``CRC_FAIL``. A cell that passes but names another node in ``dst`` is
+counts in ``HUNT_WORD``. A candidate whose first word is a fill word (every
+bit set, see `Link initialisation`_) is the exception. It is dropped one
+word on without a count, at a cell boundary and in the hunt alike, and it
+neither starts a hunt nor ends one. Such a candidate always fails, because
+its ``ctype`` is 15, so the exception changes only the counts and never the
+framing. A cell whose CRC-32 fails is discarded and counted in
+``CRC_FAIL``. A cell that passes but names another node in ``dst`` is
 discarded and counted in ``HDR_FAIL``. The data and end-to-end control cells
 of a class are held in that class's receive buffer until they move on, and a
 cell that arrives with no room left in its class is discarded and counted in
@@ -771,19 +776,19 @@ on the link before anything else. A fill word has every bit set
 (``0xFFFFFFFFFFFFFFFF``). The receiver ends a cell only at the length its
 header gave, so when an end resets or loses the link in the middle of a
 cell, the far end may still be inside that cell. The longest cell is 34
-words, so the fill always ends it, and the cut cell then fails its CRC. Every
-header candidate that starts with a fill word has ``ctype`` 15 and fails, so
-the far end hunts through the rest of the fill and frames the ``LINK_INIT``
-that follows. The repeats of ``LINK_INIT`` and every other cell go without a
-fill.
+words, so the fill always ends it, and the cut cell then fails its CRC. The
+far end drops the rest of the fill without a count (see `Receiving cells`_)
+and frames the ``LINK_INIT`` that follows. The repeats of ``LINK_INIT`` and
+every other cell go without a fill.
 
-At the far end the fill shows in the counters. A receiver that was between
-cells discards all 34 words in the hunt, so ``HDR_FAIL`` counts 1 and
-``HUNT_WORD`` 34. For example, when the far end still expects 20 words of a
-full data cell cut by a reset, the first 20 fill words end that cell
-(``CRC_FAIL`` 1), and the other 14 are hunted (``HDR_FAIL`` 1, ``HUNT_WORD``
-14). The ``LINK_INIT`` after the fill is then answered like any other, so the
-link is normally ``UP`` again one round trip after the fill.
+A clean bring-up therefore counts nothing at the far end, and a cut cell
+counts once. For example, when the far end still expects 20 words of a full
+data cell cut by a reset, the first 20 fill words end that cell
+(``CRC_FAIL`` 1) and the other 14 are dropped. When the cut falls between
+the two words of a header, that header fails instead (``HDR_FAIL`` 1). Two
+adapters that leave reset together count no receive error and do not set
+``INT_STATUS.DROP``. The ``LINK_INIT`` after the fill is answered like any
+other, so the link is normally ``UP`` again one round trip after the fill.
 
 A clear also discards the cells that the adapter has committed to the link
 and not yet started. Their loss is recovered end to end like a cell lost in
@@ -1725,15 +1730,17 @@ two links failing a CRC in one cycle add 2.
      - none
    * - 10
      - ``HDR_FAIL``
-     - headers failed or misrouted, all links
+     - headers failed or misrouted, all links, not counting candidates that
+       start with a fill word
      - ``DROP``
    * - 11
      - ``CRC_FAIL``
-     - cells failed CRC-32, all links
+     - cells failed CRC-32, all links, a cell cut by the far end's reset or
+       link-down included
      - ``DROP``
    * - 12
      - ``HUNT_WORD``
-     - words discarded while hunting, all links
+     - words discarded while hunting, all links, not counting fill words
      - ``DROP``
    * - 13
      - ``OVERRUN``
@@ -1830,9 +1837,12 @@ happens, whatever ``INT_ENABLE`` holds. The ``LINK`` cause is set when any
 link enters or leaves ``UP`` (a change in ``LINK_STATUS`` bits 15:8). The
 ``PARK`` cause is set when any link is parked or unparked (a change in
 ``PARK_STATUS`` bits 7:0), so software that only logs power changes need not
-take link failures with them. Writing 1 to a bit clears it, and writing 0
-leaves it. ``irq_o`` is high while ``INT_STATUS & INT_ENABLE`` is
-not zero, and it is a level.
+take link failures with them. The ``DROP`` cause is set by the counters
+marked ``DROP`` in the table above. The fill of a link bring-up counts in
+none of them unless it ends a cut cell, so a clean power-up raises no
+``DROP``, and a peer reset raises it only for a cell that the reset cut.
+Writing 1 to a bit clears it, and writing 0 leaves it. ``irq_o`` is high
+while ``INT_STATUS & INT_ENABLE`` is not zero, and it is a level.
 
 Concurrent events
 -----------------

@@ -1524,6 +1524,13 @@ int m_link_word(int port, int link, int direction, long long word) {
     return 0;
   }
   framer->buffer[framer->words++] = (uint64_t)word;
+  // A receiver drops a failed header that starts with a fill word without counting it. Every such
+  // header fails, because its ctype is 15.
+  if (direction && framer->words == 2 && framer->buffer[0] == FILL_WORD) {
+    framer->buffer[0] = framer->buffer[1];
+    framer->words = 1;
+    return 0;
+  }
   if (framer->words == 2) {
     if (header_check(framer->buffer) != (uint8_t)(framer->buffer[1] >> 24)) {
       // After a reset in mid-cell the receiver hunts for the next header, and so do we

@@ -86,6 +86,27 @@ task automatic link_reset_cell();
   env.fabric.direct = 1'b1;
   all_links();
   env.start();
+
+  // Both adapters left reset together, so the far end took every fill between cells
+  for (int port = 0; port < PORTS; port++) begin
+    int counters[3] = '{CNT_HDR_FAIL, CNT_HUNT_WORD, CNT_CRC_FAIL};
+    foreach (counters[index]) begin
+      read_counter(port, counters[index], value);
+      if (value != 0)
+        $fatal(
+            1,
+            "%s: node %0d counter %0d is %0d after a clean start",
+            name,
+            env.node[port],
+            counters[index],
+            value
+        );
+    end
+    env.apb[port].read(REG_INT_STATUS, value);
+    if (value[0])
+      $fatal(1, "%s: node %0d INT_STATUS.DROP set after a clean start", name, env.node[port]);
+  end
+
   for (int count = 0; count < 24; count++) begin
     env.send(0, count % NUM_CLASSES, pick_length(3000, 9000));
     env.send(1, count % NUM_CLASSES, pick_length(3000, 9000));

@@ -2,6 +2,8 @@
 //
 // Words are registered at the port, then checked in pairs for a header whose
 // check byte and type are valid. After a failure we hunt one word at a time.
+// A fill word as the first word of a candidate is dropped without a count,
+// because the far end sends 34 of them after every reset and link-up.
 // Data payload is realigned from link words to host-beat rows and written to
 // the ring speculatively, and the cell is committed one cycle after its last
 // word once its CRC residue has been checked.
@@ -306,7 +308,7 @@ module lfa_lrx_frame
                 end_q   <= 1'b1;
                 state_q <= FR_HDR0;
               end
-            end else begin
+            end else if (prev_q != FILL_WORD) begin
               hunting_q   <= 1'b1;
               hdr_fail_q  <= !hunting_q;
               hunt_word_q <= 1'b1;

@@ -81,10 +81,7 @@ package lfa_ltx_pkg;
     return result;
   endfunction
 
-  // Fill words ahead of the first LINK_INIT, as many as the longest cell
-  localparam int unsigned FILL_WORDS = 2 + 2 * CELL_GRANULES;
   localparam int unsigned FILL_W = $clog2(FILL_WORDS + 1);
-  localparam logic [LINK_W-1:0] FILL_WORD = '1;
 
   typedef enum logic {
     LS_INIT = 1'b0,

@@ -65,6 +65,10 @@ package lfa_pkg;
   localparam int unsigned LBUF_BYTES = 2048;
   localparam int unsigned LBUF_GRANULES = LBUF_BYTES / GRANULE_BYTES;
 
+  // Fill ahead of the first LINK_INIT, as many words as the longest cell
+  localparam int unsigned FILL_WORDS = 2 + 2 * CELL_GRANULES;
+  localparam logic [LINK_W-1:0] FILL_WORD = '1;
+
   // Packets
   localparam int unsigned MAX_PKT_BYTES = 65536;
   localparam int unsigned LEN_W = 8;

@@ -153,6 +153,9 @@ module tb_lfa_link;
   // Checks and counters
   int errors;
   longint cycle;
+  int rx_hdr_fails;
+  int rx_hunt_words;
+  int rx_crc_fails;
 
   function automatic void fail(string msg);
     errors++;
@@ -293,6 +296,8 @@ module tb_lfa_link;
     longint first_init_cycle;
     int syncs_seen;
     bit deaf;
+    bit fill_owed;
+    int fills_sent;
     int last_seq[NUM_CLASSES];
     bit sends_data;
 
@@ -332,6 +337,7 @@ module tb_lfa_link;
       first_init_cycle = -1;
       syncs_seen = 0;
       deaf = 1'b0;
+      fills_sent = 0;
       lose_link();
     endfunction
 
@@ -360,6 +366,7 @@ module tb_lfa_link;
       rx_words.delete();
       rx_expect = 0;
       fill_seen = 0;
+      fill_owed = 1'b1;
       clear();
     endfunction
 
@@ -379,6 +386,7 @@ module tb_lfa_link;
       up = 1'b0;
       init_sent = 1'b0;
       init_timer = 0;
+      fill_owed = 1'b1;
       local_queue.delete();
       ack_echo.delete();
       clear();
@@ -389,7 +397,8 @@ module tb_lfa_link;
     endfunction
 
     // Adapter to far end. After reset and link-up the adapter must send the
-    // fill first. Framing hunts past every header that fails its check.
+    // fill first. Framing hunts past every header that fails its check, and
+    // a failed header that starts with a fill word is dropped uncounted.
     function void take_word(longint unsigned word);
       if (fill_seen < FILL_WORDS) begin
         if (word != FILL_WORD) begin
@@ -413,7 +422,9 @@ module tb_lfa_link;
           bytes.push_back(raw[8*k+:8]);
         end
         if (crc8_header(bytes) != bytes[11] || hdr.ctype > CT_LINK_INIT_ACK) begin
-          hunt_words++;
+          if (rx_words[0] != FILL_WORD) begin
+            hunt_words++;
+          end
           void'(rx_words.pop_front());
           rx_start_cycle = cycle;
           return;
@@ -641,11 +652,15 @@ module tb_lfa_link;
         init_timer = cycle + FAR_INIT_TIMEOUT;
       end
 
-      // Next cell at a cell boundary, link-local cells first
+      // Next cell at a cell boundary, the fill and link-local cells first
       if (sending.size() == 0) begin
         sending_data   = 1'b0;
         sending_credit = 1'b0;
-        if (local_queue.size() != 0) begin
+        if (fill_owed) begin
+          repeat (FILL_WORDS) sending.push_back(FILL_WORD);
+          fill_owed = 1'b0;
+          fills_sent++;
+        end else if (local_queue.size() != 0) begin
           int ctype = local_queue.pop_front();
           for (int cls = 0; cls < NUM_CLASSES; cls++) begin
             count[cls] = 0;
@@ -831,6 +846,9 @@ module tb_lfa_link;
         longint unsigned word;
 
         park_done_count[link] += int'(ltx_evt.park_done[link]);
+        rx_hdr_fails += int'(lrx_evt.hdr_fail[link]);
+        rx_hunt_words += int'(lrx_evt.hunt_word[link]);
+        rx_crc_fails += int'(lrx_evt.crc_fail[link]);
         unpark_done_count[link] += int'(ltx_evt.unpark_done[link]);
         park_retry_count[link] += int'(ltx_evt.park_retry[link]);
         if (link_parked[link] && (tx_valid[link] || link_usable[link])) begin
@@ -1240,6 +1258,24 @@ module tb_lfa_link;
       drain_and_check("timers of 0", may_lose);
     end
 
+    // Every far-end fill so far met the adapter between cells, so none counts
+    begin
+      int fills = 0;
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        fills += far[link].fills_sent;
+      end
+      if (fills <= NUM_LINKS || rx_hdr_fails != 0 || rx_hunt_words != 0 || rx_crc_fails != 0) begin
+        fail($sformatf(
+             "far-end fill: %0d fills, adapter counted HDR_FAIL %0d, HUNT_WORD %0d, CRC_FAIL %0d",
+             fills,
+             rx_hdr_fails,
+             rx_hunt_words,
+             rx_crc_fails
+             ));
+      end
+      $display("far-end fill: %0d fills taken without a count", fills);
+    end
+
     // Adapter reset in the middle of a full data cell with link-up held high.
     // The far end stays UP inside the cut cell until the fill ends it.
     begin
@@ -1293,13 +1329,24 @@ module tb_lfa_link;
         fail($sformatf(
              "adapter reset in a cell: links usable %0d cycles after reset", cycle - reset_cycle));
       end
-      if (far[cut].crc_fails != 1 || far[cut].hunt_words != FILL_WORDS - left) begin
+      if (far[cut].crc_fails != 1 || far[cut].hunt_words != 0) begin
         fail($sformatf(
              "adapter reset in a cell: link %0d had %0d CRC failures, %0d hunted words",
              cut,
              far[cut].crc_fails,
              far[cut].hunt_words
              ));
+      end
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (far[link].hunt_words + far[link].crc_fails > far[link].cuts_allowed) begin
+          fail($sformatf(
+               "adapter reset in a cell: link %0d had %0d CRC failures, %0d hunted words, %0d cut cells",
+               link,
+               far[link].crc_fails,
+               far[link].hunt_words,
+               far[link].cuts_allowed
+               ));
+        end
       end
       $display("adapter reset in a cell: link %0d cut with %0d words left, usable after %0d cycles",
                cut, left, cycle - reset_cycle);
