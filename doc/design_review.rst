@@ -26,7 +26,7 @@ Row R47 comes from a top-level test that missed its target, not from a
 review. It is kept here because the fault lies in the class 3 credit loop
 of the plan. Row R48 comes from a top-level case, a reset of one adapter in
 the middle of a cell, and is kept here because the fault lies in the link
-rules of the plan.
+rules of the plan. Rows R49 and R50 come from the review of the R48 fix.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -543,6 +543,37 @@ same properties in simulation.
        payload can carry such a word pair.
      - ``link_reset_cell`` (``make test-top``), ``tb_lfa_link`` ``adapter
        reset in a cell`` (``make test-unit``)
+   * - R49
+     - Two adapters leave reset together with ``INT_ENABLE.DROP`` set. Each
+       far end hunts through the 34 fill words of every link and counts
+       ``HDR_FAIL`` 1 and ``HUNT_WORD`` 34 per link, so ``INT_STATUS.DROP``
+       is set and ``irq_o`` rises with no fault present. Every peer or
+       switch reset does the same.
+     - medium
+     - A receiver drops a header candidate whose first word is a fill word
+       without a count, at a cell boundary and in the hunt (Interface
+       specification, Receiving cells). Such a candidate fails anyway on
+       ``ctype`` 15, so framing is unchanged and a false lock on payload is
+       no more likely. Only a cell cut by the fill counts, once, in
+       ``CRC_FAIL`` (or ``HDR_FAIL`` when the cut fell inside its header).
+     - ``link_reset_cell`` (``make test-top``), ``tb_lfa_link`` ``far-end
+       fill`` and ``adapter reset in a cell`` (``make test-unit``)
+   * - R50
+     - ``LINK_INIT_TIMEOUT`` below the link round trip. With 16 cycles on
+       the wire each way and a timeout of 1 or 32, the answer to
+       ``LINK_INIT`` n arrives about 41 cycles after it left, later numbers
+       have gone out by then, and the echo rule takes only the answer to
+       the last one, so the link never comes ``UP``. No rule forbade the
+       value.
+     - medium
+     - A software rule: ``LINK_INIT_TIMEOUT`` is longer than the link round
+       trip plus 36 cycles, for the far end's fill or cell in transmission
+       and its own ``LINK_INIT`` (Interface specification, Software rules).
+       A minimum in the design was not taken, because the block cannot see
+       the round trip of the gaskets, SerDes and far end. Shorter values,
+       0 and 1 included, still repeat ``LINK_INIT`` as written.
+     - ``link_timer_zero`` (``make test-top``) for the repeats. The stuck
+       link is not covered.
 
 Design decision
 ---------------

@@ -805,6 +805,17 @@ first ``LINK_CREDIT``, and only then receives ``LINK_INIT`` 2 and clears its
 transmit counts a second time. Had the adapter taken the answer to 1, its
 receive counts would now be ahead of the switch's send counts for good.
 
+Because only the answer to the last ``LINK_INIT`` counts, a link comes
+``UP`` only when an answer gets back before the next repeat leaves. Software
+sets ``LINK_INIT_TIMEOUT`` long enough for that (see `Software rules`_).
+The block sets no minimum of its own, because the round trip depends on the
+gaskets, the SerDes and the far end, which the block cannot see. A shorter
+value is used as written. For example, with 16 cycles on the wire each way
+the answer to ``LINK_INIT`` n arrives about 41 cycles after it left, so with
+a timeout of 32 every answer finds a newer number sent and the link stays in
+``INIT``. Towards a far end that never answers, a value of 0 or 1 repeats
+``LINK_INIT`` at every cell boundary.
+
 The ``LINK_INIT`` counter counts every ``LINK_INIT`` received. The ``LINK_STATUS``
 register shows which links are ``UP``.
 
@@ -1931,6 +1942,12 @@ traffic that uses the value may then behave in any way.
   trip, and ``LOSS_TIMEOUT`` is longer than a fabric round trip.
 * A peer, or the whole block, stays disabled for at least ``GUARD_TIME``
   cycles before it is enabled again.
+* ``LINK_INIT_TIMEOUT`` is longer than the link round trip plus 36 cycles.
+  The round trip runs from the first word of a ``LINK_INIT`` on
+  ``link_tx_data_o`` to the last word of its answer on ``link_rx_data_i``
+  when the far end answers at once. The 36 cycles cover a far end that
+  first sends its fill or the rest of a cell (up to 34 words) and its own
+  ``LINK_INIT``. Below this a link may stay in ``INIT`` for good.
 * ``PARK_LOAD`` is not above ``UNPARK_LOAD``. The gap between them is the
   hysteresis, and without it ``T`` can move at every change of ``A``.
 

@@ -253,12 +253,24 @@ task automatic link_timer_zero();
     env.apb[0].write(REG_LINK_INIT_TIMEOUT, values[index]);
     env.fabric.link_enable[0][spare] = 1'b1;
     from = env.cycle;
-    wait_cycles(20);
-    first_init = from;
-    foreach (env.fabric.link_log_cycle[0][spare][entry])
-    if (first_init == from && env.fabric.link_log_cycle[0][spare][entry] >= from &&
-        env.fabric.link_log_type[0][spare][entry] == CT_LINK_INIT)
-      first_init = env.fabric.link_log_cycle[0][spare][entry];
+
+    // The first LINK_INIT follows the fill
+    first_init = -1;
+    while (first_init < 0 && env.cycle < from + 200) begin
+      @(negedge env.apb_vif[0].clk);
+      foreach (env.fabric.link_log_cycle[0][spare][entry])
+      if (first_init < 0 && env.fabric.link_log_cycle[0][spare][entry] >= from &&
+          env.fabric.link_log_type[0][spare][entry] == CT_LINK_INIT)
+        first_init = env.fabric.link_log_cycle[0][spare][entry];
+    end
+    if (first_init < 0) begin
+      link_error($sformatf(
+                 "%s: LINK_INIT_TIMEOUT %0d: no LINK_INIT within 200 cycles of link-up",
+                 name,
+                 values[index]
+                 ));
+      first_init = from;
+    end
     while (env.cycle < first_init + 400) @(negedge env.apb_vif[0].clk);
     count = link_cells(0, spare, CT_LINK_INIT, first_init, first_init + 400, gap);
     $display("%s: LINK_INIT_TIMEOUT %0d: %0d LINK_INIT in 400 cycles, longest gap %0d", name,
