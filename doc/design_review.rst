@@ -31,7 +31,9 @@ written, and the protocol was changed in the model before the RTL. Row R51
 comes from the review of the write streams from lrx into rob (Unit
 interfaces, link receive and reorder buffer, write streams) before that RTL
 was changed. Rows R52 to R54 come from the review of the plans of R48, R50
-and R51.
+and R51. Row R55 comes from a top-level case, a reset of one adapter in the
+middle of a cell, and is kept here because the fault lies in the link rules
+of the plan. Rows R56 and R57 come from the review of the R55 fix.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -642,6 +644,57 @@ same properties in simulation.
        window, and an assertion bounds the age of a set bit. The source's
        adopt stamp already had the extra bit and gets the same assertion.
      - ``tb_lfa_egrant`` case ``guard_wrap`` (``make test-unit``)
+   * - R55
+     - Two adapters joined link by link with ``link_up_i`` high throughout.
+       One adapter is reset while it sends full data cells, a few words into
+       each. The far end ends a cell only at the length its header gave, so
+       it takes the next words, the reset adapter's ``LINK_INIT`` cells, as
+       the rest of the cut cell. Up to 16 of them are swallowed, and the link
+       stays dead for about 16 ``LINK_INIT_TIMEOUT``. The far end keeps the
+       link ``UP`` and sends cells that the reset end discards, and packets
+       sent after both sides have synchronised again are lost. A switch
+       element at the far end is caught the same way.
+     - high
+     - After reset and whenever ``link_up_i`` rises, an end sends 34 fill
+       words of all ones before its first ``LINK_INIT`` (Interface
+       specification, Link initialisation). The fill ends any cut cell,
+       which fails its CRC, and fails every header check, so the far end
+       hunts and frames the ``LINK_INIT``. A receive rule that abandons a
+       cell on a ``LINK_INIT`` inside its body was not taken, because
+       payload can carry such a word pair.
+     - ``link_reset_cell`` (``make test-top``), ``tb_lfa_link`` ``adapter
+       reset in a cell`` (``make test-unit``)
+   * - R56
+     - Two adapters leave reset together with ``INT_ENABLE.DROP`` set. Each
+       far end hunts through the 34 fill words of every link and counts
+       ``HDR_FAIL`` 1 and ``HUNT_WORD`` 34 per link, so ``INT_STATUS.DROP``
+       is set and ``irq_o`` rises with no fault present. Every peer or
+       switch reset does the same.
+     - medium
+     - A receiver drops a header candidate whose first word is a fill word
+       without a count, at a cell boundary and in the hunt (Interface
+       specification, Receiving cells). Such a candidate fails anyway on
+       ``ctype`` 15, so framing is unchanged and a false lock on payload is
+       no more likely. Only a cell cut by the fill counts, once, in
+       ``CRC_FAIL`` (or ``HDR_FAIL`` when the cut fell inside its header).
+     - ``link_reset_cell`` (``make test-top``), ``tb_lfa_link`` ``far-end
+       fill`` and ``adapter reset in a cell`` (``make test-unit``)
+   * - R57
+     - ``LINK_INIT_TIMEOUT`` below the link round trip. With 16 cycles on
+       the wire each way and a timeout of 1 or 32, the answer to
+       ``LINK_INIT`` n arrives about 41 cycles after it left, later numbers
+       have gone out by then, and the echo rule takes only the answer to
+       the last one, so the link never comes ``UP``. No rule forbade the
+       value.
+     - medium
+     - A software rule: ``LINK_INIT_TIMEOUT`` is longer than the link round
+       trip plus 36 cycles, for the far end's fill or cell in transmission
+       and its own ``LINK_INIT`` (Interface specification, Software rules).
+       A minimum in the design was not taken, because the block cannot see
+       the round trip of the gaskets, SerDes and far end. Shorter values,
+       0 and 1 included, still repeat ``LINK_INIT`` as written.
+     - ``link_timer_zero`` (``make test-top``) for the repeats. The stuck
+       link is not covered.
 
 Design decision
 ---------------

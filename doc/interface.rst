@@ -661,8 +661,13 @@ cell, and when the check passes it knows the cell's length from ``ctype`` and
 counted in ``HDR_FAIL``. The receiver then hunts word by word for the next
 word pair that forms a passing header. ``HUNT_WORD`` counts the words from
 the first word of the failed header up to the first word of the next passing
-header, which is not counted. A cell whose CRC-32 fails is discarded and counted
-in ``CRC_FAIL``. A cell that passes but names another node in ``dst`` is
+header, which is not counted. A candidate whose first word is a fill word
+(every bit set, see `Link initialisation`_) is the exception. It is dropped one
+word on without a count, at a cell boundary and in the hunt alike, and it
+neither starts a hunt nor ends one. Such a candidate always fails, because
+its ``ctype`` is 15, so the exception changes only the counts and never the
+framing. A cell whose CRC-32 fails is discarded and counted in
+``CRC_FAIL``. A cell that passes but names another node in ``dst`` is
 discarded and counted in ``HDR_FAIL``. The data and end-to-end control cells
 of a class are held in that class's receive buffer until they move on, and a
 cell that arrives with no room left in its class is discarded and counted in
@@ -772,10 +777,11 @@ has not started onwards and clears the park state. These discards are not
 counted, and neither are the cells that a link in ``INIT`` discards. Header
 and CRC failures are counted in every state.
 
-* In ``INIT`` an end sends ``LINK_INIT`` at once and again every
-  ``LINK_INIT_TIMEOUT`` cycles, each time with a new initialisation number in
-  ``count[0]`` (one more than the last, from 0 after reset). It also answers
-  as below, and discards every other cell it receives.
+* In ``INIT`` an end sends ``LINK_INIT`` as soon as its fill (below) is out
+  and again every ``LINK_INIT_TIMEOUT`` cycles, each time with a new
+  initialisation number in ``count[0]`` (one more than the last, from 0 after
+  reset). It also answers as below, and discards every other cell it
+  receives.
 * On ``LINK_INIT``, in either state, an end clears the link and sends
   ``LINK_INIT_ACK`` with the received ``count[0]``. If it is ``UP`` it
   follows that with ``LINK_CREDIT``.
@@ -783,6 +789,25 @@ and CRC failures are counted in every state.
   the last ``LINK_INIT`` it sent, an end clears the link, goes ``UP`` and
   sends ``LINK_CREDIT``. Any other ``LINK_INIT_ACK`` is ignored.
 * Data and end-to-end control cells go only on ``UP`` links with credit.
+
+After reset and whenever ``link_up_i`` rises, an end sends 34 fill words
+on the link before anything else. A fill word has every bit set
+(``0xFFFFFFFFFFFFFFFF``). The receiver ends a cell only at the length its
+header gave, so when an end resets or loses the link in the middle of a
+cell, the far end may still be inside that cell. The longest cell is 34
+words, so the fill always ends it, and the cut cell then fails its CRC. The
+far end drops the rest of the fill without a count (see `Receiving cells`_)
+and frames the ``LINK_INIT`` that follows. The repeats of ``LINK_INIT`` and
+every other cell go without a fill.
+
+A clean bring-up therefore counts nothing at the far end, and a cut cell
+counts once. For example, when the far end still expects 20 words of a full
+data cell cut by a reset, the first 20 fill words end that cell
+(``CRC_FAIL`` 1) and the other 14 are dropped. When the cut falls between
+the two words of a header, that header fails instead (``HDR_FAIL`` 1). Two
+adapters that leave reset together count no receive error and do not set
+``INT_STATUS.DROP``. The ``LINK_INIT`` after the fill is answered like any
+other, so the link is normally ``UP`` again one round trip after the fill.
 
 A clear also discards the cells that the adapter has committed to the link
 and not yet started. Their loss is recovered end to end like a cell lost in
@@ -798,6 +823,17 @@ to 1 and goes ``UP``. The switch element sends cells against the adapter's
 first ``LINK_CREDIT``, and only then receives ``LINK_INIT`` 2 and clears its
 transmit counts a second time. Had the adapter taken the answer to 1, its
 receive counts would now be ahead of the switch's send counts for good.
+
+Because only the answer to the last ``LINK_INIT`` counts, a link comes
+``UP`` only when an answer gets back before the next repeat leaves. Software
+sets ``LINK_INIT_TIMEOUT`` long enough for that (see `Software rules`_).
+The block sets no minimum of its own, because the round trip depends on the
+gaskets, the SerDes and the far end, which the block cannot see. A shorter
+value is used as written. For example, with 16 cycles on the wire each way
+the answer to ``LINK_INIT`` n arrives about 41 cycles after it left, so with
+a timeout of 32 every answer finds a newer number sent and the link stays in
+``INIT``. Towards a far end that never answers, a value of 0 or 1 repeats
+``LINK_INIT`` at every cell boundary.
 
 The ``LINK_INIT`` counter counts every ``LINK_INIT`` received. The ``LINK_STATUS``
 register shows which links are ``UP``.
@@ -1848,15 +1884,17 @@ two links failing a CRC in one cycle add 2.
      - none
    * - 10
      - ``HDR_FAIL``
-     - headers failed or misrouted, all links
+     - headers failed or misrouted, all links, not counting candidates that
+       start with a fill word
      - ``DROP``
    * - 11
      - ``CRC_FAIL``
-     - cells failed CRC-32, all links
+     - cells failed CRC-32, all links, a cell cut by the far end's reset or
+       link-down included
      - ``DROP``
    * - 12
      - ``HUNT_WORD``
-     - words discarded while hunting, all links
+     - words discarded while hunting, all links, not counting fill words
      - ``DROP``
    * - 13
      - ``OVERRUN``
@@ -1954,9 +1992,12 @@ happens, whatever ``INT_ENABLE`` holds. The ``LINK`` cause is set when any
 link enters or leaves ``UP`` (a change in ``LINK_STATUS`` bits 15:8). The
 ``PARK`` cause is set when any link is parked or unparked (a change in
 ``PARK_STATUS`` bits 7:0), so software that only logs power changes need not
-take link failures with them. Writing 1 to a bit clears it, and writing 0
-leaves it. ``irq_o`` is high while ``INT_STATUS & INT_ENABLE`` is
-not zero, and it is a level.
+take link failures with them. The ``DROP`` cause is set by the counters
+marked ``DROP`` in the table above. The fill of a link bring-up counts in
+none of them unless it ends a cut cell, so a clean power-up raises no
+``DROP``, and a peer reset raises it only for a cell that the reset cut.
+Writing 1 to a bit clears it, and writing 0 leaves it. ``irq_o`` is high
+while ``INT_STATUS & INT_ENABLE`` is not zero, and it is a level.
 
 Concurrent events
 -----------------
@@ -2046,6 +2087,12 @@ traffic that uses the value may then behave in any way.
 * A peer, or the whole block, stays disabled for at least its own
   ``GUARD_TIME`` cycles before it is enabled again. Adapters of one fabric
   may hold different values of ``GUARD_TIME``.
+* ``LINK_INIT_TIMEOUT`` is longer than the link round trip plus 36 cycles.
+  The round trip runs from the first word of a ``LINK_INIT`` on
+  ``link_tx_data_o`` to the last word of its answer on ``link_rx_data_i``
+  when the far end answers at once. The 36 cycles cover a far end that
+  first sends its fill or the rest of a cell (up to 34 words) and its own
+  ``LINK_INIT``. Below this a link may stay in ``INIT`` for good.
 * ``PARK_LOAD`` is not above ``UNPARK_LOAD``. The gap between them is the
   hysteresis, and without it ``T`` can move at every change of ``A``.
 

@@ -87,6 +87,27 @@ task automatic link_reset_cell();
   all_links();
   env.start();
   m_set_clear_slack(1);
+
+  // Both adapters left reset together, so the far end took every fill between cells
+  for (int port = 0; port < PORTS; port++) begin
+    int counters[3] = '{CNT_HDR_FAIL, CNT_HUNT_WORD, CNT_CRC_FAIL};
+    foreach (counters[index]) begin
+      read_counter(port, counters[index], value);
+      if (value != 0)
+        $fatal(
+            1,
+            "%s: node %0d counter %0d is %0d after a clean start",
+            name,
+            env.node[port],
+            counters[index],
+            value
+        );
+    end
+    env.apb[port].read(REG_INT_STATUS, value);
+    if (value[0])
+      $fatal(1, "%s: node %0d INT_STATUS.DROP set after a clean start", name, env.node[port]);
+  end
+
   for (int count = 0; count < 24; count++) begin
     env.send(0, count % NUM_CLASSES, pick_length(3000, 9000));
     env.send(1, count % NUM_CLASSES, pick_length(3000, 9000));
@@ -234,16 +255,23 @@ task automatic link_timer_zero();
     env.fabric.link_enable[0][spare] = 1'b1;
     from = env.cycle;
 
-    // The window starts at the first LINK_INIT, which waits for the fill after link-up
+    // The first LINK_INIT follows the fill
     first_init = -1;
-    while (first_init < 0 && env.cycle - from < 1000) begin
+    while (first_init < 0 && env.cycle < from + 200) begin
       @(negedge env.apb_vif[0].clk);
       foreach (env.fabric.link_log_cycle[0][spare][entry])
       if (first_init < 0 && env.fabric.link_log_cycle[0][spare][entry] >= from &&
           env.fabric.link_log_type[0][spare][entry] == CT_LINK_INIT)
         first_init = env.fabric.link_log_cycle[0][spare][entry];
     end
-    if (first_init < 0) first_init = from;
+    if (first_init < 0) begin
+      link_error($sformatf(
+                 "%s: LINK_INIT_TIMEOUT %0d: no LINK_INIT within 200 cycles of link-up",
+                 name,
+                 values[index]
+                 ));
+      first_init = from;
+    end
     while (env.cycle < first_init + 400) @(negedge env.apb_vif[0].clk);
     count = link_cells(0, spare, CT_LINK_INIT, first_init, first_init + 400, gap);
     $display("%s: LINK_INIT_TIMEOUT %0d: %0d LINK_INIT in 400 cycles, longest gap %0d", name,

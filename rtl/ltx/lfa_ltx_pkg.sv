@@ -81,6 +81,8 @@ package lfa_ltx_pkg;
     return result;
   endfunction
 
+  localparam int unsigned FILL_W = $clog2(FILL_WORDS + 1);
+
   typedef enum logic {
     LS_INIT = 1'b0,
     LS_UP   = 1'b1

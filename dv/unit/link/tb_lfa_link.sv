@@ -11,6 +11,8 @@ module tb_lfa_link;
   localparam int FAR_INIT_TIMEOUT = 90;
   localparam int UNPARK_PROMPT = 40;
   localparam int PHASE_TIMEOUT = 20000;
+  localparam int FILL_WORDS = 34;
+  localparam longint unsigned FILL_WORD = 64'hFFFF_FFFF_FFFF_FFFF;
 
   // Clock, reset, ports
   logic clk;
@@ -151,6 +153,9 @@ module tb_lfa_link;
   // Checks and counters
   int errors;
   longint cycle;
+  int rx_hdr_fails;
+  int rx_hunt_words;
+  int rx_crc_fails;
 
   function automatic void fail(string msg);
     errors++;
@@ -283,6 +288,16 @@ module tb_lfa_link;
     longint rx_start_cycle;
     longint unsigned rx_words[$];
     int rx_expect;
+    int fill_seen;
+    int hunt_words;
+    int crc_fails;
+    int cuts_allowed;
+    int inits_seen;
+    longint first_init_cycle;
+    int syncs_seen;
+    bit deaf;
+    bit fill_owed;
+    int fills_sent;
     int last_seq[NUM_CLASSES];
     bit sends_data;
 
@@ -315,6 +330,14 @@ module tb_lfa_link;
       unpark_seen = 0;
       unpark_cycle = 0;
       first_credit_errors = 0;
+      hunt_words = 0;
+      crc_fails = 0;
+      cuts_allowed = 0;
+      inits_seen = 0;
+      first_init_cycle = -1;
+      syncs_seen = 0;
+      deaf = 1'b0;
+      fills_sent = 0;
       lose_link();
     endfunction
 
@@ -342,7 +365,20 @@ module tb_lfa_link;
       sending.delete();
       rx_words.delete();
       rx_expect = 0;
+      fill_seen = 0;
+      fill_owed = 1'b1;
       clear();
+    endfunction
+
+    // The adapter resets while this end runs on. A cell it was sending may
+    // be cut, and its fill then ends that cell with a bad CRC-32.
+    function void adapter_reset();
+      fill_seen = 0;
+      hunt_words = 0;
+      crc_fails = 0;
+      cuts_allowed = rx_words.size() != 0 ? 1 : 0;
+      inits_seen = 0;
+      first_init_cycle = -1;
     endfunction
 
     // The far end resets alone: link-up stays high and it starts LINK_INIT again
@@ -350,6 +386,7 @@ module tb_lfa_link;
       up = 1'b0;
       init_sent = 1'b0;
       init_timer = 0;
+      fill_owed = 1'b1;
       local_queue.delete();
       ack_echo.delete();
       clear();
@@ -359,17 +396,39 @@ module tb_lfa_link;
       return m16(limit[cls] - sent[cls]);
     endfunction
 
-    // Adapter to far end
+    // Adapter to far end. After reset and link-up the adapter must send the
+    // fill first. Framing hunts past every header that fails its check, and
+    // a failed header that starts with a fill word is dropped uncounted.
     function void take_word(longint unsigned word);
+      if (fill_seen < FILL_WORDS) begin
+        if (word != FILL_WORD) begin
+          fail($sformatf(
+               "link %0d: word %0d after reset or link-up is %016x, not fill", link, fill_seen, word
+               ));
+        end
+        fill_seen++;
+      end
       if (rx_words.size() == 0) begin
         rx_start_cycle = cycle;
       end
       rx_words.push_back(word);
       if (rx_words.size() == 2) begin
         logic [HDR_W-1:0] raw;
+        byte unsigned bytes[$];
         hdr_data_t hdr;
         raw = {rx_words[1][31:0], rx_words[0]};
         hdr = raw;
+        for (int k = 0; k < 12; k++) begin
+          bytes.push_back(raw[8*k+:8]);
+        end
+        if (crc8_header(bytes) != bytes[11] || hdr.ctype > CT_LINK_INIT_ACK) begin
+          if (rx_words[0] != FILL_WORD) begin
+            hunt_words++;
+          end
+          void'(rx_words.pop_front());
+          rx_start_cycle = cycle;
+          return;
+        end
         rx_expect = hdr.ctype == CT_DATA ? 2 + 2 * (int'(hdr.len_m1[7:4]) + 1) : 2;
       end
       if (rx_words.size() >= 2 && rx_words.size() == rx_expect) begin
@@ -398,7 +457,10 @@ module tb_lfa_link;
         bytes[bytes.size()-1], bytes[bytes.size()-2], bytes[bytes.size()-3], bytes[bytes.size()-4]
       };
       if (crc32_bytes(body) != crc) begin
-        fail($sformatf("link %0d: cell with a bad CRC-32", link));
+        crc_fails++;
+        if (crc_fails > cuts_allowed) begin
+          fail($sformatf("link %0d: cell with a bad CRC-32", link));
+        end
         return;
       end
       if (crc8_header(bytes) != bytes[11]) begin
@@ -419,6 +481,13 @@ module tb_lfa_link;
       case (hdr.ctype)
         CT_DATA: take_data(hdr, bytes);
         CT_LINK_INIT: begin
+          inits_seen++;
+          if (first_init_cycle < 0) begin
+            first_init_cycle = cycle;
+          end
+          if (deaf) begin
+            return;
+          end
           clear();
           ack_echo.push_back(int'(lhdr.count[0]));
           local_queue.push_back(CT_LINK_INIT_ACK);
@@ -456,6 +525,7 @@ module tb_lfa_link;
           end
         end
         CT_LINK_SYNC: begin
+          syncs_seen++;
           if (parked) begin
             fail($sformatf("link %0d: LINK_SYNC on a parked link", link));
           end
@@ -582,11 +652,15 @@ module tb_lfa_link;
         init_timer = cycle + FAR_INIT_TIMEOUT;
       end
 
-      // Next cell at a cell boundary, link-local cells first
+      // Next cell at a cell boundary, the fill and link-local cells first
       if (sending.size() == 0) begin
         sending_data   = 1'b0;
         sending_credit = 1'b0;
-        if (local_queue.size() != 0) begin
+        if (fill_owed) begin
+          repeat (FILL_WORDS) sending.push_back(FILL_WORD);
+          fill_owed = 1'b0;
+          fills_sent++;
+        end else if (local_queue.size() != 0) begin
           int ctype = local_queue.pop_front();
           for (int cls = 0; cls < NUM_CLASSES; cls++) begin
             count[cls] = 0;
@@ -772,6 +846,9 @@ module tb_lfa_link;
         longint unsigned word;
 
         park_done_count[link] += int'(ltx_evt.park_done[link]);
+        rx_hdr_fails += int'(lrx_evt.hdr_fail[link]);
+        rx_hunt_words += int'(lrx_evt.hunt_word[link]);
+        rx_crc_fails += int'(lrx_evt.crc_fail[link]);
         unpark_done_count[link] += int'(ltx_evt.unpark_done[link]);
         park_retry_count[link] += int'(ltx_evt.park_retry[link]);
         if (link_parked[link] && (tx_valid[link] || link_usable[link])) begin
@@ -1149,6 +1226,145 @@ module tb_lfa_link;
       wait_until_usable(link, "final unpark");
     end
     drain_and_check("final", may_lose);
+
+    // Timer values of 0 run as 1: LINK_SYNC back to back on an idle link, and
+    // LINK_INIT repeats back to back towards a far end that does not answer
+    begin
+      int syncs_before;
+      syncs_before = far[0].syncs_seen;
+      traffic_on = 1'b0;
+      cfg.link_sync_period = '0;
+      wait_cycles(400);
+      if (far[0].syncs_seen - syncs_before < 20) begin
+        fail($sformatf(
+             "LINK_SYNC_PERIOD 0: %0d LINK_SYNC in 400 cycles", far[0].syncs_seen - syncs_before));
+      end
+      cfg.link_sync_period = timer_t'(SYNC_PERIOD);
+      cfg.link_init_timeout = '0;
+      far[0].deaf = 1'b1;
+      far[0].inits_seen = 0;
+      link_bounce(0, 4);
+      wait_cycles(400);
+      if (far[0].inits_seen < 20) begin
+        fail($sformatf("LINK_INIT_TIMEOUT 0: %0d LINK_INIT in 400 cycles", far[0].inits_seen));
+      end
+      $display("timers of 0: %0d LINK_SYNC, then %0d LINK_INIT in 400 cycles each",
+               far[0].syncs_seen - syncs_before, far[0].inits_seen);
+      far[0].deaf = 1'b0;
+      cfg.link_init_timeout = timer_t'(INIT_TIMEOUT);
+      wait_until_usable(0, "timers of 0");
+      traffic_on = 1'b1;
+      wait_cycles(300);
+      drain_and_check("timers of 0", may_lose);
+    end
+
+    // Every far-end fill so far met the adapter between cells, so none counts
+    begin
+      int fills = 0;
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        fills += far[link].fills_sent;
+      end
+      if (fills <= NUM_LINKS || rx_hdr_fails != 0 || rx_hunt_words != 0 || rx_crc_fails != 0) begin
+        fail($sformatf(
+             "far-end fill: %0d fills, adapter counted HDR_FAIL %0d, HUNT_WORD %0d, CRC_FAIL %0d",
+             fills,
+             rx_hdr_fails,
+             rx_hunt_words,
+             rx_crc_fails
+             ));
+      end
+      $display("far-end fill: %0d fills taken without a count", fills);
+    end
+
+    // Adapter reset in the middle of a full data cell with link-up held high.
+    // The far end stays UP inside the cut cell until the fill ends it.
+    begin
+      int cut = -1;
+      int left;
+      longint reset_cycle;
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        far[link].sends_data = 1'b0;
+      end
+      wait_cycles(200);
+      while (cut < 0) begin
+        @(posedge clk);
+        for (int link = 0; link < NUM_LINKS; link++) begin
+          if (cut < 0 && far[link].rx_expect == FILL_WORDS &&
+              far[link].rx_words.size() inside {[4 : 20]}) begin
+            cut = link;
+          end
+        end
+      end
+      rst_n <= 1'b0;
+      traffic_on = 1'b0;
+      wait_cycles(1);
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        far[link].adapter_reset();
+      end
+      left = FILL_WORDS - far[cut].rx_words.size();
+      wait_cycles(3);
+      rst_n <= 1'b1;
+      reset_cycle = cycle;
+
+      // Cells offered before the reset are lost with it
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        foreach (offered[cls][seq]) begin
+          offered[cls][seq].received = 1'b1;
+        end
+      end
+      received_count = offered_count;
+
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        wait_until_usable(link, "adapter reset in a cell");
+        if (far[link].first_init_cycle < 0 ||
+            far[link].first_init_cycle - reset_cycle > 2 * INIT_TIMEOUT) begin
+          fail($sformatf(
+               "adapter reset in a cell: link %0d framed LINK_INIT %0d cycles after reset",
+               link,
+               far[link].first_init_cycle - reset_cycle
+               ));
+        end
+      end
+      if (cycle - reset_cycle > 3 * INIT_TIMEOUT) begin
+        fail($sformatf(
+             "adapter reset in a cell: links usable %0d cycles after reset", cycle - reset_cycle));
+      end
+      if (far[cut].crc_fails != 1 || far[cut].hunt_words != 0) begin
+        fail($sformatf(
+             "adapter reset in a cell: link %0d had %0d CRC failures, %0d hunted words",
+             cut,
+             far[cut].crc_fails,
+             far[cut].hunt_words
+             ));
+      end
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (far[link].hunt_words + far[link].crc_fails > far[link].cuts_allowed) begin
+          fail($sformatf(
+               "adapter reset in a cell: link %0d had %0d CRC failures, %0d hunted words, %0d cut cells",
+               link,
+               far[link].crc_fails,
+               far[link].hunt_words,
+               far[link].cuts_allowed
+               ));
+        end
+      end
+      $display("adapter reset in a cell: link %0d cut with %0d words left, usable after %0d cycles",
+               cut, left, cycle - reset_cycle);
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        far[link].sends_data = 1'b1;
+      end
+      traffic_on = 1'b1;
+      wait_cycles(300);
+      drain_and_check("after adapter reset", 0);
+    end
+
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (far[link].fill_seen != FILL_WORDS) begin
+        fail($sformatf(
+             "link %0d: %0d fill words after the last reset or link-up", link, far[link].fill_seen
+             ));
+      end
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");
