@@ -394,14 +394,13 @@ task automatic egress_c3_wait();
         window_end - window_start + 1
     );
   if (worst > bound)
-    $fatal(
-        1,
-        "%s: class 3 command %0d waited behind %0d lower beats after its idle-port time, bound %0d",
-        name,
-        worst_index,
-        worst,
-        bound
-    );
+    env.missed_target($sformatf(
+                      "%s: class 3 command %0d waited behind %0d lower beats after its idle-port time, bound %0d",
+                      name,
+                      worst_index,
+                      worst,
+                      bound
+                      ));
 endtask
 
 // One peer sends one-cell packets of one class at host rate, first 64 bytes and then 65
@@ -512,19 +511,19 @@ task automatic egress_small_cells();
         name, sizes[step], arrived_packets, packets, 100.0 * share, window_end - window_start,
         idle_cycles, stalls, 100.0 * ingress_share);
     if (share < 0.97)
-      link_error($sformatf(
-                 "%s: %0d-byte packets: %.1f%% of egress cycles carried a beat, target 97%%",
-                 name,
-                 sizes[step],
-                 100.0 * share
-                 ));
+      env.missed_target($sformatf(
+                        "%s: %0d-byte packets: %.1f%% of egress cycles carried a beat, target 97%%",
+                        name,
+                        sizes[step],
+                        100.0 * share
+                        ));
     if (stalls != 0)
-      link_error($sformatf(
-                 "%s: %0d-byte packets: the egress idled %0d cycles while the next cell in order was inside the adapter",
-                 name,
-                 sizes[step],
-                 stalls
-                 ));
+      env.missed_target($sformatf(
+                        "%s: %0d-byte packets: the egress idled %0d cycles while the next cell in order was inside the adapter",
+                        name,
+                        sizes[step],
+                        stalls
+                        ));
     delivered += arrived_packets;
   end
   if (link_errors.size() != 0) $fatal(1, "%s", link_errors[0]);

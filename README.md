@@ -203,18 +203,22 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | zero-load latency of a 200-byte class-3 packet, first ingress beat to last egress beat | 90 cycles plus the switch latency | 88 cycles including the 16 of the switch | `make test-top` (`latency`) |
-| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 36 cycles (145 alone, 181 loaded), 47.6% delivered; 48 cycles (198 loaded) on an earlier tree without the class 3 egress queue of rob | `make test-top` (`review_r8_class3_vs_class0`) |
-| the same rise with links 2 and up parked through `PARK_MASK` (class 3 at 24% of the two links) | at most 80 cycles | missed at large seed 150, 82 cycles (140 alone, 222 loaded); met at small seed 151, 73 cycles (155 alone, 228 loaded), with class 0 delivering 40.5% and 37.9% of the two links | `make test-top` (`review_r8_two_links`) |
-| class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.4% of line rate | `make test-top` (`case_class3_rate`) |
+| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 32 cycles (145 alone, 177 loaded), 47.7% delivered | `make test-top` (`review_r8_class3_vs_class0`) |
+| the same rise with links 2 and up parked through `PARK_MASK` (class 3 at 24% of the two links) | at most 80 cycles | met, 76 cycles at large seed 150 (137 alone, 213 loaded) and 50 cycles at small seed 151 (155 alone, 205 loaded) | `make test-top` (`review_r8_two_links`) |
+| class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.5% of line rate | `make test-top` (`case_class3_rate`) |
 | class-3 rate with one flow at full rate each way at once | none is promised | not measured, no test runs it | none |
-| one class-0 flow each way, 64 KB packets, two large adapters | | 99.8% and 99.7% of line rate at the two egress ports | `make test-top` (`throughput_pair`) |
-| throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% admitted at ingress at every adapter, 73.5% to 99.1% at egress (lowest at node 5, offered 97.1% of line rate) over a window of 13,375 cycles, seed 44 | `make test-top` (`throughput4`) |
+| a class-3 command at egress while a 64 KB class-0 packet drains there, from its arrival to its last egress beat | the idle figure plus one lower cell and the four beats of the output FIFO | met, 32 cycles against 25 alone and a bound of 36 (large, seed 180), 50 against 37 and 56 (small, seed 181) | `make test-top` (`c3_egress_overtake`) |
+| lower beats at egress between the idle-port time of a class-3 command and its first beat, two peers sending 64 KB class 0 to 2 packets | at most 11 (large), 19 (small) | met in the large build (large4, seed 274); missed in the small build, 90 (small4, seed 275) | `make test-top` (`egress_c3_wait`) |
+| egress cycles with a beat, one peer sending 2,000 one-cell packets of 64 and then 65 bytes at reset values | at least 97% | missed, 71.4% with 64-byte packets (large, seed 276) | `make test-top` (`egress_small_cells`) |
+| links `UP` again after one adapter is reset in the middle of a full cell, links joined directly with `link_up_i` held high | within two `LINK_INIT_TIMEOUT` (1,024 cycles) | 120 cycles (large, seed 270), 90 cycles (small, seed 271) | `make test-top` (`link_reset_cell`) |
+| one class-0 flow each way, 64 KB packets, two large adapters | | 99.8% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
+| throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% or more admitted at every ingress, 97.1% to 97.3% at the egress of nodes 3, 12 and 5 and 52.9% at node 9, to which the hosts offered 69.6% of line rate in the window of 13,304 cycles, seed 44 | `make test-top` (`throughput4`) |
 | the same over a window of 401,731 cycles, 400 packets a host, seed 113 | at least 97% at ingress and egress | missed, 92.8% to 96.1% at ingress, 92.1% to 94.9% at egress, lowest at node 5's egress (per node under Known issues) | `make perf` (`throughput4_long`) |
 | throughput of the small build | none, the target covers four large adapters only | not measured | none |
 | one class-0 flow on a single link at the reset `LINK_ALLOC` (32 granules a class) | | not measured. A class then has one full cell in flight per link, so it fills a link only while the link's credit round trip is at most 34 cycles, and carries the full host rate spread over all links only while it is at most 64 (worked out in the interface specification, section Link credit). `throughput_pair` above runs at this allocation on every link | none |
 | one source of single-cell packets to one destination, at reset pools | | not measured. Such a source never owns its egress class, so it holds at most `CLASS_POOL[c] - OWNER_RESERVE` chunks (2 in the small build, 8 in the large) of four cells, 256 payload bytes with 64-byte packets, per grant round trip. That keeps the egress busy only while the round trip from grant to chunk free is at most 32 cycles in the small build and 64 in the large one (worked out from the interface specification, section Destination side, not run) | none |
 | loss, four large adapters, the switch dropping one cell in 1,000 and corrupting one in 1,000 (ten times the rate of the requirement), `RESYNC_PERIOD` 1,024, seed 41 | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: 15 cells dropped and 12 corrupted, the 4 packets affected each counted in `LOST_CELL` and ended cut short, and the credit balances settled at cycle 14,912, 400 cycles before the last delivery (cycle 15,312), against a bound of 3,072 cycles after it (two resync periods and the 1,024 cycles of `IDLE_TIME`, after which an idle VOQ returns its credit) | `make test-top` (`loss4`, large4) |
-| a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 66 cycles after the request (large build, seed 74), 240 in the small build (seed 74, run outside the list) | `make test-top` (`park_class3`) |
+| a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 159 cycles after the request (large build, seed 74) | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, at reset values | at most 2 | met at seeds 114 and 119, 2 on both adapters from the load start (parked before it), no unpark | `make test-long` (`park_low_load`) |
 | the same after 4,000 cycles of full load on every link | at most 2 | at reset values the full-load phase runs on two parked-down links and leaves a backlog. Met at seeds 114 and 117 on both adapters, two links throughout and no unpark. Missed at seed 118, where the backlog report came during a burst, 2,054 to 3,078 cycles after the fall, and brought back four links until 13,318 to 14,342 cycles after it. With the park settings written when the load falls (`+park_settings`, older tree, not rerun) met at seeds 114 and 118 | `make test-long` (`park_after_full_load`) |
 | class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | with the class 3 egress queue of rob and the present park reset values: alone 88 to 91 cycles; p99 at the worse node 136, 165, 140, 167 and 142 cycles at seeds 114, 115, 116, 118 and 119 (met), 225 at seed 117 (node 3) and 192 at seed 120 (node 12) (missed), the same two figures as on the same tree without the class 3 egress queue | `make test-long` (`park_low_load`; seeds 115 to 118 and 120 run with the same build and arguments outside the list) |
@@ -286,6 +290,9 @@ reports (slack in ps, failing endpoints in parentheses). The first lfa_icred run
 | lfa_seg small | placed, ideal clocks | 3,609, 0 | +473.9 | +3.9 | +820.2 | -13.4 (152) | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small` |
 | lfa_seg small | clock tree built, hold repaired (146 hold buffers) | 3,861, 0 | +315.5 | +6.2 | +752.0 | +0.1 | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small` |
 | lfa_seg small | routed: 12,013 um of wire, no unrouted net, 0 router DRC violations | 3,861, 0 | +322.5 | +7.9 | +779.2 | -2.0 (37) | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small`, `make pnr-report PNR_RUNS=lfa_seg:small` |
+| lfa_egrant small, tree before the chunk pass and restart window changes | placed, ideal clocks | 17,401 after synthesis, 8 | +874.8 | -13.6 (8) | +1,481.2 | -46.5 (795) | `make pnr-run PNR_UNIT=lfa_egrant PNR_SIZE=small` |
+| lfa_egrant small, same tree | clock tree built, hold repaired | | +505.5 | +1.6 | +1,276.6 | +0.0 | the same |
+| lfa_egrant small, same tree | routed: no unrouted net, 0 router DRC violations | 18,114, 8 | +510.9 | +2.0 | +1,335.8 | -8.9 (363) | the same, `make pnr-report PNR_RUNS=lfa_egrant:small` |
 
 The hold misses before the clock tree are of the kind that `make synth`
 reports: flop outputs into the address and data pins of the register files,
@@ -355,6 +362,56 @@ Each line names the issue and its reason.
   error. A listed run that passes, or no longer prints one of its lines, is
   reported at the end of the runner's output so that its line can be taken
   off, and does not fail the runner.
+- A packet can be cut short although no cell was lost on the fabric. In
+  `park_backlog_unpark` (`make test-top`, large seed 130) the class 0 cell
+  with sequence 565 from node 3 reached a link receive port of node 12 at
+  cycle 24,058 but never reached its reorder slot, and 2,880 cycles later
+  the loss timeout marked it lost (`LOST_CELL`) and cut its packet, with no
+  drop counted on the way. `backpressure` showed the same symptom at other
+  seeds on earlier trees (seeds 11 to 13 before the write stream change,
+  seeds 8 and 9 with it alone), so the fault is older than the run that
+  exposes it here. Where between the link receive port and the reorder
+  buffer the cell goes is not yet found. This is a data loss, so it blocks
+  a release.
+- With `STANDING` 0, two sources that end their last class 3 packets inside
+  a chunk keep a partly used chunk each, and two such chunks fill
+  `CLASS_POOL[3]` at 2, so a third source's next packet is never granted
+  (design review row R49, `class3_standing_zero` on large4 and small4). At
+  `STANDING` 1 or more the standing chunk carries it. A class 3 credit
+  return at the source is needed.
+- A class 3 cell in the small build can wait behind a lower cell of its own
+  link, because each link buffer of lrx has one read port, and the egress
+  reader starts further lower cells meanwhile (design review row R52).
+  `egress_c3_wait` counts 90 lower beats against the bound of 19 on small4,
+  while the large build meets its bound of 11.
+- Peers enabled while the pools and standing credit fill the buffer can take
+  the spare chunks with their restart standing chunks, which never wait for
+  them, and an owner stopped by host back-pressure may then wait for the
+  port for its next chunk (design review row R53, not covered by a test).
+- When `CTRL.enable` is cleared, a data cell or VOQ_STATE that icred had
+  already offered to ltx waits through the disable and leaves after the
+  enable, ahead of the VOQ_STATE `restart` (`restart_enable_toggle`, both
+  builds). icred may not withdraw an offered cell on that port, and the
+  dispatcher does not discard what is offered while the block is disabled.
+- One peer sending one-cell packets of 64 bytes fills 71.4% of the egress
+  cycles at reset values (`egress_small_cells`, large seed 276), against the
+  97% target. Such a source never owns its egress class, so it holds at
+  most `CLASS_POOL[c] - OWNER_RESERVE` chunks per grant round trip. A run
+  outside the list of one peer's 2,000 packets of 64 bytes, with the pools
+  raised, delivered 95.3% of line rate in bytes (69.7% at reset values).
+- In the small build, runs outside the list on this tree and the one before
+  the write stream change gave a zero-load latency of 107 cycles for the
+  200-byte class-3 packet (`latency`, seed 17) against 106 (90 plus the
+  switch latency of 16), and 86.9% for `throughput_pair` (seed 75). Both
+  tests run on the large build in CI.
+- The reference model adopts a GRANT `restart_ack` that carries the source's
+  own epoch while the source is restarting, and keeps a source's old epoch
+  after its reset, where the interface specification ignores such an answer
+  and starts from epoch 0. The restart tests check delivery, `RESTART_DONE`
+  and the epochs of the messages directly instead. In `link_reset_cell` the
+  model holds an adapter that cleared an `UP` link to the lower bound of its
+  `CELL_OUT` and `PKT_OUT` counts, because a run was one `CELL_OUT` off at
+  its end, which is not traced.
 - Throughput with four large adapters misses the 97% target.
   `throughput4_long` (`make perf`, seed 113, 400 packets a host, a window of
   401,731 cycles) gave these figures on an earlier tree, at the reset
@@ -461,42 +518,18 @@ Each line names the issue and its reason.
   the design review added are checked by assertions in every top-level test
   and by the directed tests `c3_overtake_presented`, `c3_stream_lower`,
   `c3_park_queued`, `c3_down_queued`, `c3_control_mix` and `c3_voq_order`
-  (`make test-top`, both builds). `c3_voq_order` is a listed known issue,
-  because in the small build (two links) its check of overtaking found none
-  although its order checks passed, while the large build passes. In `c3_down_queued` the commands did not
+  (`make test-top`, both builds), all of which pass. In `c3_down_queued` the commands did not
   land in the queue of the link that goes down on the seeds run, so only
   lower cells were discarded there.
-- `c3_egress_overtake` (`make test-top`) measures the time from the arrival
-  of a class-3 command cell at the far adapter to its last egress beat while
-  a 64 KB class-0 packet drains there, against the idle figure plus the rest
-  of one lower cell and the four beats of the egress output FIFO. Since the
-  write streams start cells without a gap and lrx picks class 3 first from
-  any link for either stream, it takes at most 32 cycles against 25 alone
-  and a bound of 36 in the large build (seed 180), and 52 against 37 and 56
-  in the small build (seed 181). Before, it took 45 and 58.
-- With links 2 and up parked, `review_r8_two_links` (`make test-top`) misses
-  the 80-cycle rise. At large seed 150 the class-3 p99 latency is 140 cycles
-  alone and 222 under class-0 load, a rise of 82. The small build meets it
-  since the class 3 egress queue of rob (rise 73 at seed 151, 88 before). The
-  slow packets are mostly the first cells of chunks (22 of the 33 loaded
-  packets above 190 cycles at seed 150) and the cells just behind them. At
-  the reset value of `STANDING` (one chunk of four cells) the destination
-  renews the standing credit only when the last cell of the chunk has
-  arrived, and the next chunk's first cell waits for that GRANT. Alone,
-  measured against the 52-cycle pacing, that cell leaves the source about 58
-  cycles later than the third and fourth cells of its chunk, in both builds.
-  The GRANT leaves the destination 61 cycles after the first word of the
-  last cell arrives, reaches the source 16 cycles later, and the waiting
-  cell leaves 17 cycles after that. Under load these three steps reach 85,
-  41 and 58 cycles at their 99th percentile, because the GRANT shares the
-  destination's link and the switch with class-0 cells, and the data cell
-  shares the source's link. The overtake rule of the transmit path is not
-  the cause, since a copy that allowed three overtakes of a lower head gave
-  the same figures at seed 150. A copy of the test that writes `STANDING` 2
-  on both adapters before the traffic meets the target at seed 150 (86
-  cycles alone, 130 loaded, a rise of 44). The reset values cannot simply
-  change, because with every peer enabled the large build already spends all
-  128 reorder chunks on the class pools (64) and one standing chunk per peer
+- With links 2 and up parked, `review_r8_two_links` (`make test-top`) meets
+  the 80-cycle rise at large seed 150 (76) with little margin. The slow
+  packets are mostly the first cells of chunks, which wait for the GRANT
+  that renews the standing credit of one chunk (`STANDING` at its reset
+  value 1), and under load that GRANT shares the far link and the switch
+  with class-0 cells. A copy of the test that wrote `STANDING` 2 on an
+  earlier tree gave a rise of 44. The reset values cannot simply change,
+  because with every peer enabled the large build already spends all 128
+  reorder chunks on the class pools (64) and one standing chunk per peer
   (64).
 - `review_r8_class3_vs_class0` runs in the large build only. Run on the
   small build at seed 33, where its class 3 is offered 96.2% of the four
@@ -553,9 +586,13 @@ Each line names the issue and its reason.
   layout of the large build exists. The unit layouts of `make pnr` run that
   repair, and in lfa_icred (small build) the 614 misses before the clock tree
   (612 at BC, 2 at WC) were gone after it (see the layout results above).
-- Layout: of the eight runs of `make pnr`, only lfa_icred and lfa_seg (small
-  build) have been run. lfa_seg is routed with no DRC violation but misses
-  hold at BC after routing by up to 2.0 ps on 37 endpoints, and the present
+- Layout: of the eight runs of `make pnr`, only lfa_icred, lfa_seg and
+  lfa_egrant (small build) have been run. lfa_seg and lfa_egrant are routed
+  with no DRC violation but miss hold at BC after routing, by up to 2.0 ps on
+  37 endpoints and 8.9 ps on 363 (register-file write data), because hold
+  is repaired before routing with no margin. The lfa_egrant run (6,662 s on
+  a machine loaded about four times over) used the tree before the chunk
+  pass and the restart window changes of lfa_egrant. The present
   lfa_icred run had not finished placement, so no layout has passed
   `make pnr-report`. On a machine loaded about four times over, the
   floorplan step of lfa_icred took 17 minutes and its global placement 42. The other six units
