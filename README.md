@@ -209,7 +209,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | class-3 rate with one flow at full rate each way at once | none is promised | not measured, no test runs it | none |
 | a class-3 command at egress while a 64 KB class-0 packet drains there, from its arrival to its last egress beat | the idle figure plus one lower cell and the four beats of the output FIFO | met, 32 cycles against 25 alone and a bound of 36 (large, seed 180), 50 against 37 and 56 (small, seed 181) | `make test-top` (`c3_egress_overtake`) |
 | lower beats at egress between the idle-port time of a class-3 command and its first beat, two peers sending 64 KB class 0 to 2 packets | at most 11 (large), 19 (small) | met in the large build (large4, seed 274); missed in the small build, 90 (small4, seed 275) | `make test-top` (`egress_c3_wait`) |
-| egress cycles with a beat, one peer sending 2,000 one-cell packets of 64 and then 65 bytes at reset values | at least 97% | missed, 71.4% with 64-byte packets (large, seed 276) | `make test-top` (`egress_small_cells`) |
+| egress cycles with a beat, one peer sending 2,000 one-cell packets of 64 and then 65 bytes at reset values | at least 97%, and no idle cycle while the next cell in order is inside the adapter | missed, 71.4% with 64-byte packets and 100.0% with 65-byte packets (large, seed 276), with 10 and 2 idle cycles while the next cell in order was inside the adapter | `make test-top` (`egress_small_cells`) |
 | links `UP` again after one adapter is reset in the middle of a full cell, links joined directly with `link_up_i` held high | within two `LINK_INIT_TIMEOUT` (1,024 cycles) | 120 cycles (large, seed 270), 90 cycles (small, seed 271) | `make test-top` (`link_reset_cell`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.8% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% or more admitted at every ingress, 97.1% to 97.3% at the egress of nodes 3, 12 and 5 and 52.9% at node 9, to which the hosts offered 69.6% of line rate in the window of 13,304 cycles, seed 44 | `make test-top` (`throughput4`) |
