@@ -626,17 +626,14 @@ Each line names the issue and its reason.
   whose library models charge a fixed energy on every clock edge. With the
   RAM wrappers gating the macro clocks, idle power at WC fell from 270.1 mW
   to 34.9 mW (`make synth`), of which 25.7 mW is macro leakage.
-- Mutants: M20, M25 and M29 left the table because their lines are gone, and
-  later draws added M31, M32 and M33, so it holds 30 rows. M32 (the reset value
-  of `cur_drop_q` in lfa_egrant_restart) is waived: the register is read only
-  outside the idle state and written on the way out of it, but the eqy proof
-  did not finish. M18 is the other waiver (equivalent). M33 was drawn as the 30th row and committed before its first run;
-  `unit:icred:1:large` kills it (the assertion `a_rr_any` of lfa_icred_rr).
-  On the present tree `make mutants` killed every row but M05 and the two
-  waived ones, in 688 s of wall time and 3,530 CPU seconds with 8 jobs; M05 stopped the run
-  because its line had moved by two, and once the table followed it, it was
-  killed in a run of its own. The table's test column names the cheaper
-  tests that were seen to kill M01, M14, M16, M24, M26, M28 and M30.
+- Mutants: M13, M20, M25 and M29 left the table because their lines are
+  gone (M13's line gave way to the chunk pass of lfa_egrant), and later draws
+  added M31 to M34, so it holds 30 rows. M34 was drawn when M13 left and
+  committed before its first run. M32 (the reset value of `cur_drop_q` in
+  lfa_egrant_restart) is waived: the register is read only outside the idle
+  state and written on the way out of it, but the eqy proof did not finish.
+  M18 is the other waiver (equivalent). The table's test column names the
+  cheaper tests that were seen to kill M01, M14, M16, M24, M26, M28 and M30.
 - Proofs (`make formal`): the lfa_rob egress hold and four of its release,
   drop and loss properties, the lfa_egrant reorder space and class pools, and
   the hold of every clock gate in both units are unbounded proofs by
