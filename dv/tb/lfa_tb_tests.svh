@@ -302,6 +302,11 @@ class lfa_test;
       end
 
       "backpressure": begin
+        // The switch model serves classes strictly and this traffic keeps the links full, so a
+        // class 0 cell can wait there for thousands of cycles. The loss timeout must outlast the
+        // fabric, as the software rules ask, or such a cell is taken for lost.
+        env.extra_addr = '{REG_LOSS_TIMEOUT};
+        env.extra_data = '{32_768};
         stall_everywhere(60);
         env.knobs.class_switch_pct = 30;
         env.start();
@@ -309,6 +314,11 @@ class lfa_test;
       end
 
       "long_backpressure": begin
+        // The switch model serves classes strictly and this traffic keeps the links full, so a
+        // class 0 cell can wait there for thousands of cycles. The loss timeout must outlast the
+        // fabric, as the software rules ask, or such a cell is taken for lost.
+        env.extra_addr = '{REG_LOSS_TIMEOUT};
+        env.extra_data = '{32_768};
         stall_everywhere(35);
         env.knobs.class_switch_pct = 30;
         env.start();
@@ -1491,9 +1501,13 @@ class lfa_test;
             REG_PARK_LOAD,
             REG_UNPARK_LOAD,
             REG_LOAD_SHIFT,
-            REG_UNPARK_WAIT
+            REG_UNPARK_WAIT,
+            REG_LOSS_TIMEOUT
         };
-        env.extra_data = '{2, 128, 192, 15, 2048};
+        // Two links carry more than they can, and the switch model serves classes strictly, so
+        // a class 0 cell can wait there longer than the reset loss timeout, which the software
+        // rules forbid
+        env.extra_data = '{2, 128, 192, 15, 2048, 32_768};
         all_links();
         env.start();
         for (int port = 0; port < PORTS; port++) env.apb[port].write(REG_PARK_CTRL, 1);

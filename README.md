@@ -362,17 +362,17 @@ Each line names the issue and its reason.
   error. A listed run that passes, or no longer prints one of its lines, is
   reported at the end of the runner's output so that its line can be taken
   off, and does not fail the runner.
-- A packet can be cut short although no cell was lost on the fabric. In
-  `park_backlog_unpark` (`make test-top`, large seed 130) the class 0 cell
-  with sequence 565 from node 3 reached a link receive port of node 12 at
-  cycle 24,058 but never reached its reorder slot, and 2,880 cycles later
-  the loss timeout marked it lost (`LOST_CELL`) and cut its packet, with no
-  drop counted on the way. `backpressure` showed the same symptom at other
-  seeds on earlier trees (seeds 11 to 13 before the write stream change,
-  seeds 8 and 9 with it alone), so the fault is older than the run that
-  exposes it here. Where between the link receive port and the reorder
-  buffer the cell goes is not yet found. This is a data loss, so it blocks
-  a release.
+- The loss timeout rests on evidence that a cell was sent, and a VOQ_STATE
+  with the sent edge travels in class 3, so it overtakes class 0 data. Under
+  strict priority a class 0 cell can wait in a saturated fabric far longer
+  than the reset `LOSS_TIMEOUT` of 2,048 cycles: the switch model held one
+  for 7,161 cycles in `park_backlog_unpark` (seed 130) and for 2,139 to
+  2,574 cycles in `backpressure` (seeds 8 to 13), where it was then marked
+  lost and its packet cut. The software rules ask for a `LOSS_TIMEOUT`
+  longer than the fabric delay, which such traffic has no bound for, so
+  these tests and `long_backpressure` program 32,768. A loss timeout that
+  counts only while cells of the flow's own class arrive would remove the
+  dependence, and has not been reviewed.
 - With `STANDING` 0, two sources that end their last class 3 packets inside
   a chunk keep a partly used chunk each, and two such chunks fill
   `CLASS_POOL[3]` at 2, so a third source's next packet is never granted
