@@ -126,61 +126,40 @@ zlib (`zlib1g-dev`), rumur for `make model`, the OpenROAD flow scripts for
 ### CI budget
 
 CI must finish within 100 minutes on two cores and aims at 30 minutes on
-eight. One full `.ci/run` was timed on two cores (pinned with `taskset` to
-two cores of the eight-core machine, `LFA_JOBS` 2, an empty home, build
-folder and compiler cache), on the tree before the testbench changes below,
-while the other six cores ran layouts, a flat synthesis and simulations
-(load 25 to 37). All six targets passed, in 6,349 s (105.8 minutes) and
-11,564 CPU seconds, over the limit.
+eight. A full `.ci/run` in a fresh clone with an empty home, build folder and
+compiler cache passed all six targets on the present tree in 750 s of wall
+time and 4,757 CPU seconds on eight cores, about 40 minutes of CPU per core
+on two. It has not been timed on two cores since the testbench changes
+below. An earlier timing on two cores, on a tree whose lfa_ibuf and lfa_rob
+unit testbenches still copied their per-cycle tasks at every call, took
+6,349 s.
 
-| target | wall on two cores |
-|---|---|
-| `make lint` | 58 s |
-| `make test` | 4,206 s |
-| `make elab` | 63 s |
-| `make coverage` | 25 s |
-| `make formal` | 166 s |
-| `make mutants` | 1,827 s |
+| target | wall on eight cores | CPU seconds |
+|---|---|---|
+| `make lint` | 23 s | 23 |
+| `make test` | 473 s | 3,277 |
+| `make elab` | 14 s | 24 |
+| `make coverage` | 7 s | 6 |
+| `make formal` | 35 s | 117 |
+| `make mutants` | 194 s | 1,306 |
 
-The CPU seconds that `.ci/run` printed per target in that run were 0,
-because it read the `times` builtin inside a command substitution, a subshell
-that sees none of the finished children. It now reads them in its own shell.
-The runners' own lines give the split. Of `make test`, the builds took 5,870
-CPU seconds (unit testbenches 2,944, of which lfa_ibuf 1,242 and lfa_rob 728;
-top-level builds small 649, large 901 and large4 1,376) and the runs about
-1,960 (the longest `loss4` at 106 s). Of `make mutants`, the builds took 3,103
-CPU seconds and the runs 241.
-
-Most of that build time went into the two unit testbenches. Verilator copies
-a task into every place that calls it, and the lfa_ibuf unit testbench
-carried 255 copies of its per-cycle checks, the lfa_rob one about 43 copies
-of its cycle step. In both, the work of a cycle (drive, checks, model update)
-now runs in one process of its own, and the tests hand each cycle to it.
-Seeds 1 and 2 of both give the same log as before and hit the same line,
-branch and cover points (compared with `verilator_coverage`).
-
-| lfa unit testbench, large build | C++ written | Verilator CPU | build CPU | run CPU, seed 1 |
-|---|---|---|---|---|
-| lfa_ibuf before | 49.2 MB in 74 files | 354 s | 1,242 s | 1.9 s |
-| lfa_ibuf after | 8.4 MB in 27 files | 7 s | 159 s | 3.1 s |
-| lfa_rob before | 28.3 MB in 54 files | 148 s | 728 s | 54 s |
-| lfa_rob after | 7.3 MB in 35 files | 6 s | 129 s | 63 s |
-
-These figures come from the loaded machine, so the CPU seconds are inflated,
-while the size of the C++ is not. The change saves about 1,680 CPU seconds
-of `make test`, and each of the five mutant rows judged by these two
-testbenches no longer verilates for 130 to 350 CPU seconds. The two-core
-time after the change has not been measured. From the figures above it is
-about 83 minutes on the same loaded machine, before the directed class 3
-tests (14 runs of 3 to 20 CPU seconds each) were added.
+Of `make test`, the four top-level builds took 1,492 CPU seconds in an
+earlier run of the same tree (small 260, large 352, small4 373, large4 507),
+the unit builds about 650 and the runs about 1,230. The small4 build runs in
+CI because the owner tests and `egress_c3_wait` need four adapters in the
+small build. Verilator copies a task into every place that calls it, so the
+work of a cycle of the lfa_ibuf and lfa_rob unit testbenches (drive, checks,
+model update) runs in one process of its own, and the tests hand each cycle
+to it. That cut their builds from 1,242 and 728 CPU seconds to about 160 and
+130.
 
 Other choices that keep the budget:
 
-- The small-build testbenches of lfa_rob and lfa_ibuf and the four tests of
-  the small four-adapter build (`spray4`, `loss4`, `restart4` and
-  `link_flap4` on `small4`) run in `make test-long`, because their builds
-  were the most costly, while the same tests run on the large builds in CI.
-  The long variant `loss4_long` on `small4` also runs there.
+- The small-build testbenches of lfa_rob and lfa_ibuf run in `make
+  test-long`, and so do `spray4`, `loss4`, `restart4` and `link_flap4` on
+  `small4` and the long variant `loss4_long`, while the same tests run on
+  the large builds in CI. Since the small4 build now runs in CI, the four
+  could join it at the cost of their runs alone.
 - Coverage counts the RTL only (`scripts/lfa_coverage.vlt`), so the
   testbench classes and the bound checkers carry no counters.
 - A mutant build starts from the objects of its reference build and
