@@ -569,7 +569,11 @@ Each line names the issue and its reason.
   lfa_egrant (small build) have been run. lfa_seg and lfa_egrant are routed
   with no DRC violation but miss hold at BC after routing, by up to 2.0 ps on
   37 endpoints and 8.9 ps on 363 (register-file write data), because hold
-  is repaired before routing with no margin. The lfa_egrant run (6,662 s on
+  is repaired before routing with no margin. A copy of the flow settings
+  with a hold margin of 20 ps (`HOLD_SLACK_MARGIN`) was tried on lfa_seg:
+  the hold repair after the clock tree inserted 890 buffers, reached the
+  flow's buffer limit (RSZ-0060) and stopped the run, so the setting is not
+  taken. The lfa_egrant run (6,662 s on
   a machine loaded about four times over) used the tree before the chunk
   pass and the restart window changes of lfa_egrant. The present
   lfa_icred run had not finished placement, so no layout has passed
