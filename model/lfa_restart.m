@@ -178,6 +178,26 @@ begin
   end;
 end;
 
+procedure mark_all_stale_src();
+begin
+  for i: sd_idx_t do
+    if !isundefined(sd[i].kind) then sd[i].stale_src := true; end;
+  end;
+  for i: ds_idx_t do
+    if !isundefined(ds[i].kind) then ds[i].stale_src := true; end;
+  end;
+end;
+
+procedure mark_all_stale_dst();
+begin
+  for i: sd_idx_t do
+    if !isundefined(sd[i].kind) then sd[i].stale_dst := true; end;
+  end;
+  for i: ds_idx_t do
+    if !isundefined(ds[i].kind) then ds[i].stale_dst := true; end;
+  end;
+end;
+
 procedure sd_put(m: msg_t);
 begin
   for i: sd_idx_t do
@@ -413,12 +433,7 @@ begin
   src_epoch := 0;
   src_guard := false;
   off_src_guard := false;
-  for i: sd_idx_t do
-    if !isundefined(sd[i].kind) then sd[i].stale_src := true; end;
-  end;
-  for i: ds_idx_t do
-    if !isundefined(ds[i].kind) then ds[i].stale_src := true; end;
-  end;
+  mark_all_stale_src();
 end;
 
 rule "destination reset"
@@ -440,12 +455,7 @@ begin
   off_dst_guard := false;
   dst_expect := 0;
   dst_grant := 0;
-  for i: sd_idx_t do
-    if !isundefined(sd[i].kind) then sd[i].stale_dst := true; end;
-  end;
-  for i: ds_idx_t do
-    if !isundefined(ds[i].kind) then ds[i].stale_dst := true; end;
-  end;
+  mark_all_stale_dst();
 end;
 
 -- Peers cleared in PEER_MASK. The source drops the rest of its started
@@ -461,12 +471,7 @@ begin
   src_guard := false;
   off_src_guard := false;
   off_dst_guard := dst_guard;
-  for i: sd_idx_t do
-    if !isundefined(sd[i].kind) then sd[i].stale_src := true; end;
-  end;
-  for i: ds_idx_t do
-    if !isundefined(ds[i].kind) then ds[i].stale_src := true; end;
-  end;
+  mark_all_stale_src();
 end;
 
 rule "destination clears peer"
@@ -484,12 +489,7 @@ begin
   off_src_guard := src_guard;
   dst_expect := 0;
   dst_grant := 0;
-  for i: sd_idx_t do
-    if !isundefined(sd[i].kind) then sd[i].stale_dst := true; end;
-  end;
-  for i: ds_idx_t do
-    if !isundefined(ds[i].kind) then ds[i].stale_dst := true; end;
-  end;
+  mark_all_stale_dst();
 end;
 
 -- Timers. Each timer is replaced by the condition that its length
