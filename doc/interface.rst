@@ -648,9 +648,10 @@ granules, so 6 words.
        ``131211100F0E0D0C``, ``0000000000000000``, ``B237491E00000000``
 
 A control cell example: GRANT from node 2 to node 1, class 3, epoch 1,
-``grant_edge`` 1, ``restart_ack`` set. Its header is
-``72 01 02 01 80 00 00 00 00 00 00 35``, its CRC-32 is ``0x642C8343``, and its
-words are ``0000008001020172`` and ``642C834335000000``.
+``grant_edge`` 1, ``restart_ack`` set, ``sent_edge`` 1 (``STANDING`` 1). Its
+header is ``72 01 02 01 80 01 00 00 00 00 00 1C``, its CRC-32 is
+``0x80E9109B``, and its words are ``0000018001020172`` and
+``80E9109B1C000000``.
 
 Receiving cells
 ~~~~~~~~~~~~~~~
@@ -1176,7 +1177,7 @@ A GRANT is taken only if its edge is newer, ``chunk_lt(G, grant_edge)``,
 and only if it carries the current epoch of a synchronised flow. An older or
 equal edge is ignored, which settles a resync that races a newer grant.
 
-Credit return: when a VOQ of class 0 to 2 has been empty for ``IDLE_TIME``
+Credit return: when a VOQ has been empty for ``IDLE_TIME``
 cycles and ``N`` lies inside a granted chunk (``N & 3`` not 0 and
 ``chunk_lt(N >> 2, G)``), the source moves ``N`` up to the next multiple of
 4 and sends VOQ_STATE with ``skip`` = old ``N`` and ``sent`` = new ``N``.
@@ -1187,9 +1188,21 @@ a packet or between packets, because no cell ever carried them. For example,
 a class 0 flow at ``N`` = 0x0106 that goes idle sends ``skip`` 0x0106 and
 ``sent`` 0x0108, and its next cell is 0x0108.
 
+Class 3 returns credit in this way only to a destination that keeps no
+standing credit. The source learns this from the ``sent_edge`` of the
+``restart_ack`` it adopted, which carries the destination's ``STANDING``,
+and keeps one bit per destination. With standing credit the partly used
+chunk of an idle class 3 flow is its standing chunk, and a return would only
+make the next command wait a round trip for the renewal. With ``STANDING`` 0
+the idle flows of several sources would otherwise keep their partly used
+chunks and fill ``CLASS_POOL[3]``, and a further source would never be
+granted a chunk.
+
 Class 3 needs no request round trip. After a restart its grant edge starts
 at ``STANDING`` chunks (the standing credit), and the destination renews it
-as the chunks drain.
+as the chunks drain. While the spare rule below holds a restart's standing
+chunks back, the answer carries a lower edge and the rest follows in later
+GRANTs.
 
 Scheduling at the source: class 3 has strict priority, classes 0 to 2 share
 by deficit round robin with ``DWRR_QUANTUM[c]`` bytes per round, and within
@@ -1223,8 +1236,8 @@ context only when all of these hold:
 * a chunk of the reorder buffer is free, so granted space never exceeds free
   reorder space and no cell is ever dropped for lack of room,
 * more than ``SPARE_CHUNKS`` (12) chunks of the reorder buffer are free,
-  unless the grant is standing credit or an owner's next chunk, or the
-  configuration leaves room (below),
+  unless the grant is an owner's next chunk or renews standing credit, or
+  the configuration leaves room (below),
 * the pacer allows it (below),
 * at least ``SOURCE_CAP`` cycles have passed since the last grant to the
   same source (0 means no cap),
@@ -1285,19 +1298,19 @@ that are no longer held but still wait for the egress port take space
 outside every pool and standing credit. At most 8 such chunks exist at a
 time. As long as ``sum(CLASS_POOL) + STANDING x (enabled peers)`` is at most
 ``ROB_CHUNKS - 8``, they always fit, and the ``SPARE_CHUNKS`` condition does
-not apply. Above that, every grant other than standing credit and an owner's
-next chunk leaves ``SPARE_CHUNKS`` chunks free. These cover the 8 chunks and
+not apply. Above that, every grant other than a standing renewal and an
+owner's next chunk leaves ``SPARE_CHUNKS`` chunks free. This includes the
+standing chunks that a restart grants, because they add held chunks where a
+renewal only replaces one that was passed. These cover the 8 chunks and
 one next chunk for each of the four owners. For example, with 16 enabled peers
 in the small build at reset values, the pools and standing credit add up to
 32, so the other contexts stop granting with 12 of the 32 chunks free.
 
 So with the software rules below met, an owner gets the chunk its next cell
 needs without waiting for the egress port, host back-pressure alone never
-ends a packet, and a grant never exceeds free reorder space. The one
-exception is standing credit, which the spare does not hold back. The first
-standing chunks of peers enabled while the pools are full can take spare
-chunks, and an owner can then wait until enough passed chunks have been read
-out.
+ends a packet, and a grant never exceeds free reorder space. This holds also
+when peers are enabled while the pools are full. Their first standing chunks
+then wait until more than ``SPARE_CHUNKS`` chunks are free.
 
 Pacing: a grant costs 1,024 bytes of tokens, and when the space of the chunk
 comes back the bytes it did not carry are refunded. Tokens accrue at
@@ -1440,8 +1453,8 @@ Three messages take part, all with ``cls`` 3:
        of the destination's ``GUARD_TIME``
    * - GRANT with ``restart_ack`` (the answer)
      - the destination
-     - the new epoch, ``grant_edge`` = current class 3 edge (``STANDING``
-       in a first answer), ``sent_edge`` 0
+     - the new epoch, ``grant_edge`` = current class 3 edge, ``sent_edge``
+       = the destination's ``STANDING``
 
 Every other class starts at ``G`` = 0 and is granted on demand.
 
