@@ -1543,13 +1543,18 @@ at the source is ignored.
 
 Block disable. Clearing ``CTRL.enable`` makes every peer unsynchronised in
 both directions at once, so ``TX_SYNC`` and ``RX_SYNC`` read 0 while the
-block is disabled. The cells queued at the source are kept. Once a
-destination's cells in transit at the source have drained, its counters and
-edges are zeroed and the rest of each started packet is marked for dropping,
-as in step 1. No VOQ_STATE is sent while the block is disabled. Setting
-``CTRL.enable`` again sends the VOQ_STATE ``restart`` of step 1 to every
-enabled peer, and ``RESTART_SENT`` counts it then, before any data cell or
-VOQ_STATE of the old epoch is sent.
+block is disabled. The cells queued at the source are kept. A data cell or
+VOQ_STATE that was already assigned to a link leaves on it early in the
+disable, because it already holds that link's credit. Every other data cell
+that had left its queue is dropped (``TX_RESTART_DROP``) and every other
+VOQ_STATE is discarded, so nothing of the old epoch is sent after the block
+is enabled again. A discarded restart request or credit return that was
+already counted in ``RESTART_SENT`` or ``CREDIT_RETURN`` stays counted. Each
+destination's counters and edges are zeroed and the rest of each started
+packet is marked for dropping, as in step 1. Setting ``CTRL.enable`` again
+sends the VOQ_STATE ``restart`` of step 1 to every enabled peer, and
+``RESTART_SENT`` counts it then, before any data cell or VOQ_STATE to that
+peer.
 
 Software rule. A peer that is disabled in ``PEER_MASK`` (or an adapter with
 ``CTRL.enable`` cleared) must stay disabled for at least ``GUARD_TIME``
@@ -1884,7 +1889,8 @@ two links failing a CRC in one cycle add 2.
      - ``DROP``
    * - 7
      - ``TX_RESTART_DROP``
-     - cells dropped at the source by a restart or a disabled peer
+     - cells dropped at the source by a restart, a disabled peer or a block
+       disable
      - ``DROP``
    * - 8
      - ``CREDIT_RETURN``

@@ -257,11 +257,35 @@ Credit and link transmit
    * - ``grant_valid``, ``grant_ready``, ``grant`` (egrant to ltx)
      - one GRANT to send to ``grant.peer``.
 
-The two data paths follow the valid/ready rule each on its own, so a cell
-that icred has presented is never withdrawn, and a class 3 cell never waits
-for a lower-class cell that ltx has not taken. ltx takes at most one cell of
-the four inputs in a cycle. Cells of one path are taken in the order icred
-presents them.
+The two data paths follow the valid/ready rule each on its own, so a class 3
+cell never waits for a lower-class cell that ltx has not taken. ltx takes at
+most one cell of the four inputs in a cycle. Cells of one path are taken in
+the order icred presents them.
+
+A presented cell or VOQ_STATE stays until ltx takes it, with one exception.
+ltx takes nothing while ``CTRL.enable`` is clear, and icred withdraws an
+offer that is still up in the second cycle with the enable clear, so its
+valid falls in the third. We wait for the second cycle because icred
+registers the enable and ltx reads it directly, so a valid can only fall
+while ltx is sure not to take it. A withdrawn data cell goes back to ibuf on
+the release port (the class 3 cell first, the lower cell in the cycle after)
+and counts in ``TX_RESTART_DROP``. A withdrawn VOQ_STATE is not sent, and the
+credit returns still queued for the VOQ_STATE register are dropped. The
+restart that follows the enable zeroes the edges they carried.
+
+For example, the block is disabled while a class 1 cell and a VOQ_STATE wait
+in their registers because every link is busy. Both valids fall two cycles
+later, and the cell's slot is released in the cycle after that. The class 0
+to 2 cells still in the lower output queue stay there until the enable is
+set again, and are then released at commit, because no peer is
+synchronised. Nothing of the old epoch leaves icred after the enable.
+
+A cell that ltx committed to a link before the enable fell already holds
+link credit, so it leaves during the disable, behind at most the cells
+queued ahead of it on that link. The software rule keeps the block disabled
+for at least ``GUARD_TIME`` cycles, which is far longer. The dispatcher
+forgets a passed lower cell (see `Dispatcher`_) while the enable is clear,
+because that cell may be withdrawn.
 
 Link transmit and link receive
 ------------------------------
@@ -1839,7 +1863,10 @@ four cells. Each queue now has its own output register and port. The commit
 stage still commits one head cell a cycle: the head of the class 3 queue
 when it is to be dropped or the ``c3`` register is free (empty, or taken in
 this cycle), and otherwise the head of the lower queue on the same condition
-for the ``cell`` register. A presented cell stays until ltx takes it.
+for the ``cell`` register. A presented cell stays until ltx takes it or the
+block is disabled. The cycle in which a withdrawn lower cell's slot is
+released commits nothing, because that slot is read from the ``cell``
+register.
 
 For example, a class 0 cell sits in the ``cell`` register because neither
 active link can take it. A class 3 cell picked after it reaches the ``c3``

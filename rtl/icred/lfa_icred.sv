@@ -56,6 +56,7 @@ module lfa_icred
   // Free-running time and static configuration
   now_t now_q;
   logic enable_q;
+  logic withdraw;
   logic [NUM_CLASSES-1:0] class_ok_q;
   // Per-destination state
   logic [NUM_NODES-1:0] peer_en_q;
@@ -267,6 +268,7 @@ module lfa_icred
   logic cm_valid;
   logic cm_send;
   logic cm_drop;
+  logic rel_pulled;
   voq_t cm_voq;
   logic cm_last;
   logic g_held;
@@ -279,6 +281,7 @@ module lfa_icred
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .enable_i          (enable_q),
+      .withdraw_i        (withdraw),
       .peer_en_i         (peer_en_q),
       .sync_i            (sync_q),
       .epoch_i           (epoch_q),
@@ -318,7 +321,8 @@ module lfa_icred
       .c3_o              (c3_o),
       .rel_valid_o       (rel_valid_o),
       .rel_slot_o        (rel_slot_o),
-      .rel_class_o       (rel_class_o)
+      .rel_class_o       (rel_class_o),
+      .rel_pulled_o      (rel_pulled)
   );
 
   // Grant stage
@@ -393,6 +397,7 @@ module lfa_icred
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .enable_i          (enable_q),
+      .withdraw_i        (withdraw),
       .holdoff_done_i    (holdoff_done_q),
       .resync_period_i   (cfg_i.resync_period),
       .guard_time_i      (cfg_i.guard_time),
@@ -530,6 +535,10 @@ module lfa_icred
     end
   end
 
+  // Offers to ltx are withdrawn only while both our registered enable and the
+  // live one are clear. ltx reads the live enable, so it cannot take an offer in
+  // the cycle in which it is withdrawn.
+  assign withdraw = !enable_q && !cfg_i.enable;
   assign peer_sync_o = sync_q;
 
   // Fields of cfg_t used by other units
@@ -551,7 +560,7 @@ module lfa_icred
       end
       evt_o.cell_out[NUM_CLASSES-1] <= c3_valid_o && c3_ready_i;
       evt_o.pkt_out[NUM_CLASSES-1] <= c3_valid_o && c3_ready_i && c3_o.last;
-      evt_o.restart_drop <= cm_drop;
+      evt_o.restart_drop <= cm_drop || rel_pulled;
       evt_o.credit_return <= ret_push || ret_repeat;
       evt_o.restart_sent <= restart_sent;
     end

@@ -4,6 +4,8 @@
 // that ltx has not taken. One head cell a cycle is handed to its register or,
 // for a destination that is restarting or disabled, released. A cell marked by
 // P2 or held by the grant stage sets vs_pend of its VOQ when it is handed over.
+// While the block is disabled, a cell that ltx has not taken is withdrawn from
+// its register and its slot released.
 
 `include "lfa_assert.svh"
 
@@ -20,6 +22,7 @@ module lfa_icred_commit
     input  logic                       rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  logic                       enable_i,
+    input  logic                       withdraw_i,
     input  logic       [NUM_NODES-1:0] peer_en_i,
     input  logic       [NUM_NODES-1:0] sync_i,
     input  epoch_t     [NUM_NODES-1:0] epoch_i,
@@ -65,7 +68,8 @@ module lfa_icred_commit
     output tx_cell_t                   c3_o,
     output logic                       rel_valid_o,
     output islot_t                     rel_slot_o,
-    output class_t                     rel_class_o
+    output class_t                     rel_class_o,
+    output logic                       rel_pulled_o
 );
 
   localparam int unsigned NUM_DEPTH = 2;
@@ -218,6 +222,9 @@ module lfa_icred_commit
   tx_cell_t cm_cell;
   logic lo_free;
   logic hi_free;
+  logic cell_pull;
+  logic c3_pull;
+  logic cell_rel_q;
 
   function automatic logic drop_reason(voq_t voq, logic [NUM_NODES-1:0] peer_en,
                                        logic [NUM_NODES-1:0] sync, logic [NUM_VOQ-1:0] drop);
@@ -228,8 +235,8 @@ module lfa_icred_commit
   assign lo_drop = drop_reason(lo_head.voq, peer_en_i, sync_i, drop_i);
   assign lo_free = !cell_valid_q || cell_ready_i;
   assign hi_free = !c3_valid_q || c3_ready_i;
-  assign hi_go = enable_i && hi_valid && (hi_drop || hi_free);
-  assign lo_go = enable_i && lo_valid && (lo_drop || lo_free) && !hi_go;
+  assign hi_go = enable_i && !cell_rel_q && hi_valid && (hi_drop || hi_free);
+  assign lo_go = enable_i && !cell_rel_q && lo_valid && (lo_drop || lo_free) && !hi_go;
   assign cm_valid = hi_go || lo_go;
   assign cm_entry = hi_go ? hi_head : lo_head;
   assign cm_drop_reason = hi_go ? hi_drop : lo_drop;
@@ -356,32 +363,40 @@ module lfa_icred_commit
     end
   end
 
-  assign cm_valid_o = cm_valid;
-  assign cm_send_o  = cm_send;
-  assign cm_drop_o  = cm_drop;
-  assign cm_voq_o   = cm_voq;
-  assign cm_last_o  = cm_entry.desc.last;
-  assign cm_chunk_o = cm_send && (cm_entry.chunk || cm_entry.held);
+  assign cm_valid_o   = cm_valid;
+  assign cm_send_o    = cm_send;
+  assign cm_drop_o    = cm_drop;
+  assign cm_voq_o     = cm_voq;
+  assign cm_last_o    = cm_entry.desc.last;
+  assign cm_chunk_o   = cm_send && (cm_entry.chunk || cm_entry.held);
+
+  // Withdrawn offers. The release port takes the class 3 slot at once and the
+  // lower slot a cycle later, from cell_q, which holds it until then.
+  assign c3_pull      = withdraw_i && c3_valid_q && !c3_ready_i;
+  assign cell_pull    = withdraw_i && cell_valid_q && !cell_ready_i;
+  assign rel_pulled_o = c3_pull || cell_rel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cell_valid_q <= 1'b0;
       c3_valid_q   <= 1'b0;
+      cell_rel_q   <= 1'b0;
       res_hi_q     <= '0;
       res_lo_q     <= '0;
     end else begin
       if (cm_send && lo_go) begin
         cell_valid_q <= 1'b1;
-      end else if (cell_ready_i) begin
+      end else if (cell_ready_i || cell_pull) begin
         cell_valid_q <= 1'b0;
       end
       if (cm_send && hi_go) begin
         c3_valid_q <= 1'b1;
-      end else if (c3_ready_i) begin
+      end else if (c3_ready_i || c3_pull) begin
         c3_valid_q <= 1'b0;
       end
-      res_hi_q <= res_hi_q + RES_W'(take_hi_i) - RES_W'(hi_pop);
-      res_lo_q <= res_lo_q + RES_W'(take_lo_i) - RES_W'(lo_pop);
+      cell_rel_q <= cell_pull;
+      res_hi_q   <= res_hi_q + RES_W'(take_hi_i) - RES_W'(hi_pop);
+      res_lo_q   <= res_lo_q + RES_W'(take_lo_i) - RES_W'(lo_pop);
     end
   end
 
@@ -443,16 +458,27 @@ module lfa_icred_commit
       rel_slot_o  <= '0;
       rel_class_o <= '0;
     end else begin
-      rel_valid_o <= cm_drop;
+      rel_valid_o <= cm_drop || c3_pull || cell_rel_q;
       if (cm_drop) begin
         rel_slot_o  <= cm_entry.desc.slot;
         rel_class_o <= voq_class(cm_voq);
+      end else if (c3_pull) begin
+        rel_slot_o  <= c3_q.slot;
+        rel_class_o <= 2'd3;
+      end else if (cell_rel_q) begin
+        rel_slot_o  <= cell_q.slot;
+        rel_class_o <= cell_q.cls;
       end
     end
   end
 
-  `LFA_ASSERT_HANDSHAKE(a_cell_hs, cell_valid_o, cell_ready_i, cell_o, clk_i, rst_ni)
-  `LFA_ASSERT_HANDSHAKE(a_c3_hs, c3_valid_o, c3_ready_i, c3_o, clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(a_cell_hold, cell_valid_o && !cell_ready_i && !withdraw_i, cell_valid_o, clk_i,
+                   rst_ni)
+  `LFA_ASSERT_NEXT(a_cell_stable, cell_valid_o && !cell_ready_i, !cell_valid_o || $stable(cell_o),
+                   clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(a_c3_hold, c3_valid_o && !c3_ready_i && !withdraw_i, c3_valid_o, clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(a_c3_stable, c3_valid_o && !c3_ready_i, !c3_valid_o || $stable(c3_o), clk_i,
+                   rst_ni)
   `LFA_ASSERT_KNOWN(a_cell_known, {cell_valid_o, c3_valid_o}, clk_i, rst_ni)
   `LFA_ASSERT(a_c3_class, !c3_valid_o || (c3_o.cls == 2'd3), clk_i, rst_ni)
   `LFA_ASSERT(a_cell_class, !cell_valid_o || (cell_o.cls != 2'd3), clk_i, rst_ni)
@@ -466,11 +492,14 @@ module lfa_icred_commit
               clk_i, rst_ni)
   `LFA_ASSERT(a_reserve_covers, (hi_count <= res_hi_q) && (lo_count <= res_lo_q), clk_i, rst_ni)
   `LFA_ASSERT(a_nothing_when_off, !enable_i |-> !cm_valid, clk_i, rst_ni)
+  `LFA_ASSERT(a_withdraw_when_off, withdraw_i |-> !enable_i, clk_i, rst_ni)
+  `LFA_ASSERT(a_one_release, $onehot0({cm_drop, c3_pull, cell_rel_q}), clk_i, rst_ni)
   // A cell that got no number is the rest of a cut packet and is always dropped
   `LFA_ASSERT(a_send_numbered, cm_send |-> cm_entry.used, clk_i, rst_ni)
   `LFA_ASSERT(a_held_found, held_o |-> held_cell_found, clk_i, rst_ni)
 
   `LFA_COVER(c_last_chunk_held, cm_send && cm_entry.held, clk_i, rst_ni)
   `LFA_COVER(c_last_chunk_held_two, held_o && held_other, clk_i, rst_ni)
+  `LFA_COVER(c_pull_both, c3_pull && cell_pull, clk_i, rst_ni)
 
 endmodule

@@ -3,6 +3,8 @@
 // an enqueue, or the walker's VOQ at least every second cycle. Two cycles later,
 // with the tables read and forwarded, it builds the VOQ_STATE that is due or asks
 // the pick stage for a credit return. Returns queue ahead of everything else.
+// While the block is disabled, the message that ltx has not taken is withdrawn
+// and queued returns are dropped.
 
 `include "lfa_assert.svh"
 
@@ -16,6 +18,7 @@ module lfa_icred_report
     input  logic                       rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  logic                       enable_i,
+    input  logic                       withdraw_i,
     input  logic                       holdoff_done_i,
     input  timer_t                     idle_time_i,
     input  timer_t                     guard_time_i,
@@ -424,7 +427,7 @@ module lfa_icred_report
       .entry_valid_o(unused_ret_valid)
   );
 
-  assign ret_pop = ret_valid && vs_free && enable_i;
+  assign ret_pop = ret_valid && ((vs_free && enable_i) || withdraw_i);
 
   // Message build. A restart carries our guard time in its edge fields.
   vs_msg_t built;
@@ -449,10 +452,13 @@ module lfa_icred_report
 
   // Message register, clocked when a message loads or leaves
   logic vs_clk;
+  logic vs_pull;
+
+  assign vs_pull = withdraw_i && vs_valid_q && !vs_ready_i;
 
   lfa_clk_gate u_vs_gate (
       .clk_i    (clk_i),
-      .en_i     (ret_pop || build || restart_build || vs_ready_i || !rst_ni),
+      .en_i     (ret_pop || build || restart_build || vs_ready_i || vs_pull || !rst_ni),
       .test_en_i(1'b0),
       .gclk_o   (vs_clk)
   );
@@ -462,13 +468,13 @@ module lfa_icred_report
       vs_valid_q <= 1'b0;
       vs_q       <= '0;
     end else begin
-      if (ret_pop) begin
+      if (ret_pop && enable_i) begin
         vs_valid_q <= 1'b1;
         vs_q       <= ret_head;
       end else if (build || restart_build) begin
         vs_valid_q <= 1'b1;
         vs_q       <= built;
-      end else if (vs_ready_i) begin
+      end else if (vs_ready_i || vs_pull) begin
         vs_valid_q <= 1'b0;
       end
     end
@@ -479,8 +485,12 @@ module lfa_icred_report
   assign ret_repeat_o = build && ret_range;
 
   `LFA_ASSERT(a_zero_gate, !zero_en |-> dem_zero_d == dem_zero_q, clk_i, rst_ni)
-  `LFA_ASSERT_HANDSHAKE(a_vs_hs, vs_valid_o, vs_ready_i, vs_o, clk_i, rst_ni)
-  `LFA_ASSERT(a_nothing_when_off, !enable_i |-> !build && !ret_pop && !give_back, clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(a_vs_hold, vs_valid_o && !vs_ready_i && !withdraw_i, vs_valid_o, clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(a_vs_stable, vs_valid_o && !vs_ready_i, !vs_valid_o || $stable(vs_o), clk_i,
+                   rst_ni)
+  `LFA_ASSERT(a_nothing_when_off, !enable_i |-> !build && !give_back && (!ret_pop || withdraw_i),
+              clk_i, rst_ni)
+  `LFA_ASSERT(a_withdraw_when_off, withdraw_i |-> !enable_i, clk_i, rst_ni)
   `LFA_ASSERT(a_restart_after_holdoff, restart_sent_o |-> holdoff_done_i, clk_i, rst_ni)
   // A restart goes out only after the destination's counters were zeroed
   `LFA_ASSERT(a_restart_zeroed, restart_build |-> (dseq == '0), clk_i, rst_ni)

@@ -15,6 +15,7 @@ module lfa_icred_vs
     input  logic                       rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  logic                       enable_i,
+    input  logic                       withdraw_i,
     input  logic                       holdoff_done_i,
     input  timer_t                     resync_period_i,
     input  timer_t                     guard_time_i,
@@ -134,6 +135,7 @@ module lfa_icred_vs
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (enable_i),
+      .withdraw_i     (withdraw_i),
       .holdoff_done_i (holdoff_done_i),
       .idle_time_i    (idle_time_i),
       .guard_time_i   (guard_time_i),

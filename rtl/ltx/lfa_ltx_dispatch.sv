@@ -394,7 +394,8 @@ module lfa_ltx_dispatch
       end
       recent2_q <= recent1_q;
       turn_q <= turn_next;
-      if (take_cell) begin
+      // icred withdraws its offers while the block is disabled
+      if (take_cell || !enable_i) begin
         passed_q <= 1'b0;
       end else if (take_c3 && lower_wants) begin
         passed_q <= 1'b1;
@@ -459,9 +460,17 @@ module lfa_ltx_dispatch
   end
 
   // Assertions
-  `LFA_ASSERT_HANDSHAKE(a_cell_in, cell_valid_i, cell_ready_o, cell_i, clk_i, rst_ni)
-  `LFA_ASSERT_HANDSHAKE(a_c3_in, c3_valid_i, c3_ready_o, c3_i, clk_i, rst_ni)
-  `LFA_ASSERT_HANDSHAKE(a_vs_in, vs_valid_i, vs_ready_o, vs_i, clk_i, rst_ni)
+  // An offer of icred may be withdrawn after a cycle with the enable clear
+  `LFA_ASSERT_NEXT(a_cell_in_hold, cell_valid_i && !cell_ready_o && enable_i, cell_valid_i, clk_i,
+                   rst_ni)
+  `LFA_ASSERT_NEXT(a_cell_in_same, cell_valid_i && !cell_ready_o, !cell_valid_i || $stable(cell_i),
+                   clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(a_c3_in_hold, c3_valid_i && !c3_ready_o && enable_i, c3_valid_i, clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(a_c3_in_same, c3_valid_i && !c3_ready_o, !c3_valid_i || $stable(c3_i), clk_i,
+                   rst_ni)
+  `LFA_ASSERT_NEXT(a_vs_in_hold, vs_valid_i && !vs_ready_o && enable_i, vs_valid_i, clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(a_vs_in_same, vs_valid_i && !vs_ready_o, !vs_valid_i || $stable(vs_i), clk_i,
+                   rst_ni)
   `LFA_ASSERT_HANDSHAKE(a_grant_in, grant_valid_i, grant_ready_o, grant_i, clk_i, rst_ni)
   `LFA_ASSERT(a_c3_class, !c3_valid_i || c3_i.cls == class_t'(NUM_CLASSES - 1), clk_i, rst_ni)
   `LFA_ASSERT(a_cell_class, !cell_valid_i || cell_i.cls != class_t'(NUM_CLASSES - 1), clk_i, rst_ni)

@@ -910,11 +910,19 @@ module tb_lfa_icred;
   logic vs_valid;
   logic vs_ready;
   vs_msg_t vs;
+  // ltx stand-in: like ltx, it takes nothing while CTRL.enable is clear
+  logic cell_take;
+  logic c3_take;
+  logic vs_take;
   logic grant_valid;
   logic grant_ready;
   grant_msg_t grant;
   logic [NUM_NODES-1:0] peer_sync;
   icred_evt_t evt;
+
+  assign cell_ready = cell_take && cfg.enable;
+  assign c3_ready   = c3_take && cfg.enable;
+  assign vs_ready   = vs_take && cfg.enable;
 
   lfa_icred u_dut (
       .clk_i        (clk),
@@ -974,7 +982,13 @@ module tb_lfa_icred;
   bit in_flight_c3;
   tx_cell_t shown_c3;
   bit shown_vs;
+  vs_msg_t shown_vs_msg;
   longint enable_off_t;
+  bit enable_seen[2];
+  islot_t pulled_slots[$];
+  longint pulled_t[$];
+  int pulled_cells;
+  int pulled_vs;
   longint c3_elig_t;
   longint c3_since[NUM_NODES];
   int deq_count[NUM_CLASSES];
@@ -1133,6 +1147,12 @@ module tb_lfa_icred;
   // Cycle loop: sample the edge, then drive the next cycle
   // ---------------------------------------------------------------------------
 
+  function automatic void check_pull(string what);
+    if (enable_seen[0] || enable_seen[1]) begin
+      $fatal(1, "[%0d] %s withdrawn with CTRL.enable set in the last two cycles", cyc, what);
+    end
+  endfunction
+
   task automatic reset_models();
     free_slots.delete();
     for (int s = 0; s < IBUF_SLOTS; s++) free_slots.push_back(islot_t'(s));
@@ -1144,7 +1164,10 @@ module tb_lfa_icred;
     in_flight_cell = 1'b0;
     in_flight_c3 = 1'b0;
     shown_vs = 1'b0;
-    c3_elig_t = -1;
+    pulled_slots.delete();
+    pulled_t.delete();
+    enable_seen = '{1'b1, 1'b1};
+    c3_elig_t   = -1;
     for (int d = 0; d < NUM_NODES; d++) c3_since[d] = -1;
   endtask
 
@@ -1163,6 +1186,25 @@ module tb_lfa_icred;
     // Inputs seen by the design in this cycle
     if (grant_valid && grant_ready) begin
       ref_model.on_grant(grant, cyc);
+    end
+
+    // Offers withdrawn in the last cycle: only after two cycles with the enable clear
+    if (in_flight_cell && !cell_valid) begin
+      check_pull("cell");
+      pulled_slots.push_back(shown_cell.slot);
+      pulled_t.push_back(cyc);
+      in_flight_cell = 1'b0;
+    end
+    if (in_flight_c3 && !c3_valid) begin
+      check_pull("class 3 cell");
+      pulled_slots.push_back(shown_c3.slot);
+      pulled_t.push_back(cyc);
+      in_flight_c3 = 1'b0;
+    end
+    if (shown_vs && !vs_valid) begin
+      check_pull($sformatf("VOQ_STATE to %0d", shown_vs_msg.peer));
+      pulled_vs++;
+      shown_vs = 1'b0;
     end
 
     // Outputs of this cycle
@@ -1197,15 +1239,32 @@ module tb_lfa_icred;
     if (vs_valid && !shown_vs) begin
       ref_model.on_vs(vs, cyc);
       shown_vs = 1'b1;
+      shown_vs_msg = vs;
     end
     if (vs_valid && vs_ready) begin
       if (!lost_report(vs)) dest.on_vs(vs, cyc);
       shown_vs = 1'b0;
     end
     if (rel_valid) begin
-      ref_model.on_rel(rel_slot, rel_class, cyc);
+      int pulled;
+      pulled = -1;
+      foreach (pulled_slots[k]) if (pulled_slots[k] == rel_slot) pulled = k;
+      if (pulled >= 0) begin
+        // A withdrawn cell was counted as sent and is dropped now
+        pulled_slots.delete(pulled);
+        pulled_t.delete(pulled);
+        pulled_cells++;
+        ref_model.cells_dropped++;
+      end else begin
+        ref_model.on_rel(rel_slot, rel_class, cyc);
+      end
       free_slot(rel_slot);
     end
+    if ((pulled_t.size() != 0) && (cyc > pulled_t[0] + 2)) begin
+      $fatal(1, "[%0d] slot %0d of a withdrawn cell not released", cyc, pulled_slots[0]);
+    end
+    enable_seen[1] = enable_seen[0];
+    enable_seen[0] = cfg.enable;
     if (evt.restart_drop) evt_drops++;
     if (evt.credit_return) evt_returns++;
     if (evt.restart_sent) evt_restarts++;
@@ -1278,9 +1337,9 @@ module tb_lfa_icred;
     end else begin
       enq_valid <= 1'b0;
     end
-    cell_ready  <= chance(ready_percent);
-    c3_ready    <= chance(ready_percent);
-    vs_ready    <= chance(vs_ready_percent);
+    cell_take   <= chance(ready_percent);
+    c3_take     <= chance(ready_percent);
+    vs_take     <= chance(vs_ready_percent);
     flush_ready <= chance(60);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (chance(10)) class_ok[c] <= chance(class_ok_percent);
@@ -1530,9 +1589,9 @@ module tb_lfa_icred;
     enq_valid = 1'b0;
     deq_rsp_valid = 1'b0;
     grant_valid = 1'b0;
-    cell_ready = 1'b0;
-    c3_ready = 1'b0;
-    vs_ready = 1'b0;
+    cell_take = 1'b0;
+    c3_take = 1'b0;
+    vs_take = 1'b0;
     flush_ready = 1'b0;
     nonempty = '0;
     class_ok = '1;
@@ -1634,6 +1693,8 @@ module tb_lfa_icred;
     prev_grant_taken = 1'b0;
     prev_deq_valid = 1'b0;
     enable_off_t = -100;
+    pulled_cells = 0;
+    pulled_vs = 0;
     class_weight = '{30, 20, 20, 10};
     enq_percent = 40;
     ready_percent = 60;
@@ -1728,12 +1789,37 @@ module tb_lfa_icred;
       end
     end
 
-    // Unit off: nothing dequeued or sent
-    cfg.enable   = 1'b0;
-    enable_off_t = cyc;
-    ref_model.block_off(cyc);
+    // Unit off with cells and a VOQ_STATE offered and not taken. The offers are
+    // withdrawn, the cells' slots released, and nothing is dequeued or sent.
     ref_model.stall_check = 1'b0;
-    run(500);
+    ready_percent = 0;
+    vs_ready_percent = 0;
+    for (int k = 0; (k < 2000) && !(cell_valid && c3_valid && vs_valid); k++) run(1);
+    if (!(cell_valid || c3_valid)) $fatal(1, "no cell offered before the unit is turned off");
+    begin
+      int cells_before;
+      int vs_before;
+      cells_before = pulled_cells;
+      vs_before = pulled_vs;
+      cfg.enable = 1'b0;
+      enable_off_t = cyc;
+      ref_model.block_off(cyc);
+      run(SETTLE);
+      if (cell_valid || c3_valid || vs_valid) begin
+        $fatal(1,
+               "offers still up %0d cycles after CTRL.enable was cleared: cell %0d c3 %0d vs %0d",
+               SETTLE, cell_valid, c3_valid, vs_valid);
+      end
+      ready_percent = 60;
+      vs_ready_percent = 60;
+      run(500);
+      if ((pulled_cells == cells_before) || (pulled_slots.size() != 0)) begin
+        $fatal(1, "%0d cells withdrawn and released at the unit off, %0d not released",
+               pulled_cells - cells_before, pulled_slots.size());
+      end
+      $display("unit off: %0d cells and %0d VOQ_STATE withdrawn", pulled_cells - cells_before,
+               pulled_vs - vs_before);
+    end
     cfg.enable = 1'b1;
     ref_model.block_on(cyc);
     run(2000);
