@@ -33,8 +33,13 @@ module tb_lfa_link;
   tx_cell_t offer_cell;
   logic lower_valid;
   logic lower_ready;
+  tx_cell_t lower_cell;
   logic c3_valid;
   logic c3_ready;
+  // A second lower offer, next to a class 3 offer of the stand-in
+  logic extra_valid;
+  tx_cell_t extra_cell;
+  bit extra_taken;
 
   logic [RD_STREAMS-1:0] rd_valid;
   logic [RD_STREAMS-1:0] rd_ready;
@@ -78,7 +83,7 @@ module tb_lfa_link;
       .class_ok_o      (class_ok),
       .cell_valid_i    (lower_valid),
       .cell_ready_o    (lower_ready),
-      .cell_i          (offer_cell),
+      .cell_i          (lower_cell),
       .c3_valid_i      (c3_valid),
       .c3_ready_o      (c3_ready),
       .c3_i            (offer_cell),
@@ -135,10 +140,17 @@ module tb_lfa_link;
       .evt_o           (lrx_evt)
   );
 
-  // One offer at a time, on the port of its class
+  always @(posedge clk) begin
+    if (extra_valid && lower_ready) begin
+      extra_taken = 1'b1;
+    end
+  end
+
+  // One offer at a time, on the port of its class, unless the extra lower offer is up
   assign c3_valid = cell_valid && offer_cell.cls == 2'd3;
-  assign lower_valid = cell_valid && offer_cell.cls != 2'd3;
-  assign cell_ready = c3_ready || lower_ready;
+  assign lower_valid = (cell_valid && offer_cell.cls != 2'd3) || extra_valid;
+  assign lower_cell = extra_valid ? extra_cell : offer_cell;
+  assign cell_ready = (offer_cell.cls == 2'd3) ? c3_ready : lower_ready && !extra_valid;
 
   // Cells committed to a link and not yet started
   logic [NUM_LINKS-1:0] link_queued;
@@ -969,6 +981,67 @@ module tb_lfa_link;
     traffic_on = 1'b1;
   endtask
 
+  // A lower cell that class 3 passed over is still offered when CTRL.enable is
+  // cleared, and icred withdraws it after two cycles with the enable clear. The
+  // dispatcher must not wait for it once the block is enabled again.
+  task automatic withdraw_passed(string what);
+    int seq;
+    bit hit;
+    hit = 1'b0;
+    // Between edges, so that the stand-in offers only class 3 from here on
+    @(negedge clk);
+    class_mix = 100;
+    @(negedge clk);
+    while (cell_valid && offer_cell.cls != 2'd3) begin
+      @(negedge clk);
+    end
+    for (int tries = 0; (tries < 200) && !hit; tries++) begin
+      seq = next_seq[0];
+      extra_cell = '0;
+      extra_cell.slot = islot_t'(next_slot);
+      extra_cell.dst = node_t'(FAR_NODE);
+      extra_cell.seq = seq_t'(seq);
+      extra_cell.len_m1 = 8'd99;
+      extra_cell.first = 1'b1;
+      extra_cell.last = 1'b1;
+      offered[0][seq] = '{slot: next_slot, len: 100, received: 1'b0, link: -1};
+      next_seq[0]++;
+      next_slot = (next_slot + 1) % IBUF_SLOTS;
+      @(negedge clk);
+      extra_taken = 1'b0;
+      extra_valid = 1'b1;
+      forever begin
+        @(negedge clk);
+        if (extra_taken) begin
+          offered_count++;
+          extra_valid = 1'b0;
+          break;
+        end
+        if (u_ltx.u_dispatch.passed_q) begin
+          hit = 1'b1;
+          break;
+        end
+      end
+    end
+    if (!hit) begin
+      fail($sformatf("%s: class 3 never passed the lower offer", what));
+      extra_valid = 1'b0;
+      class_mix   = 50;
+      return;
+    end
+
+    // Disabled from this cycle, withdrawn after two edges, enabled again later
+    cfg.enable = 1'b0;
+    repeat (2) @(negedge clk);
+    extra_valid = 1'b0;
+    offered[0].delete(seq);
+    repeat (20) @(negedge clk);
+    cfg.enable = 1'b1;
+    class_mix  = 50;
+    wait_cycles(300);
+    drain_and_check(what, 0);
+  endtask
+
   task automatic link_bounce(int link, int low_cycles);
     // Far-end cells whose words were not all taken may be lost with the link
     if (far[link].sending_data || cycle - far_last_word_cycle[link] < 8) begin
@@ -1028,6 +1101,8 @@ module tb_lfa_link;
     cfg.link_init_timeout = timer_t'(INIT_TIMEOUT);
     park_req = '0;
     link_up = '0;
+    extra_valid = 1'b0;
+    extra_cell = '0;
     rst_n = 1'b0;
     wait_cycles(5);
     rst_n <= 1'b1;
@@ -1038,6 +1113,7 @@ module tb_lfa_link;
     end
     traffic_on = 1'b1;
     wait_cycles(300);
+    withdraw_passed("passed lower cell withdrawn at a disable");
 
     // Park link 1 with class 3 cells in flight on it
     class_mix = 90;
