@@ -367,11 +367,6 @@ Each line names the issue and its reason.
   the spare chunks with their restart standing chunks, which never wait for
   them, and an owner stopped by host back-pressure may then wait for the
   port for its next chunk (design review row R53, not covered by a test).
-- When `CTRL.enable` is cleared, a data cell or VOQ_STATE that icred had
-  already offered to ltx waits through the disable and leaves after the
-  enable, ahead of the VOQ_STATE `restart` (`restart_enable_toggle`, both
-  builds). icred may not withdraw an offered cell on that port, and the
-  dispatcher does not discard what is offered while the block is disabled.
 - One peer sending one-cell packets of 64 bytes fills 71.4% of the egress
   cycles at reset values (`egress_small_cells`, large seed 276), against the
   97% target. Such a source never owns its egress class, so it holds at
