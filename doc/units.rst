@@ -215,7 +215,8 @@ Ingress buffer and credit
      - the removed cell, exactly ``IBUF_DEQ_LAT`` cycles after the request,
        in request order.
    * - ``rel_valid``, ``rel_slot``, ``rel_class``
-     - icred drops a dequeued cell (restart) and returns its slot.
+     - icred drops a dequeued cell (restart, or an offer to ltx withdrawn
+       while the block is disabled) and returns its slot.
    * - ``flush_valid``, ``flush_voq``, ``flush_ready``
      - splice the whole VOQ onto the flush walker in one operation. Its cells
        leave the class occupancy one a cycle as the walker frees their
@@ -437,7 +438,7 @@ struct; a vector field (one bit per link) may have several bits set in one
 cycle. The one event that carries a count is the VOQ flush of lfa_ibuf:
 ``flush_done`` and ``flush_count`` go straight to lfa_pwr_csr, which adds
 the count of flushed cells to ``TX_RESTART_DROP`` in the same cycle as any
-cell that lfa_icred discards at dequeue.
+cell that lfa_icred discards at dequeue or withdraws from ltx.
 
 Ingress buffer table pipeline
 -----------------------------
