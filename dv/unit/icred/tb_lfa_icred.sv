@@ -2026,10 +2026,11 @@ module tb_lfa_icred;
     if (ref_model.acks_ignored_own == 0)
       $fatal(1, "no answer in the own epoch seen while restarting");
     if (ref_model.cells_dropped == 0) $fatal(1, "no cell dropped by a restart");
-    // a reset may discard returns not yet sent
-    // every VOQ_STATE with a returned range counts, repeats included
+    // Every VOQ_STATE with a returned range counts, repeats included. The reset and
+    // the unit off each discard up to three counted returns not yet shown: two
+    // queued for the VOQ_STATE register and one on its way.
     if ((evt_returns < ref_model.returns_seen + ref_model.ret_repeats) ||
-        (evt_returns > ref_model.returns_seen + ref_model.ret_repeats + 2)) begin
+        (evt_returns > ref_model.returns_seen + ref_model.ret_repeats + 6)) begin
       $fatal(1, "credit_return events %0d, returns seen %0d and repeated %0d", evt_returns,
              ref_model.returns_seen, ref_model.ret_repeats);
     end
