@@ -584,6 +584,7 @@ module lfa_egrant
       .rst_ni         (rst_ni),
       .enable_i       (cfg_i.enable),
       .guard_time_i   (cfg_i.guard_time),
+      .standing_i     (cfg_i.standing_credit),
       .node_en_i      (node_en),
       .node_live_i    (node_live),
       .node_wait_i    (node_wait),

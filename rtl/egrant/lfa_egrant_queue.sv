@@ -12,6 +12,7 @@ module lfa_egrant_queue
     input  logic                       rst_ni,
     input  logic                       enable_i,
     input  timer_t                     guard_time_i,
+    input  logic       [          2:0] standing_i,
     input  logic       [NUM_NODES-1:0] node_en_i,
     input  logic       [NUM_NODES-1:0] node_live_i,
     input  logic       [NUM_NODES-1:0] node_wait_i,
@@ -205,6 +206,7 @@ module lfa_egrant_queue
       msg.cls         = class_t'(3);
       msg.epoch       = epoch_i[read_node_q];
       msg.grant_edge  = edge_now;
+      msg.sent_edge   = seq_t'(standing_i);
       msg.restart_ack = 1'b1;
     end else if (read_restart_q) begin
       msg.cls        = class_t'(3);

@@ -62,6 +62,7 @@ module lfa_icred
   logic holdoff_done_q;
   logic [NUM_NODES-1:0] sync_q;
   epoch_t [NUM_NODES-1:0] epoch_q;
+  logic [NUM_NODES-1:0] c3_return_q;
   logic [NUM_NODES-1:0] guard_on_q;
   now_t [NUM_NODES-1:0] gstamp_q;
   logic [NUM_NODES-1:0] quiet;
@@ -325,6 +326,7 @@ module lfa_icred
   logic  g_kill;
   logic  g_apply;
   logic  g_adopt;
+  logic  g_adopt_return;
   logic  g_heard;
   logic  ret_repeat;
   node_t g_node;
@@ -376,7 +378,8 @@ module lfa_icred
       .heard_o       (g_heard),
       .kill_o        (g_kill),
       .apply_o       (g_apply),
-      .adopt_o       (g_adopt)
+      .adopt_o       (g_adopt),
+      .adopt_return_o(g_adopt_return)
   );
 
   // Report side
@@ -402,6 +405,7 @@ module lfa_icred
       .peer_en_i         (peer_en_q),
       .sync_i            (sync_q),
       .epoch_i           (epoch_q),
+      .c3_return_i       (c3_return_q),
       .gstamp_i          (gstamp_q),
       .rst_req_i         (rst_req),
       .avail_i           (avail),
@@ -488,6 +492,7 @@ module lfa_icred
       .kill_i          (g_kill),
       .apply_i         (g_apply),
       .adopt_i         (g_adopt),
+      .adopt_return_i  (g_adopt_return),
       .grant_node_i    (g_node),
       .grant_epoch_i   (g_epoch),
       .walk_restart_i  (walk_restart),
@@ -501,6 +506,7 @@ module lfa_icred
       .holdoff_done_o  (holdoff_done_q),
       .sync_o          (sync_q),
       .epoch_o         (epoch_q),
+      .c3_return_o     (c3_return_q),
       .guard_on_o      (guard_on_q),
       .gstamp_o        (gstamp_q),
       .quiet_o         (quiet),

@@ -32,6 +32,7 @@ module lfa_icred_dest
     input  logic                   kill_i,
     input  logic                   apply_i,
     input  logic                   adopt_i,
+    input  logic                   adopt_return_i,
     input  node_t                  grant_node_i,
     input  epoch_t                 grant_epoch_i,
     // walker and report stage
@@ -47,6 +48,7 @@ module lfa_icred_dest
     output logic                   holdoff_done_o,
     output logic   [NUM_NODES-1:0] sync_o,
     output epoch_t [NUM_NODES-1:0] epoch_o,
+    output logic   [NUM_NODES-1:0] c3_return_o,
     output logic   [NUM_NODES-1:0] guard_on_o,
     output now_t   [NUM_NODES-1:0] gstamp_o,
     output logic   [NUM_NODES-1:0] quiet_o,
@@ -70,6 +72,7 @@ module lfa_icred_dest
   logic holdoff_done_q;
   logic [NUM_NODES-1:0] sync_q;
   epoch_t [NUM_NODES-1:0] epoch_q;
+  logic [NUM_NODES-1:0] c3_return_q;
   logic [NUM_NODES-1:0] rst_pend_q;
   logic [NUM_NODES-1:0] guard_on_q;
   now_t [NUM_NODES-1:0] gstamp_q;
@@ -196,6 +199,7 @@ module lfa_icred_dest
   logic holdoff_done_d;
   logic [NUM_NODES-1:0] sync_d;
   epoch_t [NUM_NODES-1:0] epoch_d;
+  logic [NUM_NODES-1:0] c3_return_d;
   logic [NUM_NODES-1:0] rst_pend_d;
   logic [NUM_NODES-1:0] off_pend_d;
   logic [NUM_NODES-1:0] guard_on_d;
@@ -238,6 +242,7 @@ module lfa_icred_dest
     guard_on_d   = guard_on_q;
     flush_pend_d = flush_pend_q;
     epoch_d      = epoch_q;
+    c3_return_d  = c3_return_q;
     gstamp_d     = gstamp_q;
 
     if (kill_i) begin
@@ -265,11 +270,12 @@ module lfa_icred_dest
     if (ap_valid_o) begin
       case (ap_kind_o)
         APPLY_ADOPT: begin
-          sync_d[ap_node_o]     = 1'b1;
-          epoch_d[ap_node_o]    = grant_epoch_i;
-          guard_on_d[ap_node_o] = 1'b1;
-          gstamp_d[ap_node_o]   = now_i;
-          rst_pend_d[ap_node_o] = 1'b0;
+          sync_d[ap_node_o]      = 1'b1;
+          epoch_d[ap_node_o]     = grant_epoch_i;
+          c3_return_d[ap_node_o] = adopt_return_i;
+          guard_on_d[ap_node_o]  = 1'b1;
+          gstamp_d[ap_node_o]    = now_i;
+          rst_pend_d[ap_node_o]  = 1'b0;
         end
         APPLY_RESTART: begin
           sync_d[ap_node_o]     = 1'b0;
@@ -298,8 +304,8 @@ module lfa_icred_dest
     end
   end
 
-  // Three gates: the hold-off counter until it ends, the epoch and stamp of an
-  // adopt, and the flags and flight counts on any event that can move them. The
+  // Three gates: the hold-off counter until it ends, the epoch, stamp and class 3
+  // return bit of an adopt, and the flags and flight counts on any event that can move them. The
   // walker reports a guard end on every class-0 visit, so only one that clears a
   // guard opens the gate.
   logic holdoff_en;
@@ -350,11 +356,13 @@ module lfa_icred_dest
 
   always_ff @(posedge stamp_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q  <= '0;
-      gstamp_q <= '0;
+      epoch_q     <= '0;
+      gstamp_q    <= '0;
+      c3_return_q <= '0;
     end else begin
-      epoch_q  <= epoch_d;
-      gstamp_q <= gstamp_d;
+      epoch_q     <= epoch_d;
+      gstamp_q    <= gstamp_d;
+      c3_return_q <= c3_return_d;
     end
   end
 
@@ -386,6 +394,7 @@ module lfa_icred_dest
   assign holdoff_done_o = holdoff_done_q;
   assign sync_o = sync_q;
   assign epoch_o = epoch_q;
+  assign c3_return_o = c3_return_q;
   assign guard_on_o = guard_on_q;
   assign gstamp_o = gstamp_q;
   assign drained_o = drained;
@@ -394,8 +403,10 @@ module lfa_icred_dest
   `LFA_ASSERT(a_holdoff_gate,
               !holdoff_en |-> (holdoff_d == holdoff_q) && (holdoff_done_d == holdoff_done_q),
               clk_i, rst_ni)
-  `LFA_ASSERT(a_stamp_gate, !stamp_en |-> (epoch_d == epoch_q) && (gstamp_d == gstamp_q), clk_i,
-              rst_ni)
+  `LFA_ASSERT(
+      a_stamp_gate,
+      !stamp_en |-> (epoch_d == epoch_q) && (gstamp_d == gstamp_q) && (c3_return_d == c3_return_q),
+      clk_i, rst_ni)
   `LFA_ASSERT(
       a_flag_gate,
       !flag_en |-> (peer_en_d == peer_en_q) && (enable_i == enable_q) && (sync_d == sync_q) && (rst_pend_d == rst_pend_q) && (off_pend_d == off_pend_q) && (guard_on_d == guard_on_q) && (dis_pend_d == dis_pend_q) && (flush_pend_d == flush_pend_q) && (flight_d == flight_q),

@@ -65,7 +65,8 @@ module lfa_icred_grant
     output logic                       heard_o,
     output logic                       kill_o,
     output logic                       apply_o,
-    output logic                       adopt_o
+    output logic                       adopt_o,
+    output logic                       adopt_return_o
 );
 
   logic grant_valid_q;
@@ -168,6 +169,8 @@ module lfa_icred_grant
   assign cred_o = credit_left(g_dseq, grant_q.grant_edge);
   assign apply_o = g_apply;
   assign adopt_o = g_adopt;
+  // An answer with sent_edge 0 comes from a destination without standing credit
+  assign adopt_return_o = grant_q.sent_edge == '0;
 
   // Our copy is read for the GRANT that loads, or again while it waits
   voq_t read_voq;

@@ -43,6 +43,7 @@ module lfa_icred_report
     input  logic       [NUM_NODES-1:0] peer_en_i,
     input  logic       [NUM_NODES-1:0] sync_i,
     input  epoch_t     [NUM_NODES-1:0] epoch_i,
+    input  logic       [NUM_NODES-1:0] c3_return_i,
     input  logic                       ap_valid_i,
     input  node_t                      ap_node_i,
     // enqueue total copy
@@ -261,6 +262,7 @@ module lfa_icred_report
   logic lap_visit;
   logic lap_due;
   logic repeat_only;
+  logic return_class;
   logic give_back;
   logic build;
   logic restart_build;
@@ -272,9 +274,10 @@ module lfa_icred_report
 
   // The stamp is only current once the report of the last emptying pick is out, so
   // a VOQ with that report pending, or next in our own pipeline, keeps its credit.
-  assign give_back = use_q.valid && (use_q.kind == SEL_WALK) && enable_i && report_ok && (voq_class(
-      v
-  ) != 2'd3) && (queued == '0) && (dseq[1:0] != 2'd0) && idle && ret_room && !p_holds &&
+  // Class 3 keeps its partly used chunk where it is standing credit.
+  assign return_class = (voq_class(v) != 2'd3) || c3_return_i[node];
+  assign give_back = use_q.valid && (use_q.kind == SEL_WALK) && enable_i && report_ok &&
+      return_class && (queued == '0) && (dseq[1:0] != 2'd0) && idle && ret_room && !p_holds &&
       !in_flight && !vs_pend_i[v] && !(rd_q.valid && (rd_q.voq == v));
   // A resync lap reports every active VOQ, and an empty one at every lap until a
   // GRANT confirms its sent edge. The destination then learns the final sent edge
