@@ -537,6 +537,12 @@ package lfa_egrant_ref_pkg;
       if (g.restart_ack) begin
         n_acks++;
         if (g.cls != 2'd3) error("RESTART_ACK not in class 3");
+        if (g.sent_edge != seq_t'(cfg.standing_credit)) begin
+          error(
+              $sformatf(
+              "RESTART_ACK to %0d sent_edge %0d, STANDING %0d", n, g.sent_edge, cfg.standing_credit
+              ));
+        end
         if (pstate[n] == PS_FLUSHED) begin
           // The new epoch steps over the one the source reported
           epoch_t next = epoch[n] + 1'b1;

@@ -132,6 +132,8 @@ module tb_lfa_egrant;
   // GUARD_TIME of the source adapter, sent in its RESTART, or 0 for our own
   timer_t src_guard[NUM_NODES];
   int src_deaf[NUM_NODES];
+  // The answer named a destination without standing credit, so class 3 returns credit
+  bit src_return3[NUM_NODES];
   longint src_restart_cycle[NUM_NODES];
   longint src_ack_cycle[NUM_NODES];
   src_plan_e src_plan[NUM_NODES];
@@ -232,6 +234,7 @@ module tb_lfa_egrant;
       src_epoch[n] = '0;
       src_restart_epoch[n] = '0;
       src_deaf[n] = 0;
+      src_return3[n] = 0;
       src_plan[n] = PLAN_NONE;
       src_repeats_left[n] = 0;
       src_restart_cycle[n] = 0;
@@ -317,6 +320,7 @@ module tb_lfa_egrant;
         src_state[n] = SRC_SYNC;
         src_ack_cycle[n] = cycle;
         src_epoch[n] = g.epoch;
+        src_return3[n] = g.sent_edge == '0;
         src_gedge[ctx] = g.grant_edge;
         src_repeats_left[n] = 0;
         if (traffic_on && chance(ph.plan_pct)) begin
@@ -406,7 +410,7 @@ module tb_lfa_egrant;
     end
 
     // Credit return from an empty queue holding part of a chunk
-    if (cls != 3 && src_sent[ctx] == src_demand[ctx] && src_sent[ctx][1:0] != 2'b00 && seq_lt(
+    if ((cls != 3 || src_return3[n]) && src_sent[ctx] == src_demand[ctx] && src_sent[ctx][1:0] != 2'b00 && seq_lt(
             src_sent[ctx], {src_gedge[ctx], 2'b00}
         ) && chance(
             ph.return_pct
@@ -1162,6 +1166,81 @@ module tb_lfa_egrant;
     finish_directed();
   endtask
 
+  // Credit return of class 3, as the sources send it with STANDING 0
+  function automatic void return_rest(ctx_t ctx);
+    vs_msg_t m;
+    seq_t boundary = {src_sent[ctx][15:2] + 1'b1, 2'b00};
+    m.peer = voq_node(ctx);
+    m.cls = voq_class(ctx);
+    m.epoch = src_epoch[voq_node(ctx)];
+    m.skip = src_sent[ctx];
+    m.sent = boundary;
+    m.demand = boundary;
+    m.restart = 1'b0;
+    src_sent[ctx] = boundary;
+    src_demand[ctx] = boundary;
+    src_reported[ctx] = boundary;
+    vs_queue.push_back(m);
+  endfunction
+
+  // STANDING 0 and CLASS_POOL[3] 2: two sources end their class 3 packets inside their one
+  // chunk each and a third waits. Each returned range goes to rob as a class 0 range does, and
+  // once rob has passed the chunk, the held count and the pool count let the third in.
+  task automatic case_class3_return();
+    cfg_t c;
+    ctx_t x;
+    ctx_t y;
+    ctx_t z;
+    c = directed_cfg();
+    c.standing_credit = '0;
+    c.owner_reserve = PCHUNK_CNT_W'(1);
+    c.class_pool[3] = PCHUNK_CNT_W'(2);
+    start_directed("class3_return", 3, c);
+    x = voq_of(node_t'(active_nodes[0]), 2'd3);
+    y = voq_of(node_t'(active_nodes[1]), 2'd3);
+    z = voq_of(node_t'(active_nodes[2]), 2'd3);
+    foreach (active_nodes[k]) begin
+      if (!src_return3[active_nodes[k]]) begin
+        model.error($sformatf("class3_return: peer %0d told of standing credit", active_nodes[k]));
+      end
+    end
+    set_demand(x, 2);
+    set_demand(y, 3);
+    ctrl_step(100);
+    expect_edge("class3_return", x, 1);
+    expect_edge("class3_return", y, 1);
+    src_sent[x] = seq_t'(2);
+    src_sent[y] = seq_t'(3);
+    set_demand(z, 4);
+    ctrl_step(300);
+    expect_edge("class3_return", z, 0);
+
+    return_rest(x);
+    ctrl_step(20);
+    if (edge_last[x].skip != seq_t'(2) || edge_last[x].sent != seq_t'(4)) begin
+      model.error($sformatf(
+                  "class3_return: rob given skip %0d sent %0d, expected 2 and 4",
+                  edge_last[x].skip,
+                  edge_last[x].sent
+                  ));
+    end
+    expect_edge("class3_return", z, 0);
+    free_plan.push_back(x);
+    ctrl_step(100);
+    if (model.held[x] != 0) begin
+      model.error($sformatf("class3_return: returned chunk still held (%0d)", model.held[x]));
+    end
+    expect_edge("class3_return", z, 1);
+
+    return_rest(y);
+    free_plan.push_back(y);
+    set_demand(z, 8);
+    ctrl_step(100);
+    expect_edge("class3_return", z, 2);
+    free_all(z, 3);
+    finish_directed();
+  endtask
+
   // STANDING 1 with CLASS_POOL[3] taken by another source: the owner's released cells still
   // hold their chunks while the egress port is stalled, and the standing credit is renewed
   // after each pass all the same.
@@ -1845,6 +1924,7 @@ module tb_lfa_egrant;
     case_owner_swap();
     case_owner_reserve_zero();
     case_standing_zero();
+    case_class3_return();
     case_renew_stalled();
     case_spare_owner();
     case_peer_guard();

@@ -84,6 +84,7 @@ module tb_lfa_icred;
     epoch_t pre_adopt_epoch[NUM_NODES];
     longint adopt_t[NUM_NODES];
     bit adopted[NUM_NODES];
+    bit return3[NUM_NODES];
     longint restart_vs_t[NUM_NODES];
     longint restart_base_t[NUM_NODES];
     int restart_vs_count;
@@ -129,6 +130,7 @@ module tb_lfa_icred;
     int cells_sent;
     int cells_dropped;
     int returns_seen;
+    int returns3_seen;
     int restarts_cut;
     int adopts;
     int vs_count;
@@ -141,6 +143,7 @@ module tb_lfa_icred;
       cells_sent = 0;
       cells_dropped = 0;
       returns_seen = 0;
+      returns3_seen = 0;
       ret_repeats = 0;
       restarts_cut = 0;
       adopts = 0;
@@ -173,6 +176,7 @@ module tb_lfa_icred;
         pre_adopt_epoch[d] = '0;
         adopt_t[d] = -1000000;
         adopted[d] = 1'b0;
+        return3[d] = 1'b0;
         restart_vs_t[d] = t;
         restart_base_t[d] = t;
         restart_vs_n[d] = 0;
@@ -361,6 +365,8 @@ module tb_lfa_icred;
         epoch[d] = g.epoch;
         adopt_t[d] = t;
         adopted[d] = 1'b1;
+        // The answer's sent edge is the destination's STANDING
+        return3[d] = g.sent_edge == '0;
         adopts++;
         gedge[voq_of(g.peer, 2'd3)]   = g.grant_edge;
         gedge_t[voq_of(g.peer, 2'd3)] = t;
@@ -429,7 +435,7 @@ module tb_lfa_icred;
         fail($sformatf("VOQ %0d epoch %0d, expected %0d", v, c.epoch, epoch[d]));
       if (c.seq != seq[v]) begin
         // An idle return may have moved the counter before this cell
-        if ((c.cls != 2'd3) && (seq[v][1:0] != 2'd0) && (c.seq == round_up(
+        if (((c.cls != 2'd3) || return3[d]) && (seq[v][1:0] != 2'd0) && (c.seq == round_up(
                 seq[v]
             )) && (empty_span[v] + SETTLE >= longint'(cfg.idle_time))) begin
           ret_pend[v] = 1'b1;
@@ -531,7 +537,7 @@ module tb_lfa_icred;
       if (!sync[d]) fail($sformatf("VOQ_STATE to unsynchronised %0d", d));
       if (m.epoch != epoch[d]) fail($sformatf("VOQ_STATE epoch %0d to %0d", m.epoch, d));
       if (m.skip != m.sent) begin
-        if (m.cls == 2'd3) fail("credit return on class 3");
+        if ((m.cls == 2'd3) && !return3[d]) fail("credit return on class 3 with standing credit");
         if ((m.sent != round_up(m.skip)) || (m.demand != m.sent) || (m.skip[1:0] == 2'd0)) begin
           fail($sformatf("bad return edges skip %0d sent %0d demand %0d", m.skip, m.sent, m.demand
                ));
@@ -565,6 +571,7 @@ module tb_lfa_icred;
           fail($sformatf("VOQ %0d unexpected return skip %0d (seq %0d)", v, m.skip, seq[v]));
         end
         returns_seen++;
+        if (m.cls == 2'd3) returns3_seen++;
         last_skip[v] = m.skip;
         last_ret[v]  = m.sent;
         reported[v]  = m.demand;
@@ -653,7 +660,7 @@ module tb_lfa_icred;
             lag_empty_t[v] = -1;
           end
           // idle credit return
-          if ((c != 3) && (queued(
+          if (((c != 3) || return3[d]) && (queued(
                   v
               ) == 0) && (seq[v][1:0] != 2'd0) &&
                   (t - empty_t[v] > longint'(cfg.idle_time) + 3 * VOQS + LIVE_LIMIT)) begin
@@ -789,6 +796,7 @@ module tb_lfa_icred;
       msg.cls = 2'd3;
       msg.epoch = epoch[d];
       msg.grant_edge = chunk_no_t'(cfg.standing_credit);
+      msg.sent_edge = seq_t'(cfg.standing_credit);
       msg.restart_ack = 1'b1;
       ack_t[d] = t;
       running[d] = 1'b1;
@@ -810,6 +818,7 @@ module tb_lfa_icred;
                 guard(), vs_guard(m)
             )))) begin
           grant_msg_t msg = grant_of(int'(voq_of(m.peer, 2'd3)));
+          msg.sent_edge = seq_t'(cfg.standing_credit);
           msg.restart_ack = 1'b1;
           ack_t[d] = t;
           post(t + 10 + $urandom % 50, msg);
@@ -823,6 +832,7 @@ module tb_lfa_icred;
           old_ack.cls = 2'd3;
           old_ack.epoch = m.epoch;
           old_ack.grant_edge = chunk_no_t'(cfg.standing_credit);
+          old_ack.sent_edge = seq_t'(cfg.standing_credit);
           old_ack.restart_ack = 1'b1;
           post(t + 2 + $urandom % 10, old_ack);
         end
@@ -1694,6 +1704,7 @@ module tb_lfa_icred;
           stray.cls = 2'd3;
           stray.epoch = dest.epoch[restart_node] + epoch_t'(k);
           stray.grant_edge = chunk_no_t'(cfg.standing_credit);
+          stray.sent_edge = seq_t'(cfg.standing_credit);
           stray.restart_ack = 1'b1;
           dest.post(cyc + 100 * k, stray);
         end
@@ -1951,9 +1962,53 @@ module tb_lfa_icred;
       $fatal(1, "restart_sent events %0d, RESTART seen %0d", evt_restarts,
              ref_model.restart_vs_count);
     end
+    if (ref_model.returns3_seen != 0) $fatal(1, "class 3 returned credit with standing credit");
+
+    standing_zero_case();
     $display("TEST PASSED");
     $finish;
   end
+
+  // STANDING 0, learnt from the sent edge of every answer: an idle class 3 VOQ inside a
+  // chunk gives the rest of it back as classes 0 to 2 do, and the model's check of a VOQ
+  // that keeps part of a chunk now covers class 3
+  task automatic standing_zero_case();
+    int returns_before;
+    int repeats_before;
+    int events_before;
+    int returns;
+    cfg.standing_credit = '0;
+    do_reset(peers);
+    class_weight = '{10, 10, 10, 40};
+    traffic_on   = 1'b1;
+    run(2 * int'(cfg.guard_time) + 2000);
+    foreach (traffic_nodes[k]) begin
+      if (!ref_model.sync[traffic_nodes[k]] || !ref_model.return3[traffic_nodes[k]])
+        $fatal(1, "peer %0d not synchronised without standing credit", traffic_nodes[k]);
+    end
+    ref_model.arm_stall(cyc);
+    returns_before = ref_model.returns_seen;
+    repeats_before = ref_model.ret_repeats;
+    events_before  = evt_returns;
+    for (int round = 0; round < 4; round++) begin
+      traffic_on = 1'b1;
+      run(3000);
+      drain(20000);
+      run(int'(cfg.idle_time) + 3 * VOQS + LIVE_LIMIT + 200);
+    end
+    returns = ref_model.returns_seen - returns_before + ref_model.ret_repeats - repeats_before;
+    $display("STANDING 0: %0d class 3 credit returns, %0d returns in all, %0d events",
+             ref_model.returns3_seen, returns, evt_returns - events_before);
+    if (ref_model.returns3_seen == 0) $fatal(1, "no class 3 credit return at STANDING 0");
+    if ((evt_returns - events_before < returns) || (evt_returns - events_before > returns + 1))
+      $fatal(
+          1,
+          "credit_return events %0d at STANDING 0, returns %0d",
+          evt_returns - events_before,
+          returns
+      );
+    class_weight = '{30, 20, 20, 10};
+  endtask
 
   // A burst of single-cell packets for VOQ v, whose last cell and emptying report
   // are lost. Without race the next resync lap must report the VOQ exactly once
