@@ -25,7 +25,8 @@ the egress port, and found the text right in both.
 Row R47 comes from a top-level test that missed its target, not from a
 review. It is kept here because the fault lies in the class 3 credit loop of
 the plan. Rows R48 and R49 come from top-level runs that hung or cut
-packets. The fix of R48 changes the credit rules of the destination. Row R50
+packets. The fix of R48 changes the credit rules of the destination, and
+that of R49 the answer to a restart and the credit return of class 3. Row R50
 comes from a fault report against the restart protocol after its RTL was
 written, and the protocol was changed in the model before the RTL. Row R51
 comes from the review of the write streams from lrx into rob (Unit
@@ -560,11 +561,18 @@ same properties in simulation.
        the whole pool. A third source's next packet is never granted a
        chunk, and as it has not started at egress, it is no owner.
      - high
-     - None yet. It needs a class 3 credit return at the source or another
-       way to release a partly used class 3 chunk. With ``STANDING`` above 0
-       the last chunk is standing credit and the pool stays free.
-     - ``class3_standing_zero`` large4 seed 202 (``make test-top``), a
-       known issue
+     - The answer to a restart (GRANT ``restart_ack``) carries the
+       destination's ``STANDING`` in ``sent_edge``, and the source keeps one
+       bit per destination from the answer it adopted. The idle class 3 VOQs
+       of a destination with ``STANDING`` 0 return the rest of a partly used
+       chunk as classes 0 to 2 do. egrant and rob take the returned range of
+       class 3 exactly as that of the other classes. With ``STANDING`` above
+       0 class 3 returns nothing, because the partly used chunk is standing
+       credit.
+     - ``tb_lfa_icred`` phase ``STANDING 0`` and ``tb_lfa_egrant`` case
+       ``class3_return`` (``make test-unit``), ``class3_standing_zero``
+       large4 and small4 (``make test-top``), a known issue because the
+       reference model rejects every class 3 credit return
    * - R50
      - Two adapters hold different ``GUARD_TIME`` values that both keep the
        software rule, 6,000 and 900. The adapter with 900 clears the other

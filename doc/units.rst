@@ -458,7 +458,8 @@ the guard time in the message's ``demand`` and ``skip`` has passed since the
 last answer. A VOQ_STATE without ``restart`` from an unsynchronised node
 gets a GRANT ``restart`` only while the node is not busy. The GRANT queue
 sends GRANT ``restart`` with epoch 0 and our ``GUARD_TIME`` in ``sent_edge``
-and ``grant_edge``.
+and ``grant_edge``, and the answer (GRANT ``restart_ack``) with the current
+class 3 edge and our ``STANDING`` in ``sent_edge``.
 
 Reorder buffer table pipeline
 -----------------------------
@@ -1343,10 +1344,13 @@ Flop bitmaps, one entry per VOQ:
        its own
 
 Per destination we keep the peer enable, ``sync``, the epoch, the restart
-request, the guard time and its stamp, and a count of cells between pick and
-commit (``lfa_icred_dest``). A GRANT ``restart`` is ignored while the time
-since the adopt is below the smaller of ``GUARD_TIME`` and the guard time
-that the GRANT carries in its edge fields. When ``CTRL.enable`` falls, every
+request, the guard time and its stamp, a count of cells between pick and
+commit, and the class 3 return bit (``lfa_icred_dest``). The adopt writes
+the return bit together with the epoch. It is set when the answer's
+``sent_edge`` is 0, that is when the destination keeps no standing credit.
+A GRANT ``restart`` is ignored while the time since the adopt is below the
+smaller of ``GUARD_TIME`` and the guard time that the GRANT carries in its
+edge fields. When ``CTRL.enable`` falls, every
 enabled destination loses ``sync`` and is marked for a restart, which is
 applied like one asked for by a GRANT as soon as the destination has
 drained, while the block is still disabled. A destination that waits for it
@@ -1436,10 +1440,12 @@ the idle stamp. A report is due on ``vs_pend``, when the demand moved a chunk
 past the last report, and on the sweep's resync lap for an active VOQ. When
 the output is busy R sets ``vs_pend`` again. A report waits while a credit
 return is between R and the output, so it never overtakes the return. For an
-idle class 0 to 2 VOQ inside a chunk, the sweep asks P for a credit return,
+idle VOQ inside a chunk, the sweep asks P for a credit return,
 never while P1 or P2 hold that VOQ, while a numbered cell of it is still
 inside icred, or while its last emptying report is pending (the stamp is
-written by that report). A separate walker steps every
+written by that report). A class 3 VOQ returns credit only when the return
+bit of its destination is set. Otherwise its partly used chunk is standing
+credit and stays. A separate walker steps every
 cycle for RESTART repeats and the end of each guard time, which need no table.
 
 A resync lap also finds a report due while ``heard`` of the VOQ is clear, so
