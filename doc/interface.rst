@@ -2098,6 +2098,9 @@ traffic that uses the value may then behave in any way.
 * ``sum(CLASS_POOL) + STANDING x (enabled peers) <= ROB_CHUNKS``, and
   ``OWNER_RESERVE`` is below every ``CLASS_POOL[c]`` of classes 0 to 2. The
   destination never grants beyond its free chunks in any case.
+* ``STANDING`` is written only while the block is disabled. A source learns
+  it at its restart, so after a change from 1 to 0 on a running block the
+  sources would keep their class 3 chunks as standing credit.
 * Each ``LINK_ALLOC`` class is at least 17 granules (one full cell), and
   the four add up to no more than 128 granules (the 2 KB receive buffer).
 * ``RESYNC_PERIOD`` is longer than the longest time a cell can spend in the
