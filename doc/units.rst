@@ -303,18 +303,47 @@ zero. The number of beats is ``ceil((len_m1 + 1) / BEAT_BYTES)``. rob may hold
 stream may start the next cell in the cycle after the last beat of the one
 before.
 
-lrx picks at most one cell a cycle for both streams. The picker looks at the
-head cell of every link and takes a class 3 cell first, otherwise the next
+lrx picks at most one cell a cycle for both streams. Each link buffer keeps
+its descriptors in two queues: class 3 data cells go into a class 3 queue,
+and every other buffered cell (classes 0 to 2, VOQ_STATE and GRANT) into the
+main queue, each in arrival order. The picker looks at the heads of both
+queues of every link. It takes a class 3 cell first, otherwise the next main
 data cell in round-robin order over the links, and hands it to a stream that
 is free or reading the last beat of its cell. Any link may use either stream.
-A link whose cell is still being read is skipped, because its buffer has one
-read port.
+A link reads at most one cell of each queue at a time. A main cell does not
+start while its link is reading any cell, and a class 3 cell does not start
+while its link is reading another class 3 cell.
+
+The link buffer has one read port. When both streams read from one link, the
+class 3 cell takes the port, and the main cell on the other stream reads no
+row until the class 3 cell has been read. A class 3 cell therefore never
+waits for a lower cell of its own link, queued or started. For example, a
+256-byte class 0 cell of link 2 is being read on stream 0 when a 64-byte
+class 3 command of link 2 is committed. The command starts on stream 1 in
+the next cycle, and stream 0 pauses for the cycles in which the command's
+rows are read.
+
+The class 3 queue holds as many cells as the class 3 allocation of a link
+can buffer. ``LINK_ALLOC[3]`` is at most 77 granules under the software rules
+and a data cell costs at least 2, so 38 entries would do, and the queue has
+64 in a register file of its own, with the same two staging entries in flops
+as the main queue.
+
+Rows of the ring are freed in ring order, while cells of the two queues
+finish in any order. Each queue keeps the start of its oldest cell that has
+not finished (read or waiting) and the number of such cells, and the used
+part of the ring runs from the older of the two starts to the commit point.
+The start moves to the end of a cell when the cell finishes. The rows of a
+class 3 cell that finished ahead of older lower cells therefore stay in use
+until those have finished too. Link credit is returned when a cell's last
+row is read, in either order, so the credit of class 3 is never held by a
+lower cell.
 
 To keep a stream within reach of class 3, a class 0 to 2 cell of more than
 ``NEAR_BEATS`` (3) beats starts only while the other stream is idle or has at
 most ``NEAR_BEATS`` beats left to read. One stream is then always free within
-two cycles, so a class 3 cell waits for at most two cycles for a stream, plus
-the cell ahead of it on its own link. For example, 256-byte class 0 cells
+two cycles, so a class 3 cell waits for at most two cycles for a stream, and
+otherwise only for class 3 cells. For example, 256-byte class 0 cells
 overlap on the two streams by two beats, so classes 0 to 2 still get 8 beats
 in 6 cycles in the large build and 16 in 14 in the small one, against one
 beat a cycle at the egress port. Cells of up to three beats (up to 96 bytes
