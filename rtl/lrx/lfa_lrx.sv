@@ -1,7 +1,9 @@
 // Link receive: per-link framing and buffers, write streams to rob, control fan-out.
-// One cell a cycle is picked from the heads of all links, class 3 first, and goes
-// to any stream that is free. A long lower cell waits while the other stream is far
-// from its end, so that class 3 finds a stream within two cycles.
+// One cell a cycle is picked from the queue heads of all links, class 3 first, and
+// goes to any stream that is free. Class 3 data cells have their own queue in each
+// link and take the link's read port from a lower cell, and a long lower cell waits
+// while the other stream is far from its end, so class 3 finds a stream within two
+// cycles.
 
 `include "lfa_assert.svh"
 
@@ -52,6 +54,10 @@ module lfa_lrx
   logic [NUM_LINKS-1:0] vs_pop;
   logic [NUM_LINKS-1:0] grant_pop;
   logic [NUM_LINKS-1:0] release_cell;
+  logic [NUM_LINKS-1:0] c3_valid;
+  data_desc_t [NUM_LINKS-1:0] c3_head;
+  logic [NUM_LINKS-1:0] c3_pop;
+  logic [NUM_LINKS-1:0] c3_release;
   logic [NUM_LINKS-1:0] rd_en;
   ring_row_t [NUM_LINKS-1:0] rd_addr;
   logic [NUM_LINKS-1:0][HOST_W-1:0] rd_data;
@@ -74,6 +80,10 @@ module lfa_lrx
         .head_o      (head[link]),
         .pop_i       (data_pop[link] || vs_pop[link] || grant_pop[link]),
         .release_i   (release_cell[link]),
+        .c3_valid_o  (c3_valid[link]),
+        .c3_head_o   (c3_head[link]),
+        .c3_pop_i    (c3_pop[link]),
+        .c3_release_i(c3_release[link]),
         .rd_en_i     (rd_en[link]),
         .rd_addr_i   (rd_addr[link]),
         .rd_data_o   (rd_data[link]),
@@ -94,17 +104,19 @@ module lfa_lrx
   logic [WR_STREAMS-1:0] stream_hold;
   logic [WR_STREAMS-1:0] stream_top;
   logic [WR_STREAMS-1:0][LINK_IDX_W-1:0] stream_link;
+  logic [WR_STREAMS-1:0] stream_want;
+  logic [WR_STREAMS-1:0] stream_yield;
   logic [WR_STREAMS-1:0] stream_take;
   logic [WR_STREAMS-1:0][NUM_LINKS-1:0] stream_rd_en;
   logic [WR_STREAMS-1:0][NUM_LINKS-1:0] stream_release;
   ring_row_t [WR_STREAMS-1:0] stream_rd_addr;
 
   logic [NUM_LINKS-1:0] link_busy;
-  // The picker reads only the class and length of each head
+  logic [NUM_LINKS-1:0] link_top_busy;
+  // The picker reads only the length of each main head
   // verilator lint_off UNUSEDSIGNAL
   data_desc_t [NUM_LINKS-1:0] link_desc;
   // verilator lint_on UNUSEDSIGNAL
-  logic [NUM_LINKS-1:0] link_top;
   logic [NUM_LINKS-1:0] link_short;
   logic [NUM_LINKS-1:0] eligible;
   logic [NUM_LINKS-1:0] top_eligible;
@@ -127,9 +139,13 @@ module lfa_lrx
 
   always_comb begin
     link_busy = '0;
+    link_top_busy = '0;
     for (int s = 0; s < WR_STREAMS; s++) begin
       if (stream_hold[s]) begin
         link_busy[stream_link[s]] = 1'b1;
+      end
+      if (stream_hold[s] && stream_top[s]) begin
+        link_top_busy[stream_link[s]] = 1'b1;
       end
     end
   end
@@ -139,17 +155,17 @@ module lfa_lrx
   assign target = !stream_free[0];
   assign lower_room = stream_near[!target];
 
+  // Main heads wait for an idle link, class 3 heads only for other class 3 cells
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
       link_desc[link] = data_desc_t'(head[link].body[DATA_DESC_W-1:0]);
-      link_top[link] = link_desc[link].hdr.cls == 2'd3;
       link_short[link] = (link_desc[link].hdr.len_m1 >> BEAT_SHIFT) < LEN_W'(NEAR_BEATS);
       eligible[link] = head_valid[link] && (head[link].kind == DK_DATA) && !link_busy[link]
-          && (link_top[link] || link_short[link] || lower_room);
+          && (link_short[link] || lower_room);
     end
   end
 
-  assign top_eligible = eligible & link_top;
+  assign top_eligible = c3_valid & ~link_top_busy;
 
   lfa_lrx_arb #(
       .N(NUM_LINKS)
@@ -175,10 +191,19 @@ module lfa_lrx
       .any_o (low_any)
   );
 
-  assign pick = stream_any && low_any;
+  assign pick = stream_any && (top_any || low_any);
   assign pick_link = top_any ? top_idx : low_idx;
-  assign pick_desc = data_desc_t'(head[pick_link].body[DATA_DESC_W-1:0]);
-  assign data_pop = !pick ? '0 : (top_any ? top_grant : low_grant);
+  assign pick_desc = top_any ? c3_head[top_idx] : link_desc[low_idx];
+  assign data_pop = (pick && !top_any) ? low_grant : '0;
+  assign c3_pop = (pick && top_any) ? top_grant : '0;
+
+  // A class 3 read takes the port of its link from the other stream
+  always_comb begin
+    for (int s = 0; s < WR_STREAMS; s++) begin
+      stream_yield[s] = !stream_top[s] && stream_top[1-s] && stream_want[1-s] &&
+          (stream_link[1-s] == stream_link[s]);
+    end
+  end
 
   // Write streams
   for (genvar stream = 0; stream < WR_STREAMS; stream++) begin : g_stream
@@ -195,6 +220,8 @@ module lfa_lrx
         .hold_o     (stream_hold[stream]),
         .top_o      (stream_top[stream]),
         .link_o     (stream_link[stream]),
+        .want_o     (stream_want[stream]),
+        .yield_i    (stream_yield[stream]),
         .release_o  (stream_release[stream]),
         .rd_en_o    (stream_rd_en[stream]),
         .rd_addr_o  (stream_rd_addr[stream]),
@@ -212,7 +239,10 @@ module lfa_lrx
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
       rd_en[link] = stream_rd_en[0][link] || stream_rd_en[1][link];
-      release_cell[link] = stream_release[0][link] || stream_release[1][link];
+      release_cell[link] = (stream_release[0][link] && !stream_top[0]) ||
+          (stream_release[1][link] && !stream_top[1]);
+      c3_release[link] = (stream_release[0][link] && stream_top[0]) ||
+          (stream_release[1][link] && stream_top[1]);
       rd_addr[link] = stream_rd_en[1][link] ? stream_rd_addr[1] : stream_rd_addr[0];
     end
   end
@@ -257,16 +287,22 @@ module lfa_lrx
                 rst_ni)
     `LFA_ASSERT(a_one_reader, !(stream_rd_en[0][link] && stream_rd_en[1][link]), clk_i, rst_ni)
   end
-  `LFA_ASSERT(a_pop_onehot, $onehot0(data_pop), clk_i, rst_ni)
-  `LFA_ASSERT(a_pick_not_busy, !pick || !link_busy[pick_link], clk_i, rst_ni)
+  `LFA_ASSERT(a_pop_onehot, $onehot0(data_pop | c3_pop), clk_i, rst_ni)
+  `LFA_ASSERT(a_pick_not_busy,
+              !pick || (top_any ? !link_top_busy[pick_link] : !link_busy[pick_link]), clk_i, rst_ni)
   `LFA_ASSERT(a_top_first, !(pick && (top_eligible != '0)) || pick_desc.hdr.cls == 2'd3, clk_i,
               rst_ni)
+  `LFA_ASSERT(
+      a_one_top_per_link,
+      !(stream_hold[0] && stream_hold[1] && stream_top[0] && stream_top[1]) || (stream_link[0] != stream_link[1]),
+      clk_i, rst_ni)
   // A stream stays within NEAR_BEATS of its end while the other one holds a long lower cell
   `LFA_ASSERT(a_stream_near, !(stream_hold[0] && stream_hold[1]) || (|stream_near) || (|stream_top),
               clk_i, rst_ni)
   `LFA_COVER(c_both_streams_long, stream_take[1] && stream_hold[0] && !link_short[pick_link],
              clk_i, rst_ni)
-  `LFA_COVER(c_top_passes_lower, pick && top_any && (eligible != top_eligible), clk_i, rst_ni)
+  `LFA_COVER(c_top_passes_lower, pick && top_any && (eligible != '0), clk_i, rst_ni)
+  `LFA_COVER(c_top_takes_port, |stream_yield, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_rx_ready_known, rx_ready_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_link_msg_valid_known, link_msg_valid_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_evt_known, evt_o, clk_i, rst_ni)

@@ -14,6 +14,11 @@ package lfa_lrx_pkg;
   localparam int unsigned DESC_DEPTH = LBUF_GRANULES;
   localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH) + 1;
 
+  // Class 3 data cells of a link. The software rules leave class 3 at most
+  // 77 granules of a link, and a data cell costs at least two.
+  localparam int unsigned C3_DESC_DEPTH = 64;
+  localparam int unsigned C3_CNT_W = $clog2(C3_DESC_DEPTH) + 1;
+
   // A class 0 to 2 cell longer than this starts only while the other write stream
   // has at most this many beats left, so class 3 never waits long for a stream
   localparam int unsigned NEAR_BEATS = 3;

@@ -4,6 +4,7 @@
 // the cycle of the last row read of the cell before, so cells follow each other
 // without a gap. Rows are read one per cycle while the output FIFO has room for
 // every read in flight, and payload past the cell length is zeroed on the way out.
+// A lower cell yields the read port of its link to a class 3 cell of the same link.
 
 `include "lfa_assert.svh"
 
@@ -23,6 +24,8 @@ module lfa_lrx_stream
     output logic                                    top_o,
     output logic       [LINK_IDX_W-1:0]             link_o,
     // link buffer reads
+    output logic                                    want_o,
+    input  logic                                    yield_i,
     output logic       [ NUM_LINKS-1:0]             release_o,
     output logic       [ NUM_LINKS-1:0]             rd_en_o,
     output ring_row_t                               rd_addr_o,
@@ -68,12 +71,14 @@ module lfa_lrx_stream
   logic [OUT_AW:0] out_count_q;
 
   logic [BEAT_W-1:0] final_beat;
+  logic want;
   logic issue;
   logic last_beat;
   logic out_pop;
 
   assign final_beat = cell_q.len_m1[LEN_W-1:BEAT_SHIFT];
-  assign issue = active_q && ((out_count_q + (OUT_AW + 1)'(pending_q)) < (OUT_AW + 1)'(OUT_DEPTH));
+  assign want = active_q && ((out_count_q + (OUT_AW + 1)'(pending_q)) < (OUT_AW + 1)'(OUT_DEPTH));
+  assign issue = want && !yield_i;
   assign last_beat = beat_q == final_beat;
 
   // State for the picker
@@ -82,6 +87,7 @@ module lfa_lrx_stream
   assign near_o = !active_q || ((final_beat - beat_q) < BEAT_W'(NEAR_BEATS));
   assign top_o = active_q && (cell_q.cls == 2'd3);
   assign link_o = link_q;
+  assign want_o = want;
 
   always_comb begin
     rd_en_o = '0;
@@ -219,6 +225,7 @@ module lfa_lrx_stream
               clk_i, rst_ni)
   `LFA_ASSERT(a_take_free, !take_i || free_o, clk_i, rst_ni)
   `LFA_ASSERT(a_read_onehot, $onehot0(rd_en_o), clk_i, rst_ni)
+  `LFA_ASSERT(a_top_never_yields, !(yield_i && top_o), clk_i, rst_ni)
   `LFA_ASSERT(a_beat_in_cell, !active_q || (beat_q <= final_beat), clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_out_known, valid_o ? {sop_o, eop_o, hdr_o, data_o} : '0, clk_i, rst_ni)
   `LFA_ASSERT(a_cell_gate, !cell_en |-> (cell_d == cell_q) && (pending_cell_d == pending_cell_q),
@@ -226,5 +233,6 @@ module lfa_lrx_stream
   `LFA_ASSERT(a_out_gate, !out_en |-> out_d == out_q, clk_i, rst_ni)
   `LFA_COVER(c_back_to_back, issue && last_beat && take_i, clk_i, rst_ni)
   `LFA_COVER(c_stalled, valid_o && !ready_i, clk_i, rst_ni)
+  `LFA_COVER(c_yielded, want && yield_i, clk_i, rst_ni)
 
 endmodule
