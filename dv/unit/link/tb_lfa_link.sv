@@ -13,6 +13,11 @@ module tb_lfa_link;
   localparam int PHASE_TIMEOUT = 20000;
   localparam int FILL_WORDS = 34;
   localparam longint unsigned FILL_WORD = 64'hFFFF_FFFF_FFFF_FFFF;
+  // Class 3 cell from its last link word to its first beat towards rob: five
+  // cycles through lrx, two waiting for a stream, and a few more for class 3
+  // cells of other links picked first
+  localparam int C3_RX_BOUND = 12;
+  localparam int FULL_COST = 17;
 
   // Clock, reset, ports
   logic clk;
@@ -258,6 +263,10 @@ module tb_lfa_link;
   bit far_cell_seen[int];
   int far_received_count;
   int far_may_lose;
+  bit far_lower;
+  longint far_c3_done[int];
+  int far_c3_count;
+  int far_c3_worst;
 
   // Far end of one link: a switch port written from the link-layer rules
   class far_end_c;
@@ -281,6 +290,7 @@ module tb_lfa_link;
     longint unsigned sending[$];
     bit sending_data;
     int sending_seq;
+    int sending_cls;
     bit sending_credit;
     int sending_counts[NUM_CLASSES];
     int credit_done_value[NUM_CLASSES];
@@ -691,6 +701,13 @@ module tb_lfa_link;
           if (up || ctype == CT_LINK_INIT || ctype == CT_LINK_INIT_ACK) begin
             link_cell_words(ctype, link, count, sending);
           end
+        end else if (up && !parked && sends_data && traffic_on && far_lower) begin
+          // Full class 0 cells whenever credit allows, now and then a class 3 one
+          if (balance(3) >= 2 && balance(3) < 32768 && $urandom_range(99) < 4) begin
+            build_data(3, $urandom_range(1, 16));
+          end else if (balance(0) >= FULL_COST && balance(0) < 32768) begin
+            build_data(0, 256);
+          end
         end else if (up && !parked && sends_data && traffic_on && balance(
                 3
             ) >= 2 && balance(
@@ -698,7 +715,7 @@ module tb_lfa_link;
             ) < 32768 && $urandom_range(
                 99
             ) < 20) begin
-          build_data();
+          build_data(3, $urandom_range(1, 16));
         end
       end
       if (sending.size() != 0) begin
@@ -708,17 +725,17 @@ module tb_lfa_link;
       return 1'b0;
     endfunction
 
-    // A short class 3 cell towards the adapter
-    function void build_data();
+    // A data cell towards the adapter
+    function void build_data(int cls, int len);
       byte unsigned bytes[$];
       logic [HDR_W-1:0] raw;
       hdr_data_t hdr;
-      int len = $urandom_range(1, 16);
+      int granules = (len + 15) / 16;
       hdr = '0;
       hdr.ctype = CT_DATA;
       hdr.dst = 8'(ADAPTER_NODE);
       hdr.src = 8'(FAR_NODE);
-      hdr.cls = 2'd3;
+      hdr.cls = 2'(cls);
       hdr.seq = 16'(far_next_seq);
       hdr.first = 1'b1;
       hdr.last = 1'b1;
@@ -727,19 +744,23 @@ module tb_lfa_link;
       for (int k = 0; k < 12; k++) begin
         bytes.push_back(raw[8*k+:8]);
       end
-      for (int k = 0; k < 16; k++) begin
+      for (int k = 0; k < 16 * granules; k++) begin
         bytes.push_back(k < len ? pattern(far_next_seq, k) : 8'h00);
       end
       seal_words(bytes, sending);
       sending_data = 1'b1;
       sending_seq  = far_next_seq;
+      sending_cls  = cls;
       far_next_seq++;
       far_sent_count++;
-      sent[3] = m16(sent[3] + 2);
+      sent[cls] = m16(sent[cls] + 1 + granules);
     endfunction
 
     function void word_taken();
       void'(sending.pop_front());
+      if (sending.size() == 0 && sending_data && sending_cls == 3) begin
+        far_c3_done[sending_seq] = cycle;
+      end
       // A periodic repeat of the same limits does not move the time the
       // adapter could first have seen them
       if (sending.size() == 0 && sending_credit) begin
@@ -901,8 +922,16 @@ module tb_lfa_link;
           end
           far_cell_seen[seq] = 1'b1;
           far_received_count++;
-          if (int'(rxs_hdr[stream].src) != FAR_NODE || rxs_hdr[stream].cls != 2'd3) begin
+          if (int'(rxs_hdr[stream].src) != FAR_NODE ||
+              !(rxs_hdr[stream].cls inside {2'd0, 2'd3})) begin
             fail("far-end cell with a wrong header at the rob port");
+          end
+          if (rxs_hdr[stream].cls == 2'd3 && far_c3_done.exists(seq)) begin
+            automatic int waited = int'(cycle - far_c3_done[seq]);
+            far_c3_count++;
+            if (waited > far_c3_worst) begin
+              far_c3_worst = waited;
+            end
           end
         end
       end
@@ -1000,6 +1029,9 @@ module tb_lfa_link;
     far_sent_count = 0;
     far_received_count = 0;
     far_may_lose = 0;
+    far_lower = 1'b0;
+    far_c3_count = 0;
+    far_c3_worst = 0;
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       next_seq[cls] = 0;
     end
@@ -1056,6 +1088,28 @@ module tb_lfa_link;
     end
     wait_cycles(300);
     drain_and_check("park with cells in flight", 0);
+
+    // Far ends keep every link buffer full of class 0 cells, and class 3 cells
+    // must still leave lrx as soon as they are committed
+    far_c3_count = 0;
+    far_c3_worst = 0;
+    far_lower = 1'b1;
+    wait_cycles(8000);
+    far_lower = 1'b0;
+    drain_and_check("class 3 behind class 0", 0);
+    $display(
+        "class 3 behind class 0: %0d class 3 cells, at most %0d cycles from the last link word to rob, bound %0d",
+        far_c3_count, far_c3_worst, C3_RX_BOUND);
+    if (far_c3_count < 20) begin
+      fail($sformatf("class 3 behind class 0: only %0d class 3 cells", far_c3_count));
+    end
+    if (far_c3_worst > C3_RX_BOUND) begin
+      fail($sformatf(
+           "class 3 behind class 0: a class 3 cell took %0d cycles from its last link word to rob, bound %0d",
+           far_c3_worst,
+           C3_RX_BOUND
+           ));
+    end
 
     // Lost PARK on link 2
     class_mix = 50;
