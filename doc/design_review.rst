@@ -614,11 +614,14 @@ same properties in simulation.
        reader starts further lower cells, and up to 20 lower beats (36 in
        the small build) leave after the command was due, against 11 and 19.
      - high
-     - None yet. A class 3 path with no added delay is needed, for example
-       a read port of its own for the class 3 cells of each link buffer.
-     - ``egress_c3_wait`` small4 (``make test-top``), a known issue. The
-       large build meets the bound in ``egress_c3_wait`` and
-       ``c3_egress_overtake``.
+     - Each link buffer keeps its class 3 data cells in a descriptor queue
+       of their own, and a class 3 cell takes the read port of its link from
+       a lower cell on the other stream, which pauses. Rows are freed in
+       ring order from the older of the two queues' first unfinished cells.
+       Text added.
+     - ``egress_c3_wait`` large4 and small4 and ``c3_egress_overtake``
+       (``make test-top``), ``tb_lfa_link`` phase ``class 3 behind class
+       0`` (``make test-unit``)
    * - R53
      - Review of R48. The pools and standing credit come within 8 chunks of
        the buffer, the owner of class 0 holds its last chunk and other

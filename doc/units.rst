@@ -330,14 +330,16 @@ and a data cell costs at least 2, so 38 entries would do, and the queue has
 as the main queue.
 
 Rows of the ring are freed in ring order, while cells of the two queues
-finish in any order. Each queue keeps the start of its oldest cell that has
-not finished (read or waiting) and the number of such cells, and the used
-part of the ring runs from the older of the two starts to the commit point.
-The start moves to the end of a cell when the cell finishes. The rows of a
-class 3 cell that finished ahead of older lower cells therefore stay in use
-until those have finished too. Link credit is returned when a cell's last
-row is read, in either order, so the credit of class 3 is never held by a
-lower cell.
+finish in any order. Each queue keeps the number of its cells that have not
+finished (being read or waiting) and the start of the oldest of them, and
+the used part of the ring runs from the older of the two starts to the
+commit point. A class 3 cell that finishes while an older main cell has not
+leaves a hole, whose rows stay in use until the main queue has passed it.
+Its credit is held as long, because the far end could otherwise fill more
+rows than the allocations cover, and an overrun would drop a cell. Every
+other cell returns its credit when its last row is read. The holes of a link
+are kept as one sum of granules and the end of the last one, and all of
+them are returned together.
 
 To keep a stream within reach of class 3, a class 0 to 2 cell of more than
 ``NEAR_BEATS`` (3) beats starts only while the other stream is idle or has at
@@ -1797,8 +1799,8 @@ flags module keeps the per-VOQ flag bitmaps. ``lfa_icred_fifo`` and
        sequencer, transmit buffer, CRC, output queue
    * - lrx link
      - wake counter
-     - framing, hunt and CRC check, receive buffer, descriptor queue, credit
-       accounting and advertised limit
+     - framing, hunt and CRC check, receive buffer, main and class 3
+       descriptor queues, credit accounting and advertised limit
 
 The ltx gate is closed only while the link is parked now and in the next
 cycle, link-up is high, and the sequencer and output queue are empty. The
@@ -1823,7 +1825,11 @@ also covers a lost ``PARK``, a lost and a duplicated ``PARK_ACK``, a lost
 park request that returns while ``UNPARK`` waits for its answer, an
 unpark that must reach the far end within 40 cycles, a ``LINK_INIT`` from
 the far end on a parked link (its first ``LINK_CREDIT`` must carry exactly
-the allocation), and link-up loss while draining, waiting and parked.
+the allocation), and link-up loss while draining, waiting and parked. In
+the phase ``class 3 behind class 0`` the far ends send 256-byte class 0
+cells whenever their credit allows and a short class 3 cell now and then,
+and each class 3 cell must reach a write stream within 12 cycles of its last
+link word.
 
 Link transmit
 -------------

@@ -48,7 +48,8 @@ AXIS out <--| lfa_rob |<-----------------| lfa_lrx   |<--| links in   |
 - Spraying over every usable link by least backlog, per-link, per-class link
   credit with LINK_SYNC settlement, and link initialisation with an echoed
   number. Class 3 has its own path from icred to each link, where it starts
-  ahead of lower classes at the next cell boundary.
+  ahead of lower classes at the next cell boundary, and its own descriptor
+  queue in each receive link buffer, where it passes buffered lower cells.
 - Reorder buffer with a 1,024-cell window per context, in-order cut-through
   release, a loss sweep that acts on evidence only, cut_short termination and
   an owner idle timeout.
@@ -187,7 +188,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.5% of line rate | `make test-top` (`case_class3_rate`) |
 | class-3 rate with one flow at full rate each way at once | none is promised | not measured, no test runs it | none |
 | a class-3 command at egress while a 64 KB class-0 packet drains there, from its arrival to its last egress beat | the idle figure plus one lower cell and the four beats of the output FIFO | met, 32 cycles against 25 alone and a bound of 36 (large, seed 180), 50 against 37 and 56 (small, seed 181) | `make test-top` (`c3_egress_overtake`) |
-| lower beats at egress between the idle-port time of a class-3 command and its first beat, two peers sending 64 KB class 0 to 2 packets | at most 11 (large), 19 (small) | met in the large build (large4, seed 274); missed in the small build, 90 (small4, seed 275) | `make test-top` (`egress_c3_wait`) |
+| lower beats at egress between the idle-port time of a class-3 command and its first beat, two peers sending 64 KB class 0 to 2 packets | at most 11 (large), 19 (small) | met, 5 (large4, seed 274) and 16 (small4, seed 275) | `make test-top` (`egress_c3_wait`) |
 | egress cycles with a beat, one peer sending 2,000 one-cell packets of 64 and then 65 bytes at reset values | at least 97%, and no idle cycle while the next cell in order is inside the adapter | missed, 71.4% with 64-byte packets and 100.0% with 65-byte packets (large, seed 276), with 10 and 2 idle cycles while the next cell in order was inside the adapter | `make test-top` (`egress_small_cells`) |
 | links `UP` again after one adapter is reset in the middle of a full cell, links joined directly with `link_up_i` held high | within two `LINK_INIT_TIMEOUT` (1,024 cycles) | 120 cycles (large, seed 270), 90 cycles (small, seed 271) | `make test-top` (`link_reset_cell`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.8% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
@@ -203,7 +204,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | with the class 3 egress queue of rob and the present park reset values: alone 88 to 91 cycles; p99 at the worse node 136, 165, 140, 167 and 142 cycles at seeds 114, 115, 116, 118 and 119 (met), 225 at seed 117 (node 3) and 192 at seed 120 (node 12) (missed), the same two figures as on the same tree without the class 3 egress queue | `make test-long` (`park_low_load`; seeds 115 to 118 and 120 run with the same build and arguments outside the list) |
 | a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,682 cycles, five links back (large build, seed 130), and 8,869 cycles, three of four links back (small build, seed 130, run outside the list) | `make test-top` (`park_backlog_unpark`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.92% on an earlier tree, not rerun since the write stream queues of rob were added | `make power-idle` |
-| flop bits of the large build (Yosys count, macros excluded) | under 50,000 | missed, 51,958, of which 50,354 behind clock gates; 50,296 on the tree just before the write stream queues of rob (flop count step of `make power-idle` only) | `make power-idle` |
+| flop bits of the large build (Yosys count, macros excluded) | under 50,000 | missed, 53,499, of which 51,788 behind clock gates; 52,195 on the tree just before the class 3 descriptor queues of lrx, and 50,296 before the write stream queues of rob (flop count step of `make power-idle` only) | `make power-idle` |
 | synthesis of the large build on ASAP7 (flat, area mapping, library clock-gate cells) | | 481,461 cells, 199 macros, 49,253 flop bits, no latch, 230,580 um2 (RTL before the class 3 egress queue, the host-load unpark, the admission factors and the icred split) | `make synth` |
 | worst setup slack at 3.0 ns, slow corner (WC) | no negative slack | missed, -30.8 ps on 157 endpoints (TNS -2,634.7 ps), from the input port `link_up_i` through link ready, the ltx dispatcher and the icred commit into `vs_pend_q` of lfa_icred (same RTL) | `make synth` |
 | worst setup slack at 3.0 ns, fast corner (BC) | no negative slack | +760.5 ps (same RTL) | `make synth` |
@@ -232,7 +233,7 @@ chunks). `make pnr` runs the list below in this order, one layout at a time.
 | lfa_pwr_csr | small | 18,763, none | fits |
 | lfa_seg | small | 3,334, none | fits |
 | lfa_rob | tiny | 40,302, 16 single-port RAMs and 9 register files | at the limit before the flow adds buffers and hold cells |
-| lfa_lrx | tiny | 43,714, 12 register files | past the limit |
+| lfa_lrx | tiny | 43,714, 12 register files, before the class 3 descriptor queue of each link, which adds one register file a link | past the limit |
 | lfa_ltx | tiny | 41,933, 8 register files | past the limit |
 
 The cell counts come from the synthesis step of `make pnr` (flow synthesis,
@@ -358,11 +359,6 @@ Each line names the issue and its reason.
   (design review row R49, `class3_standing_zero` on large4 and small4). At
   `STANDING` 1 or more the standing chunk carries it. A class 3 credit
   return at the source is needed.
-- A class 3 cell in the small build can wait behind a lower cell of its own
-  link, because each link buffer of lrx has one read port, and the egress
-  reader starts further lower cells meanwhile (design review row R52).
-  `egress_c3_wait` counts 90 lower beats against the bound of 19 on small4,
-  while the large build meets its bound of 11.
 - Peers enabled while the pools and standing credit fill the buffer can take
   the spare chunks with their restart standing chunks, which never wait for
   them, and an owner stopped by host back-pressure may then wait for the
@@ -653,8 +649,9 @@ Each line names the issue and its reason.
   change is not decided, and the rest of `csr_map` does not run until it is.
 - lfa_ibuf: a VOQ flush waits while dequeues run in every cycle, and a
   dequeue of a long VOQ reads the link RAM in every cycle.
-- lfa_lrx: a GRANT or VOQ_STATE held at the head of a link's queue (icred or
-  egrant not ready) also holds back that link's later data cells.
+- lfa_lrx: a GRANT or VOQ_STATE held at the head of a link's main queue
+  (icred or egrant not ready) also holds back that link's later class 0 to 2
+  data cells.
 - lfa_rob: a restart flush waits until the host has taken the beats already
   committed to egress. One-beat cells of one class get a decision every
   second cycle.
