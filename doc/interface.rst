@@ -718,6 +718,9 @@ counters and wrap, and every comparison uses serial arithmetic.
   adds ``k`` to ``sent[c]`` when it starts the cell.
 * A cell that passes its CRC adds its cost to ``rcvd[c]`` on arrival and to
   ``ret[c]`` when it leaves the receive buffer. Nothing else returns credit.
+  A class 3 data cell may be forwarded ahead of older cells of classes 0 to
+  2 on its link, and then leaves the buffer when those have been forwarded
+  too.
 * The sender sends ``LINK_SYNC`` with its ``sent[c]`` every
   ``LINK_SYNC_PERIOD`` cycles. Because a link delivers in order, the
   receiver then knows that every earlier cell has arrived or been lost. When

@@ -331,8 +331,9 @@ as the main queue.
 
 Rows of the ring are freed in ring order, while cells of the two queues
 finish in any order. Each queue keeps the number of its cells that have not
-finished (being read or waiting) and the start of the oldest of them, and
-the used part of the ring runs from the older of the two starts to the
+finished (being read or waiting) and the start of the oldest of them, or the
+end of the cell that finished last in the queue, which lies before it. The
+used part of the ring runs from the older of the two starts to the
 commit point. A class 3 cell that finishes while an older main cell has not
 leaves a hole, whose rows stay in use until the main queue has passed it.
 Its credit is held as long, because the far end could otherwise fill more
