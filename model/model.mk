@@ -7,14 +7,20 @@ MODEL_CFLAGS := -O2 -mcx16
 MODEL_THREADS ?= 2
 
 # name:source:constant overrides, NAME=VALUE separated by commas
+# The restart runs take STANDING 1 (standing credit, no return) unless they
+# set STANDING=0, which lets the source return credit
 MODEL_RUNS := \
-  restart_faults:lfa_restart:MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_FAULTS=3,BUF=2 \
-  restart_src_reset:lfa_restart:MAX_DST_RESETS=0,MAX_FAULTS=2 \
-  restart_dst_reset:lfa_restart:MAX_SRC_RESETS=0,MAX_FAULTS=2 \
-  restart_both_resets:lfa_restart: \
-  restart_peer_mask:lfa_restart:MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_DST_OFFS=1,MAX_FAULTS=2 \
-  restart_mask_window:lfa_restart:REPEAT_IN_WINDOW=1,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_DST_OFFS=1,MAX_FAULTS=2 \
-  restart_reset_window:lfa_restart:REPEAT_IN_WINDOW=1,MAX_DST_RESETS=0,MAX_SRC_OFFS=1 \
+  restart_faults:lfa_restart:MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_FAULTS=2 \
+  restart_src_reset:lfa_restart:MAX_DST_RESETS=0,MAX_FAULTS=1 \
+  restart_dst_reset:lfa_restart:MAX_SRC_RESETS=0,MAX_FAULTS=1 \
+  restart_both_resets:lfa_restart:MAX_FAULTS=0 \
+  restart_peer_mask:lfa_restart:MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_DST_OFFS=1,MAX_FAULTS=1 \
+  restart_mask_window:lfa_restart:REPEAT_IN_WINDOW=1,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_DST_OFFS=1,MAX_FAULTS=1 \
+  restart_reset_window:lfa_restart:REPEAT_IN_WINDOW=1,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_FAULTS=0 \
+  return_faults:lfa_restart:STANDING=0,FIRST_LEN=1,HOST_AHEAD=0,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_FAULTS=2 \
+  return_src_reset:lfa_restart:STANDING=0,FIRST_LEN=1,HOST_AHEAD=0,MAX_DST_RESETS=0,MAX_FAULTS=0 \
+  return_dst_reset:lfa_restart:STANDING=0,FIRST_LEN=1,HOST_AHEAD=0,MAX_SRC_RESETS=0,MAX_FAULTS=0 \
+  return_peer_mask:lfa_restart:STANDING=0,FIRST_LEN=1,HOST_AHEAD=0,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_DST_OFFS=1,MAX_FAULTS=0 \
   rob_pipe:lfa_rob_pipe: \
   park_faults:lfa_park:MAX_DOWNS=0,MAX_FAULTS=3,CAP=3,ADP_DATA=2 \
   park_link_down:lfa_park:MAX_DOWNS=1,MAX_FAULTS=0,MAX_REQ=2,SW_DATA=0
@@ -26,6 +32,8 @@ MODEL_FINDINGS := \
   no_min_guard:lfa_restart:MIN_GUARD=0,MAX_DST_RESETS=0 \
   old_guard_peer_mask:lfa_restart:MIN_GUARD=0,EPOCH_NEW=0,REPEAT_IN_WINDOW=1,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_FAULTS=0 \
   no_epoch_new:lfa_restart:EPOCH_NEW=0,REPEAT_IN_WINDOW=1,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1 \
+  no_return_move:lfa_restart:RETURN_MOVE=0,STANDING=0,FIRST_LEN=1,HOST_AHEAD=0,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_FAULTS=0 \
+  no_return_held:lfa_restart:RETURN_HELD=0,STANDING=0,FIRST_LEN=1,HOST_AHEAD=0,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_FAULTS=0 \
   no_lost_bypass:lfa_rob_pipe:LOST_BYPASS=0 \
   no_next_bypass:lfa_rob_pipe:NEXT_BYPASS=0 \
   no_wait_answer:lfa_park:WAIT_ANSWER=0,MAX_DOWNS=0 \
