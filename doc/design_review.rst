@@ -102,7 +102,9 @@ same properties in simulation.
      - Returned sequence numbers have their own slot state and are stepped
        over silently inside or between packets.
      - ``review_r5_credit_return`` (``make test-top``), ``tb_lfa_icred``
-       idle gap for credit returns (``make test-unit``)
+       idle gap for credit returns (``make test-unit``), ``make model``
+       (``return_faults``, a return inside the second packet), ``make
+       model-findings`` (``no_return_move``, ``no_return_held``)
    * - R6
      - One per-class ``restart_ack`` is lost. The repeated restart makes the
        destination flush a flow that is already running, and sequence

@@ -3,8 +3,8 @@ Protocol models
 
 Three Murphi models check the protocols that the adapter depends on most
 before their RTL is written. ``model/lfa_restart.m`` is the message protocol
-between one source and one destination, with credit, restart, epochs, the
-guard time and the hold-offs. ``model/lfa_rob_pipe.m`` is the reorder buffer
+between one source and one destination, with credit, credit return, restart,
+epochs, the guard time and the hold-offs. ``model/lfa_rob_pipe.m`` is the reorder buffer
 pipeline of ``lfa_rob``, cycle by cycle, where arrivals, release, the loss
 sweep and chunk allocation meet on the same tables. ``model/lfa_park.m`` is
 the link parking handshake between the adapter and the switch element at the
@@ -18,37 +18,78 @@ The model has one source and one destination, each with its restart state
 machine from the interface specification, and one flow between them. The
 four classes are folded into one. Nothing is lost by that, because a restart
 acts on all four classes of a flow pair together, the epoch belongs to the
-pair, and the credit of each class works the same way. The folded class has
-the standing credit of class 3 in the answer and is granted further on
-demand, so it stands for both kinds.
+pair, and the credit of each class works the same way. The folded class
+takes its kind from ``STANDING``. With ``STANDING`` 1 it is class 3 with
+standing credit: the answer grants the standing chunk, the destination
+renews it while the flow holds none, and the source never returns credit.
+With ``STANDING`` 0 it stands for classes 0 to 2 and for class 3 towards a
+destination without standing credit: the answer grants nothing, every
+chunk follows demand, and the source returns credit when it goes idle.
 
-The source host offers two packets of two cells each over a run. The
-destination has ``BUF`` slots, grants up to its free space, releases in
-order and may declare a cell lost. Each direction of the fabric holds up to
-two messages as an unordered set, so any message can overtake any other.
-A fault rule loses or duplicates any message in flight. Either adapter can
-reset at any time, and either can clear the other in ``PEER_MASK`` and set
-it again. A source that is cleared keeps its epoch, and one that is reset
-has epoch 0. The two adapters may hold different values of ``GUARD_TIME``.
+The source host offers two packets over a run, the first of ``FIRST_LEN``
+cells and the second of two. The host either writes every cell before the
+run starts (``HOST_AHEAD``), or writes one cell at a time, so the VOQ can
+run empty between packets and inside the second packet. A chunk has two
+slots in the model (four in the design), and the destination has ``BUF``
+chunks. A chunk granted again starts with its slots empty, and the slot of
+cell ``s`` is ``s`` modulo the slots of the buffer, so a late message that
+the rules do not stop can reach the cell that reuses the slot.
+
+The source keeps ``N``, ``G``, the demand, whether its sent edge is
+confirmed, and the standing flag from the ``sent_edge`` of the answer it
+adopted. It reports ``sent``, ``demand`` and ``skip`` in VOQ_STATE once
+after each cell the host writes and once after its queue runs empty, which
+stand for the triggers (a) to (c), and from the sweep while the queue holds
+cells or the sent edge is unconfirmed. Each report may be sent at any time
+after its cause, beside the one sweep report in flight. When the queue is
+empty and ``N`` lies inside a granted chunk, a source without the standing
+flag may return credit at any time, which covers every ``IDLE_TIME``. It
+moves ``N`` to the chunk boundary and sends ``skip`` = old ``N``, and the
+sweep repeats that range while ``N`` stays there, the queue is empty and no
+GRANT has confirmed ``N``.
+
+The destination keeps ``E``, ``G``, the demand edge and the sent edge. It
+grants one chunk at a time while fewer than ``BUF`` chunks are held, to
+renew standing credit or when the demand edge is above ``G``. The spare
+rule may hold back the standing chunk of a restart, so the answer carries
+any edge from 0 to ``STANDING``. A VOQ_STATE of the current epoch raises
+both edges, marks the slots of its returned range that are still empty and
+whose chunk is still held, and is answered with a GRANT that carries the
+sent edge. Egress releases arrived cells in order and steps over returned
+slots. Each direction of the fabric holds up to two messages as an
+unordered set, so any message can overtake any other. A fault rule loses
+or duplicates any message in flight. Either adapter can reset at any time,
+and either can clear the other in ``PEER_MASK`` and set it again. A source
+that is cleared keeps its epoch, and one that is reset has epoch 0. The two
+adapters may hold different values of ``GUARD_TIME``.
 
 Every message that a state receives is handled explicitly, following the
 tables in the specification, and the model raises an error for the few that
 the protocol says cannot occur: a GRANT at the destination, a data cell of
-the current epoch beyond the grant edge, and an answer with a new epoch at a
-synchronised source.
+the current epoch beyond the grant edge or into a returned slot, and an
+answer with a new epoch at a synchronised source.
 
 Checks:
 
-* In-order delivery with no splice. An observer on the egress side checks
-  that a packet's second cell comes from the same packet as its first, that
-  packets are delivered in order, and that none is delivered twice.
+* In-order delivery with no splice. Each cell carries its packet and a
+  first flag as observer tags. An observer on the egress side checks that
+  a packet's second cell comes from the same packet as its first, that
+  packets are delivered in order, and that none is delivered twice. A
+  returned slot inside a packet is stepped over and leaves the packet open.
 * Credit never above free space. While both ends are synchronised in the
   same epoch, the source's grant edge is at most the destination's, and the
-  destination grants at most its free slots.
+  destination holds at most ``BUF`` chunks.
+* No cell in a returned slot. A data cell of the current epoch that reaches
+  a slot marked returned is an error.
+* An idle flow holds only its standing credit. When both ends are
+  synchronised in one epoch, the source's queue is empty and its sent edge
+  is confirmed, the destination's ``G`` is at most ``N / 2 + STANDING``
+  (``N`` on a chunk boundary for ``STANDING`` 0). With ``STANDING`` 0 the
+  flow thus holds no chunk once its return is confirmed.
 * No deadlock. Every reachable state has a rule enabled, and the only state
   allowed to do nothing is the quiescent one with both ends synchronised.
 * Progress. From every state the flow pair can get back into step, and
-  every packet offered can be delivered or counted as lost.
+  every cell offered can be delivered, stepped over or counted as lost.
 
 How time is modelled
 ~~~~~~~~~~~~~~~~~~~~
@@ -91,26 +132,37 @@ repeats that arrive after it.
 
 A message sent while a flagged one is still in flight was sent soon after
 the event too, so it inherits the flag. Each timer in the model is thus
-allowed to run out whenever the real one could, and earlier than that.
+allowed to run out whenever the real one could, and earlier than that. A
+flag that no running guard reads is cleared, which merges states that differ
+only in such flags. A destination guard that starts after an adoption sees
+every message of that adoption flagged by its own answer as well, so this
+changes no result.
 
 The resync period is longer than a message lives in the fabric, so each end
 has at most one of its own periodic messages (VOQ_STATE, GRANT ``restart``)
-in flight. The destination may declare a cell lost at any time once that
-cell was sent in its current epoch, which covers every choice of the real
-sweep and timeout.
+in flight. The report of an emptied queue and a credit return are sent
+beside it. The destination may declare cell ``E`` lost at any time on the
+evidence of the specification (a later cell has arrived, or the sent edge
+is above ``E``), which covers every choice of the real sweep and timeout.
+A loss can thus also be declared for a returned cell whose VOQ_STATE is
+still in flight or was lost, and the packet around it is then cut as after
+any loss.
 
 What the restart model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * Sequence numbers do not wrap. Serial arithmetic and the 1,024-cell window
   are left to the reorder tests.
-* The sent and demand edges of VOQ_STATE, the threshold triggers, and
-  credit return with its returned range.
+* The exact thresholds of the triggers (a) and (b). The model may report
+  every new demand, and the sweep can send any other report.
+* A change of ``STANDING`` while peers are synchronised. The source keeps
+  the flag of the answer it adopted until the next restart.
 * Several flow pairs, the pools, the pacer and the source cap.
 * The link layer (link credit, ``LINK_SYNC``, link initialisation).
-* The run has at most two packets, one reset and one ``PEER_MASK`` clear per
-  side, and a bounded number of message faults. The runs below divide these
-  bounds so that each stays under five minutes.
+* The run has at most two packets, one cell queued at a time when the host
+  writes during the run, one reset and one ``PEER_MASK`` clear per side, and
+  a bounded number of message faults. The runs below divide these bounds so
+  that each stays under five minutes.
 * ``CTRL.enable``. Clearing it acts on the restart protocol as a clear of
   every peer in ``PEER_MASK``, except that the queued cells are kept.
 * Guard times that are not legal under the software rules. Every rule of the
@@ -174,7 +226,11 @@ Results
 
 ``make model`` builds each run with rumur, compiles it with
 ``gcc -O2 -mcx16``, and fails on any error. Run times are wall-clock with
-two verifier threads on a heavily loaded machine.
+two verifier threads on a heavily loaded machine. Every restart run has one
+chunk of two slots at the destination. The runs with ``STANDING`` 1 have
+two packets of two cells that the host writes before the run, and those
+with ``STANDING`` 0 have packets of one and two cells that the host writes
+one cell at a time.
 
 .. list-table::
    :header-rows: 1
@@ -184,39 +240,64 @@ two verifier threads on a heavily loaded machine.
      - states
      - time
    * - ``restart_faults``
-     - restart, no resets, 3 faults, 2 slots
-     - 610,916
-     - 22 s
+     - ``STANDING`` 1, no resets, 2 faults
+     - 1,407,954
+     - 84 s
    * - ``restart_src_reset``
-     - restart, one source reset, 2 faults, 1 slot
-     - 491,123
-     - 19 s
+     - ``STANDING`` 1, one source reset, 1 fault
+     - 1,631,194
+     - 92 s
    * - ``restart_dst_reset``
-     - restart, one destination reset, 2 faults, 1 slot
-     - 514,689
-     - 18 s
+     - ``STANDING`` 1, one destination reset, 1 fault
+     - 1,544,547
+     - 84 s
    * - ``restart_both_resets``
-     - restart, one reset each side, 1 fault, 1 slot
-     - 702,901
-     - 25 s
+     - ``STANDING`` 1, one reset each side, no fault
+     - 975,927
+     - 55 s
    * - ``restart_peer_mask``
-     - restart, one ``PEER_MASK`` clear each side, no resets, 2 faults,
-       1 slot
-     - 2,118,889
-     - 121 s
+     - ``STANDING`` 1, one ``PEER_MASK`` clear each side, no resets, no
+       fault
+     - 1,232,794
+     - 77 s
    * - ``restart_mask_window``
-     - as ``restart_peer_mask``, with ``REPEAT_IN_WINDOW``
-     - 1,754,309
-     - 120 s
-   * - ``restart_reset_window``
-     - restart, one source reset and one source clear, 1 fault, 1 slot,
+     - ``STANDING`` 1, one source ``PEER_MASK`` clear, no resets, 1 fault,
        with ``REPEAT_IN_WINDOW``
-     - 846,138
-     - 97 s
+     - 1,929,771
+     - 52 s
+   * - ``restart_reset_window``
+     - ``STANDING`` 1, one source reset and one source clear, no fault,
+       with ``REPEAT_IN_WINDOW``
+     - 1,289,597
+     - 72 s
+   * - ``return_faults``
+     - ``STANDING`` 0, no resets, 1 fault
+     - 1,513,609
+     - 104 s
+   * - ``return_src_reset``
+     - ``STANDING`` 0, one source reset, no fault
+     - 973,285
+     - 64 s
+   * - ``return_dst_reset``
+     - ``STANDING`` 0, one destination reset, no fault
+     - 920,990
+     - 42 s
+   * - ``return_peer_mask``
+     - ``STANDING`` 0, one ``PEER_MASK`` clear each side, no resets, no
+       fault
+     - 3,912,445
+     - 206 s
    * - ``rob_pipe``
      - reorder pipeline
      - 672,370
      - 116 s
+
+Larger bounds pass as well but run past five minutes, so ``make model``
+leaves them out. Through ``make model-one`` with the overrides of the run
+and ``MAX_FAULTS`` raised, ``return_faults`` with 2 faults passes in
+4,657,396 states and 348 s, ``restart_peer_mask`` with 1 fault in 6,369,492
+states and 397 s, and the same with ``REPEAT_IN_WINDOW`` in 6,014,494
+states and 386 s.
 
 ``make model-findings`` switches off, one at a time, each rule that a
 finding below led to, and passes only if every such run fails.
@@ -234,21 +315,20 @@ is already running. Whether the source ignores it (the ends stay in
 different epochs, and every VOQ_STATE is dropped as stale) or adopts it, the
 restart was started by a message older than the reset. Depending on the
 search order of the two verifier threads, the run may instead report a
-shorter form of the same case, in which the new epoch equals the source's
-and the source keeps a grant edge of 2 against the destination's 1. Fix: a
-hold-off after a destination reset as well.
+shorter form of the same case, in which a duplicate of the first VOQ_STATE
+``restart`` reaches the reset destination, the new epoch equals the
+source's, and the source keeps a grant edge of 1 against the destination's
+0. Fix: a hold-off after a destination reset as well.
 
 Epoch after a destination reset (``no_epoch_skip``). The source runs in
-epoch 1 and has sent cells 0 and 1. The destination resets, and after its
+epoch 1 and has sent cell 0. The destination resets, and after its
 hold-off asks for a restart. The source restarts and reports epoch 1, and
-the destination (previous epoch 0 after reset) picks 1 again. Cell 1 of the
-old flow, overtaken by the VOQ_STATE, then arrives and is taken into the new
-flow beyond its grant edge. Since a VOQ_STATE ``restart`` with the
-destination's epoch is always new, the run reports a shorter form: the
-source's next repeat, which carries epoch 1, is taken as a new restart and
-answered with epoch 2, and the answer with epoch 1 then reaches a source
-that has already adopted 2. Fix: the new epoch skips the epoch that the
-VOQ_STATE ``restart`` reports.
+the destination (previous epoch 0 after reset) picks 1 again. Its answer
+carries edge 0, because the spare rule may hold back the standing chunk.
+Cell 0 of the old flow, overtaken by the VOQ_STATE, then arrives and is
+taken into the new flow beyond its grant edge. With the standing chunk
+granted, the same happens to an old cell beyond it. Fix: the new epoch
+skips the epoch that the VOQ_STATE ``restart`` reports.
 
 Guard timed from the first answer. This was found by an earlier version of
 the restart model that counted time in ticks. The first answer is lost, a
@@ -292,6 +372,25 @@ asks with epoch 1, which is answered as a repeat and ignored, and the pair
 never synchronises. Fix: a VOQ_STATE ``restart`` with the destination's
 current epoch is always new, because a repeat carries the epoch from before
 the answer.
+
+Return without moving ``N`` (``no_return_move``). With ``STANDING`` 0 the
+source is granted chunk 0, sends packet 0 (one cell, number 0) and goes
+idle. It returns ``[1, 2)`` but keeps ``N`` at 1. The host writes the first
+cell of packet 1, which is numbered 1. The return overtakes it and marks
+slot 1, and the cell then lands in a returned slot. The source must move
+``N`` to the chunk boundary with the return, as the specification says.
+
+A late return in a reused chunk (``no_return_held``). With ``STANDING`` 0
+and one chunk of buffer, the source sends cell 0 (packet 0) and returns
+``[1, 2)``, which moves ``N`` to 2. The host writes packet 1, and the report
+of its demand overtakes the return. With sent edge 2 as evidence the
+destination marks cell 1 lost, ``E`` reaches 2, chunk 0 is no longer held,
+and chunk 1 is granted into the same buffer space. Cells 2 and 3 are sent.
+The return arrives only now, and a destination that marks every empty slot
+of the range marks the slot of cell 3, which then lands in a returned slot.
+A repeated return behaves the same way. The rule that a returned range
+marks only slots that are still empty and whose chunk is still held
+(Interface specification, Destination side) prevents this.
 
 Sweep and accept in one cycle (``no_lost_bypass``). A header for cell 0 of a
 context is looked up in cycle ``t`` and finds its slot empty. In cycle
