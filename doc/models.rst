@@ -226,11 +226,11 @@ Results
 
 ``make model`` builds each run with rumur, compiles it with
 ``gcc -O2 -mcx16``, and fails on any error. Run times are wall-clock with
-two verifier threads on a heavily loaded machine. Every restart run has one
-chunk of two slots at the destination. The runs with ``STANDING`` 1 have
-two packets of two cells that the host writes before the run, and those
-with ``STANDING`` 0 have packets of one and two cells that the host writes
-one cell at a time.
+two verifier threads on a shared machine and change with its load. Every
+restart run has one chunk of two slots at the destination. The runs with
+``STANDING`` 1 have two packets of two cells that the host writes before
+the run, and those with ``STANDING`` 0 have packets of one and two cells
+that the host writes one cell at a time.
 
 .. list-table::
    :header-rows: 1
@@ -242,62 +242,62 @@ one cell at a time.
    * - ``restart_faults``
      - ``STANDING`` 1, no resets, 2 faults
      - 1,407,954
-     - 84 s
+     - 40 s
    * - ``restart_src_reset``
      - ``STANDING`` 1, one source reset, 1 fault
      - 1,631,194
-     - 92 s
+     - 39 s
    * - ``restart_dst_reset``
      - ``STANDING`` 1, one destination reset, 1 fault
      - 1,544,547
-     - 84 s
+     - 35 s
    * - ``restart_both_resets``
      - ``STANDING`` 1, one reset each side, no fault
      - 975,927
-     - 55 s
+     - 22 s
    * - ``restart_peer_mask``
      - ``STANDING`` 1, one ``PEER_MASK`` clear each side, no resets, no
        fault
      - 1,232,794
-     - 77 s
+     - 28 s
    * - ``restart_mask_window``
      - ``STANDING`` 1, one source ``PEER_MASK`` clear, no resets, 1 fault,
        with ``REPEAT_IN_WINDOW``
      - 1,929,771
-     - 52 s
+     - 49 s
    * - ``restart_reset_window``
      - ``STANDING`` 1, one source reset and one source clear, no fault,
        with ``REPEAT_IN_WINDOW``
      - 1,289,597
-     - 72 s
+     - 30 s
    * - ``return_faults``
      - ``STANDING`` 0, no resets, 1 fault
      - 1,513,609
-     - 104 s
+     - 41 s
    * - ``return_src_reset``
      - ``STANDING`` 0, one source reset, no fault
      - 973,285
-     - 64 s
+     - 25 s
    * - ``return_dst_reset``
      - ``STANDING`` 0, one destination reset, no fault
      - 920,990
-     - 42 s
+     - 21 s
    * - ``return_peer_mask``
      - ``STANDING`` 0, one ``PEER_MASK`` clear each side, no resets, no
        fault
      - 3,912,445
-     - 206 s
+     - 94 s
    * - ``rob_pipe``
      - reorder pipeline
      - 672,370
-     - 116 s
+     - 70 s
 
 Larger bounds pass as well but run past five minutes, so ``make model``
 leaves them out. Through ``make model-one`` with the overrides of the run
 and ``MAX_FAULTS`` raised, ``return_faults`` with 2 faults passes in
 4,657,396 states and 348 s, ``restart_peer_mask`` with 1 fault in 6,369,492
 states and 397 s, and the same with ``REPEAT_IN_WINDOW`` in 6,014,494
-states and 386 s.
+states and 386 s, all three on a heavily loaded machine.
 
 ``make model-findings`` switches off, one at a time, each rule that a
 finding below led to, and passes only if every such run fails.
@@ -481,14 +481,15 @@ What the park model leaves out:
      - 3 cells in flight per direction, 3 faults, 2 adapter and 1 switch
        data cells, 3 request changes, no link-up loss
      - 974,827
-     - 189 s
+     - 13 s
    * - ``park_link_down``
      - 2 cells in flight per direction, one link-up loss and no other fault,
        1 adapter data cell, 2 request changes
      - 2,535,659
-     - 115 s
+     - 18 s
 
-The times were taken with two verifier threads on a heavily loaded machine.
+The times were taken with two verifier threads in the same ``make model``
+run as the table above.
 
 Findings of the park model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
