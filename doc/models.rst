@@ -140,13 +140,13 @@ changes no result.
 
 The resync period is longer than a message lives in the fabric, so each end
 has at most one of its own periodic messages (VOQ_STATE, GRANT ``restart``)
-in flight. The report of an emptied queue and a credit return are sent
-beside it. The destination may declare cell ``E`` lost at any time on the
-evidence of the specification (a later cell has arrived, or the sent edge
-is above ``E``), which covers every choice of the real sweep and timeout.
-A loss can thus also be declared for a returned cell whose VOQ_STATE is
-still in flight or was lost, and the packet around it is then cut as after
-any loss.
+in flight. The reports of a new demand, of an emptied queue and of a
+credit return are sent beside it. The destination may declare cell ``E``
+lost at any time on the evidence of the specification (a later cell has
+arrived, or the sent edge is above ``E``), which covers every choice of the
+real sweep and timeout. A loss can thus also be declared for a returned
+cell whose VOQ_STATE is still in flight or was lost, and the packet around
+it is then cut as after any loss.
 
 What the restart model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
