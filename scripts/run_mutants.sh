@@ -5,7 +5,7 @@ set -uo pipefail
 table=$1
 waivers=$2
 proof_dir=$(cd "$(dirname "$1")" && pwd)
-build_root=$3
+build_root=$(mkdir -p "$3" && cd "$3" && pwd)
 shift 3
 units=" $* "
 cores=${LFA_JOBS:-$(nproc)}
@@ -25,7 +25,9 @@ run_copy() {
     +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+coverage+file+/dev/null > "$log" 2>&1); } \
     2> "$log.time"
   local rc=$?
-  if [ $rc -eq 124 ] || [ $rc -eq 152 ]; then
+  if [ ! -s "$log" ]; then
+    echo norun
+  elif [ $rc -eq 124 ] || [ $rc -eq 152 ]; then
     echo timeout
   elif [ $rc -eq 0 ] && tail -20 "$log" | grep -q "TEST PASSED"; then
     echo passed
@@ -132,6 +134,10 @@ open(path, "w").write("\n".join(lines))
   case $result in
     failed) verdict=KILLED ;;
     timeout) verdict="SURVIVED (time limit reached, no kill)" ;;
+    norun)
+      echo "FAIL $id ($unit): the judging test wrote no log, which is no kill (see $dir)"
+      return 1
+      ;;
     *) verdict=SURVIVED ;;
   esac
 
