@@ -545,9 +545,9 @@ same properties in simulation.
        apart from the free), so the standing renewal follows ``G - (E >>
        2)``. Other contexts leave the owner the last chunk of its pool
        (class 3 only with ``STANDING`` 0). When the pools and standing
-       credit come within 8 chunks of the buffer, grants other than standing
-       credit and an owner's next chunk leave ``SPARE_CHUNKS`` (12) chunks
-       free for the space of passed chunks still in the egress queues. The
+       credit come within 8 chunks of the buffer, grants other than a
+       standing renewal and an owner's next chunk leave ``SPARE_CHUNKS`` (12)
+       chunks free for the space of passed chunks still in the egress queues. The
        software rules are unchanged.
      - ``tb_lfa_egrant`` cases ``owner_reserve_zero``, ``standing_zero``,
        ``renew_stalled`` and ``spare_owner`` (``make test-unit``), ``make
@@ -628,10 +628,13 @@ same properties in simulation.
        last released cell. The owner's next chunk finds no free chunk until
        the port moves, and ``OWNER_IDLE`` can cut the packet.
      - medium
-     - None yet. The interface specification states the exception (peers
-       enabled while the pools are full). A restart's first standing chunk
-       could wait for the spare chunks like a pool grant.
-     - not covered
+     - The standing chunks of a restart leave ``SPARE_CHUNKS`` chunks free
+       like a pool grant. The restart places only those the spare allows and
+       answers with the lower edge, and the standing rule grants the rest in
+       later GRANTs once the spare is free. Only a standing grant after
+       ``G`` has reached ``STANDING`` since the restart counts as a renewal.
+     - ``tb_lfa_egrant`` case ``spare_restart`` (``make test-unit``),
+       ``make formal`` (``p_eg_spare``)
    * - R54
      - Review of R50. Both adapters hold ``GUARD_TIME`` near its largest
        value. The source restarts, stays synchronised for about 2^20 cycles

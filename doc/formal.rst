@@ -336,8 +336,11 @@ rules that out.
      - BMC 19
    * - ``p_eg_spare``
      - while the configuration comes within ``SPARE_SLACK`` of the buffer,
-       an allocation other than standing credit or to a recent owner leaves
-       ``SPARE_CHUNKS`` chunks free (1 and 2 in the proof size)
+       an allocation other than a standing renewal or to a recent owner
+       leaves ``SPARE_CHUNKS`` chunks free (1 and 2 in the proof size). A
+       class 3 allocation is a renewal only once the context's ``G`` has
+       reached ``STANDING`` since its restart, so the standing chunks of a
+       restart are held to the rule
      - BMC 19
    * - ``p_eg_pick_bound``
      - a class 0 to 2 context that asks for a grant with a free chunk, tokens

@@ -782,8 +782,9 @@ write) and ``sent_known`` (set by every VOQ_STATE write). A clear drops the
 peer's four bits of each, and a reader that finds its bit low takes the
 record as zero. The clear also drops the peer's four hungry bits and zeroes
 its ``held3``, so no context of a restarted flow is picked before a
-VOQ_STATE of the new epoch raises its demand (class 3 is placed its standing
-chunks by the restart itself). The known bits also make an initialisation
+VOQ_STATE of the new epoch raises its demand (class 3 gets its standing
+chunks from the restart itself, or later from the standing rule, see spare
+chunks below). The known bits also make an initialisation
 sweep after reset unnecessary.
 
 Stages and forwarding
@@ -969,6 +970,12 @@ change of a class 3 ``H``, and a clear zeroes it. ``STANDING`` is at most 7,
 so ``held3 < STANDING`` equals ``H < STANDING`` for any value of the register,
 also right after software changes it.
 
+Each node also keeps a ``standing_full`` bit, which tells a renewal from a
+first standing chunk. The account stage sets it when a class 3 commit brings
+``G`` to ``STANDING``, and a clear drops it. Once it is set, ``G`` has
+passed ``STANDING`` since the restart, so ``H < STANDING`` means that a
+chunk was passed and the grant renews it. The bit stays set when ``G`` wraps.
+
 ``class_held[c]`` and the class 3 extra count are updated in the account
 cycle from the old ``H`` of the record. A pass and a commit never share the
 stage.
@@ -997,10 +1004,15 @@ Spare chunks
 
 The free chunk list keeps registered flags for more than ``SPARE_CHUNKS``
 (12) free chunks, discounting the take in flight like its other flags. While
-``spare_on_q`` is set, every pick needs them except standing credit (the
-restart's chunk and renewals) and an owner's next chunk, which is the pick of
-an owner whose fresh ``H`` is 0 (for class 3, ``held3`` of the owner node is
-0). ``spare_on_q`` is set while the pools and the standing credit of the
+``spare_on_q`` is set, every pick needs them except a standing renewal
+(``standing_full`` set) and an owner's next chunk, which is the pick of an
+owner whose fresh ``H`` is 0 (for class 3, ``held3`` of the owner node is
+0). The standing chunks of a restart need them as well. The restart sequencer
+places its chunks only while the spare flags allow, and otherwise answers at
+once with the edge it has reached, which may be 0. The standing rule then
+requests the rest for the node like any other class 3 pick that needs the
+spare, and each grant goes out as an ordinary GRANT, which the source takes
+because its edge is newer. ``spare_on_q`` is set while the pools and the standing credit of the
 enabled peers come within 8 chunks of ``ROB_CHUNKS``. It is computed in two
 register stages from the configuration, which is static.
 
@@ -1639,6 +1651,14 @@ placed edge) and by an end condition of its own.
        more than the buffer, then the owner asks while the port stalls
      - the other source stops with ``SPARE_CHUNKS`` chunks free, and the
        owner's ``G`` rises by one after each pass
+   * - ``spare_restart``
+     - pools and ``STANDING`` 7 add up to the buffer with three peers. The
+       class 0 owner holds its last chunk, another source fills the pool up
+       to the spare, then the third peer is enabled, and the owner passes
+       six chunks while the port stalls
+     - the new peer adopts edge 0 and nothing enters the spare, the owner's
+       ``G`` rises by one after each pass, and once the other source's
+       chunks are freed the new peer holds edge 7 from later GRANTs
      - checked by
    * - both write streams complete cells of one context while the commit
        releases its head cell

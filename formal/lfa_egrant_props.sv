@@ -89,10 +89,12 @@ module lfa_egrant_props
   node_t [2:0][NUM_CLASSES-1:0] own_node_hist_q;
   logic [NUM_CTX-1:0][WAIT_W-1:0] wait_q;
   logic [NUM_NODES-1:0][TOP_WAIT_W-1:0] top_wait_q;
+  logic [NUM_NODES-1:0] standing_full_q;
 
   ctx_t grant_ctx;
   ctx_t alloc_ctx;
   class_t alloc_class;
+  count_t alloc_held;
   chunk_no_t next_now;
   count_t [NUM_CLASSES-1:0] class_held;
   count_t [NUM_CLASSES-1:0] other_held;
@@ -106,6 +108,9 @@ module lfa_egrant_props
   assign alloc_class = voq_class(alloc_o.ctx);
   assign next_now = (alloc_valid_o && alloc_ctx == grant_ctx) ? alloc_o.chunk_no + chunk_no_t'(1)
       : next_q[grant_ctx];
+  // Chunks held at the commit of this allocation. A pass of the commit cycle is already counted
+  // here but reached the design's record only later.
+  assign alloc_held = held_q[alloc_ctx] + count_t'(pass_valid_q && pass_ctx_q == alloc_ctx);
 
   always_comb begin
     class_held = '0;
@@ -166,6 +171,7 @@ module lfa_egrant_props
       own_node_hist_q <= '0;
       wait_q <= '0;
       top_wait_q <= '0;
+      standing_full_q <= '0;
     end else begin
       // chunks
       outstanding_q <= outstanding_q + count_t'(alloc_valid_o) - count_t'(free_valid_i);
@@ -199,6 +205,15 @@ module lfa_egrant_props
           next_q[voq_of(clear_node, class_t'(c))]   <= '0;
           demand_q[voq_of(clear_node, class_t'(c))] <= '0;
         end
+      end
+
+      // standing credit held in full since the restart
+      if (alloc_valid_o && alloc_class == TOP &&
+          32'(alloc_held) + 1 >= 32'(cfg_i.standing_credit)) begin
+        standing_full_q[voq_node(alloc_ctx)] <= 1'b1;
+      end
+      if (clear_valid) begin
+        standing_full_q[clear_node] <= 1'b0;
       end
 
       vs_valid_q <= vs_valid_i;
@@ -426,12 +441,17 @@ module lfa_egrant_props
       ) != alloc_ctx) || other_held[TOP] + count_t'(2) <= count_t'(cfg_i.class_pool[TOP]))
 `endif
 
-  // spare free chunks, left by every grant but standing credit and an owner's next chunk while
-  // the configuration comes close to the buffer size
+  // spare free chunks, left by every grant but a standing renewal and an owner's next chunk while
+  // the configuration comes close to the buffer size. A standing grant renews only after the
+  // context has held STANDING chunks since its restart, so the standing chunks of a restart are
+  // no renewal, whether placed before the answer or granted after it.
   logic alloc_owner;
-  logic alloc_standing;
+  logic alloc_renewal;
+  logic alloc_node_full;
   logic spare_on;
-  assign alloc_standing = alloc_class == TOP && held_q[alloc_ctx] < count_t'(cfg_i.standing_credit);
+  assign alloc_node_full = standing_full_q[voq_node(alloc_ctx)];
+  assign alloc_renewal = alloc_class == TOP && alloc_held < count_t'(cfg_i.standing_credit) &&
+      alloc_node_full;
   assign spare_on = 32'(cfg_i.class_pool[0]) + 32'(cfg_i.class_pool[1]) + 32'(cfg_i.class_pool[2])
       + 32'(cfg_i.class_pool[3]) + 32'(cfg_i.enable ? standing_total : '0) + SPARE_SLACK > ROB_CHUNKS;
   always_comb begin
@@ -447,7 +467,7 @@ module lfa_egrant_props
 `ifndef LFA_TB_EGRANT_UNIT
   `LFA_PROVE(
       p_eg_spare,
-      !alloc_valid_o || alloc_owner || alloc_standing || !spare_on || 32'(outstanding_q) + 1 + SPARE_CHUNKS <= ROB_CHUNKS)
+      !alloc_valid_o || alloc_owner || alloc_renewal || !spare_on || 32'(outstanding_q) + 1 + SPARE_CHUNKS <= ROB_CHUNKS)
 `endif
 
   // Progress of a hungry context that has a chunk, tokens and pool room. Both register rules

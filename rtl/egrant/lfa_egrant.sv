@@ -60,6 +60,7 @@ module lfa_egrant
   logic [NUM_CTX-1:0] sent_known_q;
   logic [NUM_CTX-1:0] grant_known;
   logic [NUM_NODES-1:0][STANDING_W-1:0] held3;
+  logic [NUM_NODES-1:0] standing_full;
 
   // Class holdings, with class 3 counted only beyond standing credit
   held_t [2:0] class_held_q;
@@ -271,6 +272,7 @@ module lfa_egrant
       .inject_valid_o  (inject_valid),
       .inject_node_o   (inject_node),
       .inject_take_i   (take_inject),
+      .inject_hold_i   (!spare_ok),
       .clear_valid_o   (clear_valid),
       .clear_node_o    (clear_node),
       .ack_set_o       (ack_set),
@@ -381,6 +383,7 @@ module lfa_egrant
       .hungry_i       (hungry_q),
       .node_ok_i      (node_ok),
       .standing_i     (standing),
+      .renew_i        (standing_full),
       .tokens_low_ok_i(tokens_low_ok),
       .tokens_top_ok_i(tokens_top_ok),
       .free_ok_i      (free_ok),
@@ -445,6 +448,7 @@ module lfa_egrant
       .sent_known_i   (sent_known_q),
       .clear_valid_i  (clear_valid),
       .clear_node_i   (clear_node),
+      .standing_i     (cfg_i.standing_credit),
       .acct_we_o      (acct_we),
       .acct_ctx_o     (acct_ctx),
       .acct_edge_o    (acct_edge),
@@ -457,7 +461,8 @@ module lfa_egrant
       .edge_old_o     (commit_edge),
       .held_old_o     (acct_held_old),
       .commit_hungry_o(commit_hungry),
-      .held3_o        (held3)
+      .held3_o        (held3),
+      .standing_full_o(standing_full)
   );
 
   lfa_egrant_owner u_owner (

@@ -33,6 +33,7 @@ module lfa_egrant_account
     input  logic      [     NUM_CTX-1:0]                 sent_known_i,
     input  logic                                         clear_valid_i,
     input  node_t                                        clear_node_i,
+    input  logic      [  STANDING_W-1:0]                 standing_i,
     // record write, now and one cycle ago
     output logic                                         acct_we_o,
     output ctx_t                                         acct_ctx_o,
@@ -48,7 +49,9 @@ module lfa_egrant_account
     output logic      [PCHUNK_CNT_W-1:0]                 held_old_o,
     output logic                                         commit_hungry_o,
     // class 3 held per node, saturated
-    output logic      [   NUM_NODES-1:0][STANDING_W-1:0] held3_o
+    output logic      [   NUM_NODES-1:0][STANDING_W-1:0] held3_o,
+    // class 3 H has reached STANDING since the restart
+    output logic      [   NUM_NODES-1:0]                 standing_full_o
 );
 
   localparam int unsigned HELD_W = PCHUNK_CNT_W;
@@ -73,6 +76,7 @@ module lfa_egrant_account
   held_t acct_wr_held_q;
   logic [NUM_CTX-1:0] grant_known_q;
   logic [NUM_NODES-1:0][STANDING_W-1:0] held3_q;
+  logic [NUM_NODES-1:0] standing_full_q;
 
   // Record port
   lfa_ram_1r1w #(
@@ -166,15 +170,22 @@ module lfa_egrant_account
     end
   end
 
-  // Known bits and class-3 chunks held, clocked on a write or a clear
+  // Known bits and class-3 chunks held, clocked on a write or a clear. A class-3 commit that
+  // brings H to STANDING marks the standing credit as held in full, so a later standing grant
+  // of the node only replaces a passed chunk.
   logic [NUM_CTX-1:0] grant_known_d;
   logic [NUM_NODES-1:0][STANDING_W-1:0] held3_d;
+  logic [NUM_NODES-1:0] standing_full_d;
+  logic commit_top;
+
+  assign commit_top = commit_valid_i && voq_class(commit_ctx_i) == TOP;
   logic known_en;
   logic known_clk;
 
   always_comb begin
     grant_known_d = grant_known_q;
     held3_d = held3_q;
+    standing_full_d = standing_full_q;
     if (acct_we_o) begin
       grant_known_d[acct_ctx_o] = 1'b1;
     end
@@ -184,8 +195,13 @@ module lfa_egrant_account
           STANDING_W'(acct_held_o);
     end
 
+    if (commit_top && acct_held_o >= held_t'(standing_i)) begin
+      standing_full_d[voq_node(commit_ctx_i)] = 1'b1;
+    end
+
     if (clear_valid_i) begin
       held3_d[clear_node_i] = '0;
+      standing_full_d[clear_node_i] = 1'b0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         grant_known_d[voq_of(clear_node_i, class_t'(c))] = 1'b0;
       end
@@ -203,11 +219,13 @@ module lfa_egrant_account
 
   always_ff @(posedge known_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      grant_known_q <= '0;
-      held3_q       <= '0;
+      grant_known_q   <= '0;
+      held3_q         <= '0;
+      standing_full_q <= '0;
     end else begin
-      grant_known_q <= grant_known_d;
-      held3_q       <= held3_d;
+      grant_known_q   <= grant_known_d;
+      held3_q         <= held3_d;
+      standing_full_q <= standing_full_d;
     end
   end
 
@@ -217,6 +235,7 @@ module lfa_egrant_account
   assign acct_wr_held_o  = acct_wr_held_q;
   assign grant_known_o   = grant_known_q;
   assign held3_o         = held3_q;
+  assign standing_full_o = standing_full_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -260,8 +279,10 @@ module lfa_egrant_account
 `endif
 
   // verilator lint_off SYNCASYNCNET
-  `LFA_ASSERT(a_known_gate, !known_en |-> (grant_known_d == grant_known_q) && (held3_d == held3_q),
-              clk_i, rst_ni)
+  `LFA_ASSERT(
+      a_known_gate,
+      !known_en |-> (grant_known_d == grant_known_q) && (held3_d == held3_q) && (standing_full_d == standing_full_q),
+      clk_i, rst_ni)
   `LFA_ASSERT(a_acct_single, !(commit_valid_i && pass_valid_i), clk_i, rst_ni)
   `LFA_ASSERT(a_acct_read, stage_valid |-> read_q && read_ctx_q == stage_ctx, clk_i, rst_ni)
   `LFA_ASSERT(a_acct_forward, stage_valid |-> record_match, clk_i, rst_ni)

@@ -1,8 +1,9 @@
 // Pick stage of lfa_egrant. It turns the class pool counts into registered headroom flags, builds
 // the request bitmaps of the three levels and picks at most one context a cycle: a restart's
 // standing chunk first, then class 3, then the egress packet owners, then the round robin of the
-// other contexts. The flags and requests discount the commit in flight. Only standing credit and
-// an owner that holds no chunk may take the spare free chunks.
+// other contexts. The flags and requests discount the commit in flight. Only a standing renewal
+// and an owner that holds no chunk may take the spare free chunks, so a restart's standing
+// chunks, placed or granted later, wait for them like a pool grant.
 
 `include "lfa_assert.svh"
 
@@ -31,6 +32,8 @@ module lfa_egrant_pick
     input  logic   [     NUM_CTX-1:0]                   hungry_i,
     input  logic   [   NUM_NODES-1:0]                   node_ok_i,
     input  logic   [   NUM_NODES-1:0]                   standing_i,
+    // standing credit held in full since the restart, so a standing grant renews it
+    input  logic   [   NUM_NODES-1:0]                   renew_i,
     input  logic                                        tokens_low_ok_i,
     input  logic                                        tokens_top_ok_i,
     input  logic                                        free_ok_i,
@@ -174,8 +177,8 @@ module lfa_egrant_pick
       ctx = voq_of(node_t'(n), TOP);
       owner = owner_valid_i[TOP] && owner_node_i[TOP] == node_t'(n);
       top_req[n] = node_ok_i[n] && !(commit_valid_i && commit_ctx_i == ctx) && tokens_top_ok_i &&
-          free_ok_i && (standing_i[n] || (hungry_i[ctx] && top_ok && (owner || other_ok[TOP]) &&
-          (spare_ok_i || (owner && owner_need_i[TOP]))));
+          free_ok_i && ((standing_i[n] && renew_i[n]) || ((standing_i[n] || (hungry_i[ctx] &&
+          top_ok && (owner || other_ok[TOP]))) && (spare_ok_i || (owner && owner_need_i[TOP]))));
     end
     for (int c = 0; c < 3; c++) begin
       owner_req[c] = owner_valid_i[c] && hungry_i[owner_ctx[c]] && node_ok_i[owner_node_i[c]] &&
@@ -228,7 +231,7 @@ module lfa_egrant_pick
   );
 
   // A free arriving now takes the record port of the account stage, so nothing is picked
-  assign take_inject = !hold_i && inject_valid_i && free_ok_i;
+  assign take_inject = !hold_i && inject_valid_i && free_ok_i && spare_ok_i;
   assign take_top = !hold_i && !take_inject && top_valid;
   assign take_owner = !hold_i && !take_inject && !top_valid && owner_valid;
   assign take_other = !hold_i && !take_inject && !top_valid && !owner_valid && other_valid;

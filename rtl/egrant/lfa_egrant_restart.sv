@@ -2,7 +2,8 @@
 // reset, each enabled peer that is not synchronised is asked to restart until its VOQ_STATE
 // with RESTART arrives. Restarts run one at a time, and for each we flush the four contexts
 // in rob, wait out the drain time, clear the flow, take the next epoch, place the standing
-// class-3 chunks and answer with RESTART_ACK. A RESTART inside the window after an answer is
+// class-3 chunks and answer with RESTART_ACK. Standing chunks that the spare rule holds back
+// are left to later grants, and the answer carries the lower edge. A RESTART inside the window after an answer is
 // a repeat and is answered again, where the window is the smaller of our guard time and the
 // one the source sends. A disabled peer goes through the same flush and clear, without the
 // epoch, the chunks or the answer.
@@ -41,6 +42,7 @@ module lfa_egrant_restart
     output logic                   inject_valid_o,
     output node_t                  inject_node_o,
     input  logic                   inject_take_i,
+    input  logic                   inject_hold_i,
     output logic                   clear_valid_o,
     output node_t                  clear_node_o,
     // GRANT queue
@@ -197,7 +199,7 @@ module lfa_egrant_restart
         RS_ALLOC: begin
           if (inject_take_i) begin
             placed_q <= placed_q + 1'b1;
-          end else if (!inject_valid_o) begin
+          end else if (!inject_valid_o || inject_hold_i) begin
             count_q <= timer_t'(1);
             state_q <= RS_SETTLE;
           end
@@ -499,5 +501,6 @@ module lfa_egrant_restart
   `LFA_COVER(c_rs_epoch_skip, clear_epoch && (epoch_q[cur_q] + 2'd1 == req_epoch_q[cur_q]), clk_i,
              rst_ni)
   `LFA_COVER(c_rs_queue, vs_start && state_q != RS_IDLE, clk_i, rst_ni)
+  `LFA_COVER(c_rs_standing_held, inject_valid_o && inject_hold_i && !inject_take_i, clk_i, rst_ni)
 
 endmodule

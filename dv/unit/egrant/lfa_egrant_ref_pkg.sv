@@ -17,8 +17,8 @@ package lfa_egrant_ref_pkg;
   // Cycles a context may stay eligible behind a lower tier before it counts as passed over
   localparam longint PASS_OVER = 10;
   localparam longint ANSWER_TIMEOUT = 4000;
-  // Free chunks that every grant but standing credit and an owner's next chunk leaves, while the
-  // pools and the standing credit come closer than SPARE_SLACK to the buffer size
+  // Free chunks that every grant but a standing renewal and an owner's next chunk leaves, while
+  // the pools and the standing credit come closer than SPARE_SLACK to the buffer size
   localparam int SPARE_CHUNKS = 12;
   localparam int SPARE_SLACK = 8;
 
@@ -36,6 +36,8 @@ package lfa_egrant_ref_pkg;
     // Peers
     peer_state_e pstate[NUM_NODES];
     epoch_t epoch[NUM_NODES];
+    // The spare rule was on at some point of the restart, so its standing chunks may wait
+    bit restart_tight[NUM_NODES];
     longint ack_cycle[NUM_NODES];
     int repeat_due[NUM_NODES];
     bit restart_due[NUM_NODES];
@@ -53,6 +55,12 @@ package lfa_egrant_ref_pkg;
     chunk_no_t gedge[NUM_CTX];
     seq_t demand[NUM_CTX];
     int held[NUM_CTX];
+    // The context has held STANDING chunks since the restart, so a standing grant renews. The
+    // model sees a pass a few cycles before the design's record does, so the spare check takes
+    // the full mark also when a recent pass may hide it.
+    bit standing_full[NUM_CTX];
+    bit standing_full_late[NUM_CTX];
+    longint last_pass[NUM_CTX];
     bit answer_due[NUM_CTX];
     chunk_no_t answer_min[NUM_CTX];
     longint answer_cycle[NUM_CTX];
@@ -99,6 +107,8 @@ package lfa_egrant_ref_pkg;
     int n_top_other_checks;
     int n_spare_checks;
     int n_owner_next;
+    int n_short_acks;
+    int n_standing_late;
     // The design sees a configuration change two cycles late
     bit [3:0] spare_hist;
     int n_answers;
@@ -143,11 +153,15 @@ package lfa_egrant_ref_pkg;
         request_cycle[n] = -1000000;
         repeat_min[n] = '0;
         first_ack_cycle[n] = -1000000;
+        restart_tight[n] = 0;
       end
       for (int i = 0; i < NUM_CTX; i++) begin
         gedge[i] = '0;
         demand[i] = '0;
         held[i] = 0;
+        standing_full[i] = 0;
+        standing_full_late[i] = 0;
+        last_pass[i] = -1000000;
         answer_due[i] = 0;
         last_sent_edge[i] = '0;
         last_ctx_alloc[i] = now;
@@ -303,6 +317,7 @@ package lfa_egrant_ref_pkg;
       int c = int'(voq_class(a.ctx));
       int standing = int'(cfg.standing_credit);
       bit is_restart = (pstate[n] == PS_FLUSHED);
+      bit renewal = c == 3 && held[ctx] < standing && standing_full_late[ctx];
       // A pick made just before the peer was disabled still lands
       bit just_off = (pstate[n] == PS_OFF && cycle - off_cycle[n] <= 4);
       n_alloc++;
@@ -326,6 +341,7 @@ package lfa_egrant_ref_pkg;
         end
         if (c == 3 && held[ctx] < standing) begin
           n_standing_grants++;
+          if (!standing_full[ctx]) n_standing_late++;
         end else if (seq_lt({gedge[ctx], 2'b00}, demand[ctx])) begin
           n_demand_grants++;
         end else begin
@@ -382,12 +398,12 @@ package lfa_egrant_ref_pkg;
         end
       end
 
-      // Spare free chunks, left by every grant but standing credit and the next chunk of an
-      // owner that holds none. Frees reach the model before the design, so the model's count is
-      // never the higher.
+      // Spare free chunks, left by every grant but a standing renewal and the next chunk of an
+      // owner that holds none, the standing chunks of a restart included. Frees reach the model
+      // before the design, so the model's count is never the higher.
       if (recent_owner(ctx)) begin
         if (held[ctx] == 0) n_owner_next++;
-      end else if (&spare_hist && !is_restart && !(c == 3 && held[ctx] < standing)) begin
+      end else if (&spare_hist && !renewal) begin
         n_spare_checks++;
         if (outstanding + 1 > ROB_CHUNKS - SPARE_CHUNKS) begin
           error($sformatf("ctx %0d granted with %0d chunks out, into the spare", ctx, outstanding));
@@ -401,6 +417,11 @@ package lfa_egrant_ref_pkg;
       if (outstanding > ROB_CHUNKS) error("more chunks out than the egress buffer holds");
       held[ctx]++;
       gedge[ctx] = gedge[ctx] + 1'b1;
+      if (c == 3 && held[ctx] >= standing) standing_full[ctx] = 1;
+      if (c == 3 && (held[ctx] >= standing || (held[ctx] + 1 >= standing &&
+                                                cycle - last_pass[ctx] <= 8))) begin
+        standing_full_late[ctx] = 1;
+      end
       last_ctx_alloc[ctx] = cycle;
     endfunction
 
@@ -467,8 +488,9 @@ package lfa_egrant_ref_pkg;
     function automatic bit top_eligible(ctx_t ctx);
       node_t n = voq_node(ctx);
       if (pstate[n] != PS_SYNC || !enabled(n)) return 0;
-      if (held[ctx] < int'(cfg.standing_credit)) return 1;
+      if (held[ctx] < int'(cfg.standing_credit) && standing_full[ctx]) return 1;
       if (spare_on() && outstanding + 4 > ROB_CHUNKS - SPARE_CHUNKS) return 0;
+      if (held[ctx] < int'(cfg.standing_credit)) return 1;
       return seq_lt(
           {gedge[ctx] + 1'b1, 2'b00}, demand[ctx]
       ) && top_extra() + 4 < int'(cfg.class_pool[3]);
@@ -495,6 +517,7 @@ package lfa_egrant_ref_pkg;
       if (voq_class(ctx) == 2'd3 && held[ctx] > int'(cfg.standing_credit)) top_extra_count--;
       class_count[voq_class(ctx)]--;
       held[ctx]--;
+      last_pass[ctx] = cycle;
     endfunction
 
     // The space of a chunk is back
@@ -521,7 +544,10 @@ package lfa_egrant_ref_pkg;
         demand[ctx] = '0;
         answer_due[ctx] = 0;
         last_sent_edge[ctx] = '0;
+        standing_full[ctx] = 0;
+        standing_full_late[ctx] = 0;
       end
+      restart_tight[n] = 0;
     endfunction
 
     // GRANT accepted by ltx in this cycle; sync and epoch are the design's outputs
@@ -546,12 +572,25 @@ package lfa_egrant_ref_pkg;
           end
           if (g.epoch != next)
             error($sformatf("peer %0d epoch %0d, expected %0d", n, g.epoch, next));
-          if (g.grant_edge != chunk_no_t'(cfg.standing_credit)) begin
-            error($sformatf("peer %0d RESTART_ACK edge %0d", n, g.grant_edge));
+          // The answer carries the standing chunks placed so far. Only the spare rule holds
+          // them back, and the rest follows in later GRANTs.
+          if (chunk_lt(
+                  gedge[ctx], g.grant_edge
+              ) || int'(g.grant_edge) > int'(cfg.standing_credit)) begin
+            error($sformatf("peer %0d RESTART_ACK edge %0d, %0d placed", n, g.grant_edge, gedge[ctx]
+                  ));
           end
-          if (gedge[ctx] != chunk_no_t'(cfg.standing_credit)) begin
-            error($sformatf("peer %0d standing credit placed %0d", n, gedge[ctx]));
+          if (!restart_tight[n] && (g.grant_edge != chunk_no_t'(cfg.standing_credit) ||
+                                    gedge[ctx] != chunk_no_t'(cfg.standing_credit))) begin
+            error($sformatf(
+                  "peer %0d RESTART_ACK edge %0d with %0d placed and no spare rule, expected %0d",
+                  n,
+                  g.grant_edge,
+                  gedge[ctx],
+                  cfg.standing_credit
+                  ));
           end
+          if (int'(g.grant_edge) < int'(cfg.standing_credit)) n_short_acks++;
           if (!sync || out_epoch != next) error($sformatf("peer %0d sync outputs wrong", n));
           epoch[n] = next;
           pstate[n] = PS_SYNC;
@@ -616,6 +655,9 @@ package lfa_egrant_ref_pkg;
     // Once a cycle, after the port events
     function void tick(owner_snap_t owners);
       spare_hist = {spare_hist[2:0], spare_on()};
+      for (int n = 0; n < NUM_NODES; n++) begin
+        if (pstate[n] == PS_FLUSHED && |spare_hist) restart_tight[n] = 1;
+      end
       owner_hist.push_front(owners);
       if (owner_hist.size() > 40) void'(owner_hist.pop_back());
       foreach (live_nodes[k]) begin

@@ -820,6 +820,8 @@ module tb_lfa_egrant;
     $display("    %0d reports ignored in hold-off", model.n_holdoff_ignored);
     $display("    spare checks %0d, owner next chunks %0d, class 3 owner reserve checks %0d",
              model.n_spare_checks, model.n_owner_next, model.n_top_other_checks);
+    $display("    %0d restart answers short of STANDING, %0d standing chunks granted after them",
+             model.n_short_acks, model.n_standing_late);
     $display("    %0d reports ignored in hold-off, %0d restarts in the source's window,",
              model.n_holdoff_ignored, model.n_peer_window);
     $display("    %0d new restarts with our epoch inside the window", model.n_epoch_new);
@@ -1241,6 +1243,96 @@ module tb_lfa_egrant;
     ctrl_step(200);
     free_all(a, 3);
     free_all(b, 3);
+    finish_directed();
+  endtask
+
+  // Pools and standing credit add up to the buffer with four peers, so the spare rule is on. The
+  // owner of class 0 holds its last chunk and another source fills the buffer up to the spare.
+  // Two more peers enabled now are answered with their standing chunks held back, the owner
+  // still gets a next chunk for each chunk it passes while the port is stalled, and the held-back
+  // chunks reach the new peers in later GRANTs once the spare is free again.
+  task automatic case_spare_restart();
+    localparam int Standing = 4;
+    cfg_t c;
+    ctx_t a;
+    ctx_t b;
+    int   late[$];
+    c = directed_cfg();
+    c.standing_credit = 3'(Standing);
+    c.owner_reserve = PCHUNK_CNT_W'(1);
+    for (int k = 1; k < NUM_CLASSES; k++) c.class_pool[k] = PCHUNK_CNT_W'(1);
+    c.class_pool[0] = PCHUNK_CNT_W'(ROB_CHUNKS - 4 * Standing - 3);
+    start_directed("spare_restart", 2, c);
+    a = voq_of(node_t'(active_nodes[0]), 2'd0);
+    b = voq_of(node_t'(active_nodes[1]), 2'd0);
+    set_demand(a, 4);
+    ctrl_step(100);
+    expect_edge("spare_restart", a, 1);
+    set_owner(0, active_nodes[0]);
+    ctrl_step(20);
+    // Exactly the chunks that leave SPARE_CHUNKS free
+    set_demand(b, 4 * (ROB_CHUNKS - SPARE_CHUNKS - 2 * Standing - 1));
+    ctrl_step(40 * ROB_CHUNKS);
+    if (model.outstanding != ROB_CHUNKS - SPARE_CHUNKS) begin
+      model.error($sformatf(
+                  "spare_restart: %0d chunks out before the restarts, expected %0d",
+                  model.outstanding,
+                  ROB_CHUNKS - SPARE_CHUNKS
+                  ));
+    end
+
+    // Two more peers restart into the full buffer
+    for (int n = 0; n < NUM_NODES && late.size() < 2; n++) begin
+      if (!cfg.peer_mask[n]) late.push_back(n);
+    end
+    foreach (late[k]) begin
+      cfg.peer_mask[late[k]] = 1'b1;
+      active_nodes.push_back(late[k]);
+    end
+    model.set_cfg(cfg);
+    foreach (late[k]) wait_synced(late[k], 4000);
+    ctrl_step(50);
+    if (model.outstanding != ROB_CHUNKS - SPARE_CHUNKS) begin
+      model.error($sformatf(
+                  "spare_restart: %0d chunks out after the restarts, expected %0d",
+                  model.outstanding,
+                  ROB_CHUNKS - SPARE_CHUNKS
+                  ));
+    end
+    foreach (late[k]) begin
+      ctx_t x = voq_of(node_t'(late[k]), 2'd3);
+      if (src_gedge[x] != '0) begin
+        model.error($sformatf(
+                    "spare_restart: peer %0d adopted edge %0d, expected 0", late[k], src_gedge[x]));
+      end
+    end
+
+    // The owner passes six chunks into a stalled port
+    set_demand(a, 4 * 8);
+    ctrl_step(100);
+    expect_edge("spare_restart", a, 1);
+    rob_stall = 1;
+    for (int k = 0; k < 6; k++) begin
+      pass_chunk(a);
+      ctrl_step(60);
+      expect_edge("spare_restart", a, 2 + k);
+    end
+    rob_stall = 0;
+    rob_owner_valid[0] = 1'b0;
+    ctrl_step(200);
+    free_all(a, 3);
+    free_all(b, 3);
+    ctrl_step(300);
+    foreach (late[k]) begin
+      ctx_t x = voq_of(node_t'(late[k]), 2'd3);
+      expect_edge("spare_restart", x, Standing);
+      if (int'(src_gedge[x]) != Standing) begin
+        model.error(
+            $sformatf(
+            "spare_restart: peer %0d holds edge %0d, expected %0d", late[k], src_gedge[x], Standing
+            ));
+      end
+    end
     finish_directed();
   endtask
 
@@ -1847,6 +1939,7 @@ module tb_lfa_egrant;
     case_standing_zero();
     case_renew_stalled();
     case_spare_owner();
+    case_spare_restart();
     case_peer_guard();
     case_guard_wrap();
 
