@@ -363,10 +363,6 @@ Each line names the issue and its reason.
   reader starts further lower cells meanwhile (design review row R52).
   `egress_c3_wait` counts 90 lower beats against the bound of 19 on small4,
   while the large build meets its bound of 11.
-- Peers enabled while the pools and standing credit fill the buffer can take
-  the spare chunks with their restart standing chunks, which never wait for
-  them, and an owner stopped by host back-pressure may then wait for the
-  port for its next chunk (design review row R53, not covered by a test).
 - When `CTRL.enable` is cleared, a data cell or VOQ_STATE that icred had
   already offered to ltx waits through the disable and leaves after the
   enable, ahead of the VOQ_STATE `restart` (`restart_enable_toggle`, both
@@ -642,15 +638,6 @@ Each line names the issue and its reason.
   rule, and a rule still broken at the end fails the run. Two checks that
   grow with the square of the chunk count run only up to 32 chunks, so not
   in the large build.
-- `csr_map` fails on both builds (large seed 120, small seed 121) at
-  `p_eg_pool_one` of the egrant checker, in the part of the test that writes
-  every read-write register of a disabled, idle adapter. When `CLASS_POOL0`
-  goes from all ones to 0, the pool flag `class_one_q` of lfa_egrant still
-  says for one cycle that one more chunk fits, while the pool now holds
-  none. The flag follows the pool register a cycle late. No grant can use it
-  while the block is disabled, and the interface specification lets software
-  change the pools only then, but whether the design or the property should
-  change is not decided, and the rest of `csr_map` does not run until it is.
 - lfa_ibuf: a VOQ flush waits while dequeues run in every cycle, and a
   dequeue of a long VOQ reads the link RAM in every cycle.
 - lfa_lrx: a GRANT or VOQ_STATE held at the head of a link's queue (icred or
