@@ -306,7 +306,11 @@ rules that out.
      - proof
    * - ``p_eg_pool_one``, ``_two``, ``_take``
      - helpers: the room flags of a class never claim more room than the
-       pool has, and a take always finds room
+       pool has, and a take always finds room. The flags follow
+       ``CLASS_POOL`` a cycle late, so in the cycle after a pool changes
+       they are exempt only while no context of the class is picked.
+       Registers are static in the proof, so this case arises in simulation
+       only, where software writes the pools while the block is disabled.
      - proof
    * - ``p_eg_alloc_in_order``
      - each allocation of a context is the chunk after its previous one

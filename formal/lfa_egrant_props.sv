@@ -42,6 +42,8 @@ module lfa_egrant_props
     input logic                                             top_valid,
     input logic                                             owner_valid,
     input logic                                             take_inject,
+    input logic                                             pick_valid,
+    input ctx_t                                             pick_ctx,
     input logic                                             free_valid_q,
     input chunk_free_t                                      free_q,
     input logic                                             pass_valid_q,
@@ -90,6 +92,7 @@ module lfa_egrant_props
   logic [NUM_CTX-1:0][WAIT_W-1:0] wait_q;
   logic [NUM_NODES-1:0][TOP_WAIT_W-1:0] top_wait_q;
   logic [NUM_NODES-1:0] standing_full_q;
+  logic [NUM_CLASSES-1:0][PCHUNK_CNT_W-1:0] pool_q;
 
   ctx_t grant_ctx;
   ctx_t alloc_ctx;
@@ -172,6 +175,7 @@ module lfa_egrant_props
       wait_q <= '0;
       top_wait_q <= '0;
       standing_full_q <= '0;
+      pool_q <= '0;
     end else begin
       // chunks
       outstanding_q <= outstanding_q + count_t'(alloc_valid_o) - count_t'(free_valid_i);
@@ -215,6 +219,7 @@ module lfa_egrant_props
       if (clear_valid) begin
         standing_full_q[clear_node] <= 1'b0;
       end
+      pool_q <= cfg_i.class_pool;
 
       vs_valid_q <= vs_valid_i;
       vs_ready_q <= vs_ready_o;
@@ -353,22 +358,38 @@ module lfa_egrant_props
     end
   end
 
+  // Pool changes and picks per class
+  logic [NUM_CLASSES-1:0] pool_moved;
+  logic [NUM_CLASSES-1:0] class_picked;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      pool_moved[c]   = cfg_i.class_pool[c] != pool_q[c];
+      class_picked[c] = pick_valid && !take_inject && voq_class(pick_ctx) == class_t'(c);
+    end
+  end
+
   // Class pools, inductive form. The pool counters of the design run one cycle ahead
   // of the checker on a take and one behind it on a free, and a take always finds room.
+  // The room flags follow CLASS_POOL a cycle late. Software changes a pool only while the
+  // block is disabled, so in the cycle after a change a flag may claim room the new pool lacks
+  // only while no context of the class is picked.
   for (genvar c = 0; c < NUM_CLASSES - 1; c++) begin : g_pool
     logic [31:0] ahead;
     logic [31:0] pool;
+    logic flag_late;
 
     assign ahead = 32'(alloc_valid_o && alloc_class == class_t'(c)) + 32'(pass_valid_q && voq_class(
         pass_ctx_q
     ) == class_t'(c));
     assign pool = 32'(cfg_i.class_pool[c]);
+    assign flag_late = pool_moved[c] && !class_picked[c];
 
 `ifndef LFA_TB_EGRANT_UNIT
     `LFA_PROVE(p_eg_pool_count, 32'(class_held_q[c]) == 32'(class_held[c]) + ahead)
 `endif
-    `LFA_PROVE(p_eg_pool_one, !class_one_q[c] || 32'(class_held_q[c]) + 1 <= pool)
-    `LFA_PROVE(p_eg_pool_two, !class_two_q[c] || 32'(class_held_q[c]) + 2 <= pool)
+    `LFA_PROVE(p_eg_pool_one, !class_one_q[c] || 32'(class_held_q[c]) + 1 <= pool || flag_late)
+    `LFA_PROVE(p_eg_pool_two, !class_two_q[c] || 32'(class_held_q[c]) + 2 <= pool || flag_late)
     `LFA_PROVE(p_eg_pool_take,
                !(commit_valid_q && commit_class == class_t'(c)) || 32'(class_held_q[c]) + 1 <= pool)
   end
