@@ -177,10 +177,10 @@ module lfa_egrant_account
   logic [NUM_NODES-1:0][STANDING_W-1:0] held3_d;
   logic [NUM_NODES-1:0] standing_full_d;
   logic commit_top;
-
-  assign commit_top = commit_valid_i && voq_class(commit_ctx_i) == TOP;
   logic known_en;
   logic known_clk;
+
+  assign commit_top = commit_valid_i && voq_class(commit_ctx_i) == TOP;
 
   always_comb begin
     grant_known_d = grant_known_q;
