@@ -306,7 +306,11 @@ rules that out.
      - proof
    * - ``p_eg_pool_one``, ``_two``, ``_take``
      - helpers: the room flags of a class never claim more room than the
-       pool has, and a take always finds room
+       pool has, and a take always finds room. The flags follow
+       ``CLASS_POOL`` a cycle late, so in the cycle after a pool changes
+       they are exempt only while no context of the class is picked.
+       Registers are static in the proof, so this case arises in simulation
+       only, where software writes the pools while the block is disabled.
      - proof
    * - ``p_eg_alloc_in_order``
      - each allocation of a context is the chunk after its previous one
@@ -336,8 +340,11 @@ rules that out.
      - BMC 19
    * - ``p_eg_spare``
      - while the configuration comes within ``SPARE_SLACK`` of the buffer,
-       an allocation other than standing credit or to a recent owner leaves
-       ``SPARE_CHUNKS`` chunks free (1 and 2 in the proof size)
+       an allocation other than a standing renewal or to a recent owner
+       leaves ``SPARE_CHUNKS`` chunks free (1 and 2 in the proof size). A
+       class 3 allocation is a renewal only once the context's ``G`` has
+       reached ``STANDING`` since its restart, so the standing chunks of a
+       restart are held to the rule
      - BMC 19
    * - ``p_eg_pick_bound``
      - a class 0 to 2 context that asks for a grant with a free chunk, tokens

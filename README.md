@@ -353,16 +353,6 @@ Each line names the issue and its reason.
   these tests and `long_backpressure` program 32,768. A loss timeout that
   counts only while cells of the flow's own class arrive would remove the
   dependence, and has not been reviewed.
-- With `STANDING` 0, two sources that end their last class 3 packets inside
-  a chunk keep a partly used chunk each, and two such chunks fill
-  `CLASS_POOL[3]` at 2, so a third source's next packet is never granted
-  (design review row R49, `class3_standing_zero` on large4 and small4). At
-  `STANDING` 1 or more the standing chunk carries it. A class 3 credit
-  return at the source is needed.
-- Peers enabled while the pools and standing credit fill the buffer can take
-  the spare chunks with their restart standing chunks, which never wait for
-  them, and an owner stopped by host back-pressure may then wait for the
-  port for its next chunk (design review row R53, not covered by a test).
 - One peer sending one-cell packets of 64 bytes fills 71.4% of the egress
   cycles at reset values (`egress_small_cells`, large seed 276), against the
   97% target. Such a source never owns its egress class, so it holds at
@@ -633,15 +623,6 @@ Each line names the issue and its reason.
   rule, and a rule still broken at the end fails the run. Two checks that
   grow with the square of the chunk count run only up to 32 chunks, so not
   in the large build.
-- `csr_map` fails on both builds (large seed 120, small seed 121) at
-  `p_eg_pool_one` of the egrant checker, in the part of the test that writes
-  every read-write register of a disabled, idle adapter. When `CLASS_POOL0`
-  goes from all ones to 0, the pool flag `class_one_q` of lfa_egrant still
-  says for one cycle that one more chunk fits, while the pool now holds
-  none. The flag follows the pool register a cycle late. No grant can use it
-  while the block is disabled, and the interface specification lets software
-  change the pools only then, but whether the design or the property should
-  change is not decided, and the rest of `csr_map` does not run until it is.
 - lfa_ibuf: a VOQ flush waits while dequeues run in every cycle, and a
   dequeue of a long VOQ reads the link RAM in every cycle.
 - lfa_lrx: a GRANT or VOQ_STATE held at the head of a link's main queue
