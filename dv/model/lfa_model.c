@@ -317,6 +317,10 @@ static long stash_rx_cycle = -1;
 // A ghost node is enabled as a peer but never answers, so its packets only fill the ingress buffer and
 // admission, ceilings and cell counts for it follow from the host beats alone.
 static int ghost[MAX_NODES];
+// STANDING of each adapter, and the STANDING that each source took from the restart_ack it
+// adopted from a destination, or -1 before the first adopt
+static int standing_chunks[MAX_PORTS];
+static int learned_standing[MAX_PORTS][MAX_NODES];
 static int ghost_occupancy[MAX_PORTS][NUM_CLASSES];
 
 // Shared-buffer admission: per-class reserves, a class limit and a VOQ limit against the free
@@ -413,6 +417,10 @@ void m_init(int small, int strict, int port_count) {
     }
   }
   memset(ghost, 0, sizeof(ghost));
+  for (int port = 0; port < MAX_PORTS; port++) {
+    standing_chunks[port] = 1;
+    for (int node = 0; node < MAX_NODES; node++) learned_standing[port][node] = -1;
+  }
   reorder_arrivals = 0;
   memset(abandoned_cells, 0, sizeof(abandoned_cells));
   clear_slack = 0;
@@ -454,6 +462,8 @@ void m_node_written(int port, int value) { ports[port].node_register = value & (
 void m_set_alloc(int port, int cls, int granules) { ports[port].alloc[cls] = granules; }
 
 void m_set_guard(int port, int cycles) { guard_time[port] = cycles; }
+
+void m_set_standing(int port, int chunks) { standing_chunks[port] = chunks & 7; }
 
 void m_arm_holdoff(int port) { holdoff_armed[port] = 1; }
 
@@ -573,6 +583,8 @@ static int shared_admit(int port, int node, int cls) {
 void m_adapter_reset(int port) {
   port_t *self = &ports[port];
   if (holdoff_armed[port]) holdoff_until[port] = model_cycle + 2 * guard_time[port];
+  standing_chunks[port] = 1;
+  for (int node = 0; node < MAX_NODES; node++) learned_standing[port][node] = -1;
   // The switch carries on with a cell it was sending to us, and the receiver, framing afresh, takes
   // its next words as a header. We restart both framers, so a cut cell is hunted past as there.
   for (int link = 0; link < MAX_LINKS; link++) {
@@ -825,6 +837,7 @@ typedef struct {
   int restart;
   int restart_ack;
   uint16_t grant_edge;
+  uint16_t sent_edge;
   int link;
   uint16_t count[NUM_CLASSES];
 } header_t;
@@ -846,6 +859,7 @@ static void decode_header(const uint64_t *words, header_t *header) {
   header->skip = (uint16_t)header_bits(words, 56, 16);
   header->restart = (int)header_bits(words, 72, 1);
   header->grant_edge = (uint16_t)header_bits(words, 24, 14);
+  header->sent_edge = (uint16_t)header_bits(words, 40, 16);
   header->restart = header->type == CT_GRANT ? (int)header_bits(words, 38, 1) : header->restart;
   header->restart_ack = (int)header_bits(words, 39, 1);
   header->link = (int)header_bits(words, 8, 8);
@@ -1386,8 +1400,13 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
           return fail("VOQ_STATE node %d class %d demand %u below sent %u", header.dst, header.cls, header.demand,
                       header.sent);
         if (header.skip != header.sent) {
-          if (header.cls == 3) return fail("credit return on class 3");
-          if ((header.sent & 3) != 0) return fail("credit return to seq %u, not a chunk boundary", header.sent);
+          // Class 3 returns credit only to a destination whose restart_ack gave STANDING 0
+          if (header.cls == 3 && learned_standing[port][header.dst] != 0)
+            return fail("class 3 credit return skip %04x sent %04x from node %d to node %d, whose adopted restart_ack gave STANDING %d",
+                        header.skip, header.sent, self->node, header.dst, learned_standing[port][header.dst]);
+          if ((header.skip & 3) == 0 || header.sent != (uint16_t)((header.skip + 3) & ~3))
+            return fail("credit return node %d class %d skip %04x sent %04x, expected sent at the next multiple of 4",
+                        header.dst, header.cls, header.skip, header.sent);
           if (flow->skip_count < MAX_SKIPS) {
             int known = 0;
             for (int index = 0; index < flow->skip_count; index++) known |= flow->skip_from[index] == header.skip;
@@ -1415,6 +1434,14 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
           if (header.epoch != previous && header.epoch != next)
             return fail("node %d answered a restart of node %d with epoch %d after epoch %d", self->node, header.dst,
                         header.epoch, previous);
+          // The answer names the destination's STANDING. A new restart grants at most the standing
+          // credit, less while the spare rule holds standing chunks back.
+          if (header.sent_edge != standing_chunks[port])
+            return fail("node %d answered a restart of node %d with sent_edge %u, STANDING is %d", self->node,
+                        header.dst, header.sent_edge, standing_chunks[port]);
+          if (header.epoch != previous && chunk_lt((uint16_t)standing_chunks[port], header.grant_edge))
+            return fail("node %d answered a new restart of node %d with class 3 edge %u, above STANDING %d",
+                        self->node, header.dst, header.grant_edge, standing_chunks[port]);
           // A repeat is answered with the epoch of the last answer, a new restart never is
           self->predicted[header.epoch == previous ? CNT_RESTART_REPEAT : CNT_RESTART_DONE]++;
           self->answered_epoch[header.dst] = header.epoch;
@@ -1499,7 +1526,10 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
       if (misrouted || port_of_node(header.src) < 0) return 0;
       if (header.restart_ack) {
         flow_t *flow = &flows[port][header.src][3];
-        if (!flow->synced || flow->epoch != header.epoch) source_restart(port, header.src, header.epoch, header.grant_edge);
+        if (!flow->synced || flow->epoch != header.epoch) {
+          source_restart(port, header.src, header.epoch, header.grant_edge);
+          learned_standing[port][header.src] = header.sent_edge;
+        }
         return 0;
       }
       flow_t *flow = &flows[port][header.src][header.cls];
@@ -2118,7 +2148,8 @@ int m_flow_next_seq(int source_port, int dest_port, int cls) {
 
 // Credit after traffic has stopped, from the GRANT, VOQ_STATE and data cells seen on the links.
 // Classes 0 to 2 have used or returned every chunk granted, and the source holds the edge issued.
-// Class 3 holds at most its standing credit beyond the cells sent.
+// Class 3 holds at most its standing credit beyond the cells sent, as the adopted restart_ack gave
+// it, and settles like the other classes towards a destination without standing credit.
 int m_check_settled(int port, int standing) {
   for (int peer = 0; peer < num_ports; peer++) {
     if (peer == port) continue;
@@ -2130,18 +2161,20 @@ int m_check_settled(int port, int standing) {
       uint16_t issued = flow->grant_issued & 0x3FFF;
       uint16_t at_source = flow->grant_at_source & 0x3FFF;
       uint16_t used = (uint16_t)(((flow->next_seq + 3) >> 2) & 0x3FFF);
+      int kept = learned_standing[port][dest] >= 0 ? learned_standing[port][dest] : standing;
+      int returns = cls != 3 || kept == 0;
       if (chunk_lt(issued, at_source))
         return fail("settled: node %d to %d class %d holds grant edge %u, only %u issued", ports[port].node, dest, cls,
                     at_source, issued);
-      if (cls != 3 && at_source != issued)
+      if (returns && at_source != issued)
         return fail("settled: node %d to %d class %d holds grant edge %u, destination issued %u", ports[port].node,
                     dest, cls, at_source, issued);
-      if (cls != 3 && (uint16_t)(4 * issued) != flow->next_seq)
+      if (returns && (uint16_t)(4 * issued) != flow->next_seq)
         return fail("settled: node %d to %d class %d stopped at seq %u inside granted edge %u (chunks not returned)",
                     ports[port].node, dest, cls, flow->next_seq, issued);
-      if (cls == 3 && (int)((uint16_t)(issued - used) & 0x3FFF) > standing)
+      if (cls == 3 && (int)((uint16_t)(issued - used) & 0x3FFF) > kept)
         return fail("settled: node %d to %d class 3 granted %u chunks with %u used, standing credit %d",
-                    ports[port].node, dest, issued, used, standing);
+                    ports[port].node, dest, issued, used, kept);
     }
   }
   return 0;

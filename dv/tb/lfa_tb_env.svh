@@ -289,6 +289,7 @@ class lfa_env;
     for (int cls = 0; cls < NUM_CLASSES; cls++) m_set_alloc(port, cls, link_alloc);
     fabric.adapter_alloc = link_alloc;
     m_set_guard(port, guard_of(port));
+    m_set_standing(port, standing_of(port));
     m_config(port, node[port], longint'(mask), int'(enable));
     if (enable) begin
       apb[port].write(REG_CTRL, 1);
@@ -432,6 +433,14 @@ class lfa_env;
     for (int index = 0; index < port_addr[port].size(); index++)
     if (port_addr[port][index] == REG_GUARD_TIME) value = port_data[port][index];
     return value;
+  endfunction
+
+  // STANDING as configure leaves it, which every restart_ack of the adapter carries
+  function int standing_of(int port);
+    int value = programmed(REG_STANDING, 1);
+    for (int index = 0; index < port_addr[port].size(); index++)
+    if (port_addr[port][index] == REG_STANDING) value = port_data[port][index];
+    return value & 7;
   endfunction
 
   // Value a test programmed into a register before enable, or its reset value

@@ -119,6 +119,10 @@ package lfa_tb_pkg;
     int port,
     int cycles
   );
+  import "DPI-C" function void m_set_standing(
+    int port,
+    int chunks
+  );
   import "DPI-C" function void m_set_cycle(longint cycle);
   import "DPI-C" function void m_set_ghost(int node);
   import "DPI-C" function void m_arm_holdoff(int port);
