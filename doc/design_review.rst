@@ -563,8 +563,9 @@ same properties in simulation.
      - None yet. It needs a class 3 credit return at the source or another
        way to release a partly used class 3 chunk. With ``STANDING`` above 0
        the last chunk is standing credit and the pool stays free.
-     - ``class3_standing_zero`` large4 seed 202 (``make test-top``), a
-       known issue
+     - ``class3_standing_zero`` large4 seed 202, a known issue,
+       ``c3_return_standing_zero`` and ``c3_return_lost`` (``make
+       test-top``)
    * - R50
      - Two adapters hold different ``GUARD_TIME`` values that both keep the
        software rule, 6,000 and 900. The adapter with 900 clears the other
@@ -631,7 +632,7 @@ same properties in simulation.
      - None yet. The interface specification states the exception (peers
        enabled while the pools are full). A restart's first standing chunk
        could wait for the spare chunks like a pool grant.
-     - not covered
+     - ``spare_restart_standing`` large4 and small4 (``make test-top``)
    * - R54
      - Review of R50. Both adapters hold ``GUARD_TIME`` near its largest
        value. The source restarts, stays synchronised for about 2^20 cycles

@@ -2101,6 +2101,23 @@ long long m_pending_packets(void) {
 
 int m_max_rob_chunks(void) { return (int)max_rob_chunks_seen; }
 
+// Chunks a destination holds or still has to deliver at the port, as seen from its links and
+// egress port: granted edge less the chunk of the next cell to leave, over the synchronised flows
+int m_held_chunks(int dest_port) {
+  int dest_node = ports[dest_port].node;
+  int total = 0;
+  for (int source_port = 0; source_port < num_ports; source_port++) {
+    for (int cls = 0; cls < NUM_CLASSES; cls++) {
+      flow_t *flow = &flows[source_port][dest_node][cls];
+      if (!flow->dest_synced) continue;
+      skip_ranges(flow);
+      uint16_t edge = flow->cells_head ? flow->cells_head->seq : flow->next_seq;
+      total += (uint16_t)(flow->grant_issued - ((edge >> 2) & 0x3FFF)) & 0x3FFF;
+    }
+  }
+  return total;
+}
+
 long long m_insertions(void) { return insertions; }
 
 void m_snapshot(int port) {

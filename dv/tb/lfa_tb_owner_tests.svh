@@ -203,6 +203,6 @@ task automatic run_owner();
       expect_no_cut(dest);
     end
 
-    default: run_sync();
+    default: run_standing();
   endcase
 endtask

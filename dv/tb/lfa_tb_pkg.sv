@@ -113,6 +113,7 @@ package lfa_tb_pkg;
   import "DPI-C" function longint m_pending_cells();
   import "DPI-C" function longint m_pending_packets();
   import "DPI-C" function int m_max_rob_chunks();
+  import "DPI-C" function int m_held_chunks(int dest_port);
   import "DPI-C" function int m_all_synced();
   import "DPI-C" function longint m_insertions();
   import "DPI-C" function void m_set_guard(

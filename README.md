@@ -366,7 +366,8 @@ Each line names the issue and its reason.
 - Peers enabled while the pools and standing credit fill the buffer can take
   the spare chunks with their restart standing chunks, which never wait for
   them, and an owner stopped by host back-pressure may then wait for the
-  port for its next chunk (design review row R53, not covered by a test).
+  port for its next chunk (design review row R53, `spare_restart_standing`
+  on large4 and small4).
 - When `CTRL.enable` is cleared, a data cell or VOQ_STATE that icred had
   already offered to ltx waits through the disable and leaves after the
   enable, ahead of the VOQ_STATE `restart` (`restart_enable_toggle`, both
