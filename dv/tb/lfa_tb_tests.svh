@@ -228,9 +228,9 @@ class lfa_test;
   `include "lfa_tb_c3_tests.svh"
   `include "lfa_tb_c3tx_tests.svh"
   `include "lfa_tb_owner_tests.svh"
-  `include "lfa_tb_standing_tests.svh"
   `include "lfa_tb_sync_tests.svh"
   `include "lfa_tb_link_tests.svh"
+  `include "lfa_tb_standing_tests.svh"
 
   task run();
     case (name)
