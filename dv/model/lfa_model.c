@@ -2165,9 +2165,9 @@ int m_flow_next_seq(int source_port, int dest_port, int cls) {
 
 // Credit after traffic has stopped, from the GRANT, VOQ_STATE and data cells seen on the links.
 // Classes 0 to 2 have used or returned every chunk granted, and the source holds the edge issued.
-// Class 3 holds at most its standing credit beyond the cells sent, as the adopted restart_ack gave
-// it, and settles like the other classes towards a destination without standing credit.
-int m_check_settled(int port, int standing) {
+// Class 3 holds at most the destination's STANDING beyond the cells sent, and settles like the
+// other classes towards a destination without standing credit.
+int m_check_settled(int port) {
   for (int peer = 0; peer < num_ports; peer++) {
     if (peer == port) continue;
     int dest = ports[peer].node;
@@ -2178,7 +2178,7 @@ int m_check_settled(int port, int standing) {
       uint16_t issued = flow->grant_issued & 0x3FFF;
       uint16_t at_source = flow->grant_at_source & 0x3FFF;
       uint16_t used = (uint16_t)(((flow->next_seq + 3) >> 2) & 0x3FFF);
-      int kept = learned_standing[port][dest] >= 0 ? learned_standing[port][dest] : standing;
+      int kept = standing_chunks[peer];
       int returns = cls != 3 || kept == 0;
       if (chunk_lt(issued, at_source))
         return fail("settled: node %d to %d class %d holds grant edge %u, only %u issued", ports[port].node, dest, cls,

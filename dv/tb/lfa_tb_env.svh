@@ -142,7 +142,7 @@ class lfa_env;
       if (loss_stale_cycles != 0 && cycle % 128 == 0) model_check(m_resolve_gaps());
       if (settle_check) begin
         bit settled = 1'b1;
-        for (int port = 0; port < PORTS; port++) if (m_check_settled(port, 1) != 0) settled = 1'b0;
+        for (int port = 0; port < PORTS; port++) if (m_check_settled(port) != 0) settled = 1'b0;
         if (!settled) settled_since = 0;
         else if (settled_since == 0) settled_since = cycle;
       end
@@ -500,7 +500,7 @@ class lfa_env;
     longint figure;
     while (cycle < last + bound || (settled_since == 0 && cycle < last + 2 * bound))
       @(negedge apb_vif[0].clk);
-    for (int port = 0; port < PORTS; port++) model_check(m_check_settled(port, 1));
+    for (int port = 0; port < PORTS; port++) model_check(m_check_settled(port));
     figure = settled_since > last ? settled_since - last : 0;
     $display(
         "credit settled %0d cycles after the last delivery (settled from cycle %0d, last delivery at cycle %0d), bound %0d (two resync periods of %0d and IDLE_TIME %0d)",

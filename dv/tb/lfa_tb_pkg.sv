@@ -37,10 +37,7 @@ package lfa_tb_pkg;
   );
   import "DPI-C" function longint m_loss_affected(int port);
   import "DPI-C" function longint m_stale_cells(int port);
-  import "DPI-C" function int m_check_settled(
-    int port,
-    int standing
-  );
+  import "DPI-C" function int m_check_settled(int port);
   import "DPI-C" function int m_flow_next_seq(
     int source_port,
     int dest_port,
