@@ -572,9 +572,11 @@ same properties in simulation.
        0 class 3 returns nothing, because the partly used chunk is standing
        credit.
      - ``tb_lfa_icred`` phase ``STANDING 0`` and ``tb_lfa_egrant`` case
-       ``class3_return`` (``make test-unit``), ``class3_standing_zero``
-       large4 and small4 (``make test-top``), a known issue because the
-       reference model rejects every class 3 credit return
+       ``class3_return`` (``make test-unit``), ``class3_standing_zero``,
+       ``c3_return_standing_zero`` and ``c3_return_lost`` on large4 and
+       small4, ``restart_ack_standing`` and ``c3_no_return_standing`` on
+       large and small (``make test-top``), ``make model`` (``return_``
+       runs)
    * - R50
      - Two adapters hold different ``GUARD_TIME`` values that both keep the
        software rule, 6,000 and 900. The adapter with 900 clears the other
@@ -647,6 +649,7 @@ same properties in simulation.
        later GRANTs once the spare is free. Only a standing grant after
        ``G`` has reached ``STANDING`` since the restart counts as a renewal.
      - ``tb_lfa_egrant`` case ``spare_restart`` (``make test-unit``),
+       ``spare_restart_standing`` large4 and small4 (``make test-top``),
        ``make formal`` (``p_eg_spare``)
    * - R54
      - Review of R50. Both adapters hold ``GUARD_TIME`` near its largest

@@ -37,10 +37,7 @@ package lfa_tb_pkg;
   );
   import "DPI-C" function longint m_loss_affected(int port);
   import "DPI-C" function longint m_stale_cells(int port);
-  import "DPI-C" function int m_check_settled(
-    int port,
-    int standing
-  );
+  import "DPI-C" function int m_check_settled(int port);
   import "DPI-C" function int m_flow_next_seq(
     int source_port,
     int dest_port,
@@ -113,6 +110,7 @@ package lfa_tb_pkg;
   import "DPI-C" function longint m_pending_cells();
   import "DPI-C" function longint m_pending_packets();
   import "DPI-C" function int m_max_rob_chunks();
+  import "DPI-C" function int m_held_chunks(int dest_port);
   import "DPI-C" function int m_all_synced();
   import "DPI-C" function longint m_insertions();
   import "DPI-C" function void m_set_guard(
