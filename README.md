@@ -273,6 +273,9 @@ reports (slack in ps, failing endpoints in parentheses). The first lfa_icred run
 | lfa_egrant small, tree before the chunk pass and restart window changes | placed, ideal clocks | 17,401 after synthesis, 8 | +874.8 | -13.6 (8) | +1,481.2 | -46.5 (795) | `make pnr-run PNR_UNIT=lfa_egrant PNR_SIZE=small` |
 | lfa_egrant small, same tree | clock tree built, hold repaired | | +505.5 | +1.6 | +1,276.6 | +0.0 | the same |
 | lfa_egrant small, same tree | routed: no unrouted net, 0 router DRC violations | 18,114, 8 | +510.9 | +2.0 | +1,335.8 | -8.9 (363) | the same, `make pnr-report PNR_RUNS=lfa_egrant:small` |
+| lfa_pwr_csr small, tree before the class 3 credit return | placed, ideal clocks | 20,931 after synthesis, 0 | +318.0 | +6.6 | +757.2 | -13.0 (106) | `make pnr-run PNR_UNIT=lfa_pwr_csr PNR_SIZE=small` |
+| lfa_pwr_csr small, same tree | clock tree built, hold repaired | | +71.1 | +18.7 | +634.9 | +0.1 | the same |
+| lfa_pwr_csr small, same tree | routed: no unrouted net, 0 router DRC violations | 21,484, 0 | +62.9 | +22.8 | +657.3 | -12.5 (24) | the same, `make pnr-report PNR_RUNS=lfa_pwr_csr:small` |
 
 The hold misses before the clock tree are of the kind that `make synth`
 reports: flop outputs into the address and data pins of the register files,
@@ -546,11 +549,12 @@ Each line names the issue and its reason.
   layout of the large build exists. The unit layouts of `make pnr` run that
   repair, and in lfa_icred (small build) the 614 misses before the clock tree
   (612 at BC, 2 at WC) were gone after it (see the layout results above).
-- Layout: of the eight runs of `make pnr`, only lfa_icred, lfa_seg and
-  lfa_egrant (small build) have been run. lfa_seg and lfa_egrant are routed
-  with no DRC violation but miss hold at BC after routing, by up to 2.0 ps on
-  37 endpoints and 8.9 ps on 363 (register-file write data), because hold
-  is repaired before routing with no margin. A copy of the flow settings
+- Layout: of the eight runs of `make pnr`, only lfa_icred, lfa_seg,
+  lfa_egrant and lfa_pwr_csr (small build) have been run. lfa_seg,
+  lfa_egrant and lfa_pwr_csr are routed with no DRC violation but miss hold
+  at BC after routing, by up to 2.0 ps on 37 endpoints, 8.9 ps on 363
+  (register-file write data) and 12.5 ps on 24, because hold is repaired at
+  WC only, before routing, with no margin. A copy of the flow settings
   with a hold margin of 20 ps (`HOLD_SLACK_MARGIN`) was tried on lfa_seg:
   the hold repair after the clock tree inserted 890 buffers, reached the
   flow's buffer limit (RSZ-0060) and stopped the run, so the setting is not
