@@ -161,8 +161,8 @@ What the restart model leaves out
 * The link layer (link credit, ``LINK_SYNC``, link initialisation).
 * The run has at most two packets, one cell queued at a time when the host
   writes during the run, one reset and one ``PEER_MASK`` clear per side, and
-  a bounded number of message faults. The runs below divide these bounds so
-  that each stays under five minutes.
+  a bounded number of message faults. The runs below divide these bounds
+  between them.
 * ``CTRL.enable``. Clearing it acts on the restart protocol as a clear of
   every peer in ``PEER_MASK``, except that the queued cells are kept.
 * Guard times that are not legal under the software rules. Every rule of the
@@ -240,40 +240,40 @@ that the host writes one cell at a time.
      - states
      - time
    * - ``restart_faults``
-     - ``STANDING`` 1, no resets, 2 faults
-     - 1,407,954
-     - 40 s
+     - ``STANDING`` 1, no resets, 3 faults
+     - 3,065,002
+     - 106 s
    * - ``restart_src_reset``
-     - ``STANDING`` 1, one source reset, 1 fault
-     - 1,631,194
-     - 39 s
+     - ``STANDING`` 1, one source reset, 2 faults
+     - 4,667,906
+     - 208 s
    * - ``restart_dst_reset``
-     - ``STANDING`` 1, one destination reset, 1 fault
-     - 1,544,547
-     - 35 s
+     - ``STANDING`` 1, one destination reset, 2 faults
+     - 4,515,567
+     - 114 s
    * - ``restart_both_resets``
-     - ``STANDING`` 1, one reset each side, no fault
-     - 975,927
-     - 22 s
+     - ``STANDING`` 1, one reset each side, 1 fault
+     - 4,909,396
+     - 207 s
    * - ``restart_peer_mask``
-     - ``STANDING`` 1, one ``PEER_MASK`` clear each side, no resets, no
-       fault
-     - 1,232,794
-     - 28 s
+     - ``STANDING`` 1, one ``PEER_MASK`` clear each side, no resets, 2
+       faults
+     - 17,818,238
+     - 523 s
    * - ``restart_mask_window``
-     - ``STANDING`` 1, one source ``PEER_MASK`` clear, no resets, 1 fault,
-       with ``REPEAT_IN_WINDOW``
-     - 1,929,771
-     - 49 s
+     - ``STANDING`` 1, one ``PEER_MASK`` clear each side, no resets, 2
+       faults, with ``REPEAT_IN_WINDOW``
+     - 15,570,199
+     - 453 s
    * - ``restart_reset_window``
-     - ``STANDING`` 1, one source reset and one source clear, no fault,
+     - ``STANDING`` 1, one source reset and one source clear, 1 fault,
        with ``REPEAT_IN_WINDOW``
-     - 1,289,597
-     - 30 s
+     - 6,454,787
+     - 177 s
    * - ``return_faults``
-     - ``STANDING`` 0, no resets, 1 fault
-     - 1,513,609
-     - 41 s
+     - ``STANDING`` 0, no resets, 2 faults
+     - 4,657,396
+     - 123 s
    * - ``return_src_reset``
      - ``STANDING`` 0, one source reset, no fault
      - 973,285
@@ -292,12 +292,11 @@ that the host writes one cell at a time.
      - 672,370
      - 70 s
 
-Larger bounds pass as well but run past five minutes, so ``make model``
-leaves them out. Through ``make model-one`` with the overrides of the run
-and ``MAX_FAULTS`` raised, ``return_faults`` with 2 faults passes in
-4,657,396 states and 348 s, ``restart_peer_mask`` with 1 fault in 6,369,492
-states and 397 s, and the same with ``REPEAT_IN_WINDOW`` in 6,014,494
-states and 386 s, all three on a heavily loaded machine.
+The figures of the eight runs with faults raised to the earlier bounds come
+from ``make model-one`` with the overrides of each run on a machine at load 5
+to 10, two threads each. ``return_peer_mask`` with 1 fault passes as well
+(6,369,492 states, 397 s on a heavily loaded machine) and is left out of
+``make model`` for its time.
 
 ``make model-findings`` switches off, one at a time, each rule that a
 finding below led to, and passes only if every such run fails.

@@ -10,14 +10,14 @@ MODEL_THREADS ?= 2
 # The restart runs take STANDING 1 (standing credit, no return) unless they
 # set STANDING=0, which lets the source return credit
 MODEL_RUNS := \
-  restart_faults:lfa_restart:MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_FAULTS=2 \
-  restart_src_reset:lfa_restart:MAX_DST_RESETS=0,MAX_FAULTS=1 \
-  restart_dst_reset:lfa_restart:MAX_SRC_RESETS=0,MAX_FAULTS=1 \
-  restart_both_resets:lfa_restart:MAX_FAULTS=0 \
-  restart_peer_mask:lfa_restart:MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_DST_OFFS=1,MAX_FAULTS=0 \
-  restart_mask_window:lfa_restart:REPEAT_IN_WINDOW=1,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_FAULTS=1 \
-  restart_reset_window:lfa_restart:REPEAT_IN_WINDOW=1,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_FAULTS=0 \
-  return_faults:lfa_restart:STANDING=0,FIRST_LEN=1,HOST_AHEAD=0,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_FAULTS=1 \
+  restart_faults:lfa_restart:MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_FAULTS=3 \
+  restart_src_reset:lfa_restart:MAX_DST_RESETS=0,MAX_FAULTS=2 \
+  restart_dst_reset:lfa_restart:MAX_SRC_RESETS=0,MAX_FAULTS=2 \
+  restart_both_resets:lfa_restart:MAX_FAULTS=1 \
+  restart_peer_mask:lfa_restart:MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_DST_OFFS=1,MAX_FAULTS=2 \
+  restart_mask_window:lfa_restart:REPEAT_IN_WINDOW=1,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_DST_OFFS=1,MAX_FAULTS=2 \
+  restart_reset_window:lfa_restart:REPEAT_IN_WINDOW=1,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_FAULTS=1 \
+  return_faults:lfa_restart:STANDING=0,FIRST_LEN=1,HOST_AHEAD=0,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_FAULTS=2 \
   return_src_reset:lfa_restart:STANDING=0,FIRST_LEN=1,HOST_AHEAD=0,MAX_DST_RESETS=0,MAX_FAULTS=0 \
   return_dst_reset:lfa_restart:STANDING=0,FIRST_LEN=1,HOST_AHEAD=0,MAX_SRC_RESETS=0,MAX_FAULTS=0 \
   return_peer_mask:lfa_restart:STANDING=0,FIRST_LEN=1,HOST_AHEAD=0,MAX_SRC_RESETS=0,MAX_DST_RESETS=0,MAX_SRC_OFFS=1,MAX_DST_OFFS=1,MAX_FAULTS=0 \
