@@ -34,7 +34,8 @@ interfaces, link receive and reorder buffer, write streams) before that RTL
 was changed. Rows R52 to R54 come from the review of the plans of R48, R50
 and R51. Row R55 comes from a top-level case, a reset of one adapter in the
 middle of a cell, and is kept here because the fault lies in the link rules
-of the plan. Rows R56 and R57 come from the review of the R55 fix.
+of the plan. Rows R56 and R57 come from the review of the R55 fix. Row R58
+comes from a top-level test of the spare rule for restarts.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -714,6 +715,23 @@ same properties in simulation.
        0 and 1 included, still repeat ``LINK_INIT`` as written.
      - ``link_timer_zero`` (``make test-top``) for the repeats. The stuck
        link is not covered.
+   * - R58
+     - Small build, three peers, ``STANDING`` 7 and pools of 5, 2, 2 and 2,
+       which keep the rule on the sum of pools and standing credit. Once
+       every peer holds its standing credit, 21 of the 32 chunks are held
+       and 11 are free, so the spare rule (more than ``SPARE_CHUNKS`` free)
+       stops the last standing chunk of a restart and every pool grant,
+       and classes 0 to 2 wait for ever.
+     - high
+     - A software rule: ``STANDING x (enabled peers)`` is at most
+       ``ROB_CHUNKS - SPARE_CHUNKS - 1`` (19 in the small build, 115 in
+       the large one), so the spare rule always finds room once the pools
+       are empty. A spare that shrinks with the standing credit already
+       held was not taken, because an owner's next chunks still need the
+       full spare while other pools are full.
+     - ``spare_restart_standing`` small4 (``make test-top``) runs at the
+       largest ``STANDING`` the rule allows and checks that the third
+       peer's class 3 edge reaches it
 
 Design decision
 ---------------

@@ -2101,6 +2101,9 @@ traffic that uses the value may then behave in any way.
 * ``sum(CLASS_POOL) + STANDING x (enabled peers) <= ROB_CHUNKS``, and
   ``OWNER_RESERVE`` is below every ``CLASS_POOL[c]`` of classes 0 to 2. The
   destination never grants beyond its free chunks in any case.
+* ``STANDING x (enabled peers) <= ROB_CHUNKS - SPARE_CHUNKS - 1``. Above
+  this the spare rule would find too few free chunks once every peer holds
+  its standing credit, and no pool grant could be made.
 * ``STANDING`` is written only while the block is disabled. A source learns
   it at its restart, so after a change from 1 to 0 on a running block the
   sources would keep their class 3 chunks as standing credit.

@@ -491,8 +491,10 @@ task automatic run_standing();
     end
 
     "spare_restart_standing": begin
-      // Design review row R53. STANDING 7 at node 0, and pools that bring the pools and standing
-      // credit to the whole reorder buffer with three peers, and above ROB_CHUNKS - 8 with two.
+      // Design review row R53. STANDING 7 at node 0 (6 in the small build, the most that the
+      // software rule on standing credit allows with three peers), and pools that bring the pools
+      // and standing credit to the whole reorder buffer with three peers, and above
+      // ROB_CHUNKS - 8 with two.
       // The owner of class 0 streams one long packet, another source fills the class 0 pool and
       // owns classes 1 and 2. A third peer is then enabled, and its restart may take standing
       // chunks only while more than SPARE_CHUNKS stay free. The host then holds tready low in a
@@ -501,7 +503,7 @@ task automatic run_standing();
       int owner = 1;
       int filler = 2;
       int late = 3;
-      int standing = 7;
+      int standing = NUM_LINKS == 4 ? 6 : 7;
       int rob = NUM_LINKS == 4 ? 32 : 128;
       int pool0 = rob - 3 * standing - 6;
       int owner_cells = NUM_LINKS == 4 ? 64 : 128;
