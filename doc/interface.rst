@@ -1318,6 +1318,43 @@ comes back the bytes it did not carry are refunded. Tokens accrue at
 granted minus the bytes refunded stay below ``PACER_RATE x W / 16`` plus 8 KB.
 Class 3 takes tokens first and may run a small debt.
 
+Pool settings at reset. At reset the pools and the standing credit of every
+peer fill the reorder buffer exactly (4 x 16 + 64 = 128 chunks in the large
+build, 4 x 4 + 16 = 32 in the small one), so the software rule holds with
+every peer enabled, and a pool can only grow at the cost of another.
+``OWNER_RESERVE`` splits each pool of classes 0 to 2 between the owner and
+the other contexts, and each side needs enough chunks to cover the credit
+round trip. That runs from a GRANT through the source and the fabric to the
+release of the chunk's last cell and on to the next GRANT. In the large
+build with the 16-cycle switch model it takes about 90 cycles. The GRANT
+spends 17 cycles in the fabric, the source needs 16 more to the first data
+word, a cell of 64 bytes spends 25 in the fabric, and the last cell of the
+chunk leaves the egress about 19 cycles after it arrived, the next GRANT
+about 8 cycles later (link and egress traces, ``+trace_links
++trace_egress``, of ``egress_small_cells`` at large seed 276, ``make
+test-top``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - reset, large [small]
+     - reason
+   * - ``CLASS_POOL[c]``
+     - 16 [4]
+     - the four pools and one standing chunk for each of the 64 [16] peers
+       add up to ``ROB_CHUNKS``
+   * - ``OWNER_RESERVE``
+     - 4 [2]
+     - In the large build the owner of a packet of full cells gets 4 chunks,
+       128 beats, which covers a round trip of up to 128 cycles. The other
+       contexts keep 12 chunks, 48 cells. A source of one-cell packets never
+       owns its class, and with 64-byte packets its 48 cells are 96 beats,
+       which keeps the egress busy over a round trip of up to 96 cycles. In
+       the small build the owner's 2 chunks are 128 beats of full cells, and
+       the other contexts keep 2 chunks, 32 beats of 64-byte packets, so a
+       source of such packets fills only about a third of the egress there.
+
 Reorder and delivery
 --------------------
 
@@ -1751,7 +1788,7 @@ advertises the new limit in its next ``LINK_CREDIT``.
      - ``OWNER_RESERVE``
      - RW
      - 7:0 [5:0] chunks
-     - 8 [2]
+     - 4 [2]
    * - 0x080 + 4c
      - ``CLASS_POOL[c]``, c = 0..3
      - RW

@@ -161,7 +161,7 @@
 #else
 #define LFA_RST_RESERVE(c) ((c) == 3u ? 64u : 32u)
 #define LFA_RST_PACER_RATE 512u
-#define LFA_RST_OWNER_RESERVE 8u
+#define LFA_RST_OWNER_RESERVE 4u
 #define LFA_RST_CLASS_POOL 16u
 #endif
 #define LFA_RST_ADMIT_SHIFT 0x00000506u

@@ -66,7 +66,7 @@ function void build_csr_map();
   add_csr('h068, ACC_RW, 'hFFF, small_build ? 256 : 512);
   add_csr('h06C, ACC_RW, 'hF_FFFF, 0);
   add_csr('h070, ACC_RW, 'h7, 1);
-  add_csr('h074, ACC_RW, chunk_mask, small_build ? 2 : 8);
+  add_csr('h074, ACC_RW, chunk_mask, small_build ? 2 : 4);
   for (int cls = 0; cls < NUM_CLASSES; cls++)
   add_csr('h080 + 4 * cls, ACC_RW, chunk_mask, small_build ? 4 : 16);
   add_csr('h090, ACC_RW, -1, 'h2020_2020);

@@ -426,7 +426,7 @@ class lfa_test;
         env.apb[1].expect_read(REG_PACER_RATE, NUM_LINKS == 4 ? 256 : 512);
         env.apb[1].expect_read(REG_SOURCE_CAP, 0);
         env.apb[1].expect_read(REG_STANDING, 1);
-        env.apb[1].expect_read(REG_OWNER_RESERVE, NUM_LINKS == 4 ? 2 : 8);
+        env.apb[1].expect_read(REG_OWNER_RESERVE, NUM_LINKS == 4 ? 2 : 4);
         env.apb[1].expect_read(REG_LINK_INIT_TIMEOUT, 1024);
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
           env.apb[1].expect_read(REG_RESERVE0 + 4 * cls,

@@ -72,7 +72,7 @@ module lfa_pwr_csr
   localparam logic [IBUF_CNT_W-1:0] RESERVE_LOW_RESET = 32;
   localparam logic [IBUF_CNT_W-1:0] RESERVE_TOP_RESET = 64;
   localparam logic [RATE_W-1:0] PACER_RESET = 512;
-  localparam logic [PCHUNK_CNT_W-1:0] RESERVE_RESET = 8;
+  localparam logic [PCHUNK_CNT_W-1:0] RESERVE_RESET = 4;
   localparam logic [PCHUNK_CNT_W-1:0] POOL_RESET = 16;
 `endif
 
