@@ -107,6 +107,8 @@ module lfa_lrx
   logic [NUM_LINKS-1:0] link_top;
   logic [NUM_LINKS-1:0] link_short;
   logic [NUM_LINKS-1:0] eligible;
+  logic [NUM_LINKS-1:0] later;
+  logic [NUM_LINKS-1:0] in_order;
   logic [NUM_LINKS-1:0] top_eligible;
   logic [NUM_LINKS-1:0] top_grant;
   logic [NUM_LINKS-1:0] low_grant;
@@ -149,7 +151,26 @@ module lfa_lrx
     end
   end
 
-  assign top_eligible = eligible & link_top;
+  // Cells of one context in sequence order, because the switch can deliver several
+  // cells of a flow in one cycle and the egress waits for the lowest. The plain
+  // compare is a total order, so some head always stays eligible. It gets the order
+  // wrong only at the wrap of the sequence number, which costs a cycle.
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      later[link] = 1'b0;
+      for (int other = 0; other < NUM_LINKS; other++) begin
+        if (other != link && eligible[other]
+            && link_desc[other].hdr.src == link_desc[link].hdr.src
+            && link_desc[other].hdr.cls == link_desc[link].hdr.cls
+            && link_desc[other].hdr.seq < link_desc[link].hdr.seq) begin
+          later[link] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign in_order = eligible & ~later;
+  assign top_eligible = in_order & link_top;
 
   lfa_lrx_arb #(
       .N(NUM_LINKS)
@@ -168,7 +189,7 @@ module lfa_lrx
   ) u_low_arb (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .req_i (eligible),
+      .req_i (in_order),
       .take_i(pick && !top_any),
       .gnt_o (low_grant),
       .idx_o (low_idx),
@@ -259,6 +280,7 @@ module lfa_lrx
   end
   `LFA_ASSERT(a_pop_onehot, $onehot0(data_pop), clk_i, rst_ni)
   `LFA_ASSERT(a_pick_not_busy, !pick || !link_busy[pick_link], clk_i, rst_ni)
+  `LFA_ASSERT(a_pick_progress, (eligible == '0) || (in_order != '0), clk_i, rst_ni)
   `LFA_ASSERT(a_top_first, !(pick && (top_eligible != '0)) || pick_desc.hdr.cls == 2'd3, clk_i,
               rst_ni)
   // A stream stays within NEAR_BEATS of its end while the other one holds a long lower cell
@@ -267,6 +289,7 @@ module lfa_lrx
   `LFA_COVER(c_both_streams_long, stream_take[1] && stream_hold[0] && !link_short[pick_link],
              clk_i, rst_ni)
   `LFA_COVER(c_top_passes_lower, pick && top_any && (eligible != top_eligible), clk_i, rst_ni)
+  `LFA_COVER(c_flow_in_order, pick && (later != '0), clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_rx_ready_known, rx_ready_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_link_msg_valid_known, link_msg_valid_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_evt_known, evt_o, clk_i, rst_ni)
