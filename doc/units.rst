@@ -308,14 +308,17 @@ head cell of every link and takes a class 3 cell first, otherwise the next
 data cell in round-robin order over the links, and hands it to a stream that
 is free or reading the last beat of its cell. Any link may use either stream.
 A link whose cell is still being read is skipped, because its buffer has one
-read port. Of the heads of one context (source and class), only the one with
-the lowest sequence number takes part, because the switch often delivers
-several cells of a flow in one cycle, and the egress needs the lowest first.
-For example, with cells 273, 274 and 275 of one flow at the heads of links 2,
-5 and 0, round robin alone took 274 and 275 first and held 273 back by two
-cycles. The compare is a plain one, not serial, so it is a total order and a
-head always stays eligible. Only at the wrap of the sequence number does it
-take the higher cell first.
+read port. Of the short heads (up to ``NEAR_BEATS`` beats) of one context
+(source and class), only the one with the lowest sequence number takes part,
+because the switch often delivers several cells of a flow in one cycle, and
+the egress needs the lowest first. For example, with 64-byte cells 273, 274
+and 275 of one flow at the heads of links 2, 5 and 0, round robin alone took
+274 and 275 first and held 273 back by two cycles. The compare is a plain
+one, not serial, so it is a total order and a head always stays eligible.
+Only at the wrap of the sequence number does it take the higher cell first.
+Long cells keep the plain round robin. With the order applied to them as
+well, the class 3 p99 latency rise of ``review_r8_two_links`` (large, seed
+150, ``make test-top``) grew from 76 to 122 cycles, which was not traced.
 
 To keep a stream within reach of class 3, a class 0 to 2 cell of more than
 ``NEAR_BEATS`` (3) beats starts only while the other stream is idle or has at

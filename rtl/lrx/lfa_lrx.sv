@@ -151,15 +151,16 @@ module lfa_lrx
     end
   end
 
-  // Cells of one context in sequence order, because the switch can deliver several
-  // cells of a flow in one cycle and the egress waits for the lowest. The plain
-  // compare is a total order, so some head always stays eligible. It gets the order
-  // wrong only at the wrap of the sequence number, which costs a cycle.
+  // Short cells of one context in sequence order, because the switch can deliver
+  // several cells of a flow in one cycle and the egress waits for the lowest. Long
+  // cells keep the round robin, which held class 3 back less under class 0 load on
+  // two links. The plain compare is a total order, so some head always stays
+  // eligible. It gets the order wrong only at the wrap of the sequence number.
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
       later[link] = 1'b0;
       for (int other = 0; other < NUM_LINKS; other++) begin
-        if (other != link && eligible[other]
+        if (other != link && eligible[other] && link_short[link] && link_short[other]
             && link_desc[other].hdr.src == link_desc[link].hdr.src
             && link_desc[other].hdr.cls == link_desc[link].hdr.cls
             && link_desc[other].hdr.seq < link_desc[link].hdr.seq) begin
