@@ -1353,7 +1353,9 @@ test-top``).
        which keeps the egress busy over a round trip of up to 96 cycles. In
        the small build the owner's 2 chunks are 128 beats of full cells, and
        the other contexts keep 2 chunks, 32 beats of 64-byte packets, so a
-       source of such packets fills only about a third of the egress there.
+       source of such packets fills only about a third of the egress there
+       (35% in a run of ``egress_small_cells`` on the small build of ``make
+       test-top`` at seed 276, outside the test list).
 
 Reorder and delivery
 --------------------

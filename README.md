@@ -188,15 +188,15 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | class-3 rate with one flow at full rate each way at once | none is promised | not measured, no test runs it | none |
 | a class-3 command at egress while a 64 KB class-0 packet drains there, from its arrival to its last egress beat | the idle figure plus one lower cell and the four beats of the output FIFO | met, 32 cycles against 25 alone and a bound of 36 (large, seed 180), 50 against 37 and 56 (small, seed 181) | `make test-top` (`c3_egress_overtake`) |
 | lower beats at egress between the idle-port time of a class-3 command and its first beat, two peers sending 64 KB class 0 to 2 packets | at most 11 (large), 19 (small) | met in the large build (large4, seed 274); missed in the small build, 90 (small4, seed 275) | `make test-top` (`egress_c3_wait`) |
-| egress cycles with a beat, one peer sending 2,000 one-cell packets of 64 and then 65 bytes at reset values | at least 97%, and no idle cycle while the next cell in order is inside the adapter | missed, 71.4% with 64-byte packets and 100.0% with 65-byte packets (large, seed 276), with 10 and 2 idle cycles while the next cell in order was inside the adapter | `make test-top` (`egress_small_cells`) |
+| egress cycles with a beat, one peer sending 2,000 one-cell packets of 64 and then 65 bytes at reset values | at least 97%, and no idle cycle while the next cell in order is inside the adapter | met, 98.7% with 64-byte packets and 100.0% with 65-byte packets (large, seed 276), no idle cycle while the next cell in order was inside the adapter | `make test-top` (`egress_small_cells`) |
 | links `UP` again after one adapter is reset in the middle of a full cell, links joined directly with `link_up_i` held high | within two `LINK_INIT_TIMEOUT` (1,024 cycles) | 120 cycles (large, seed 270), 90 cycles (small, seed 271) | `make test-top` (`link_reset_cell`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.8% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
-| throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% or more admitted at every ingress, 97.1% to 97.3% at the egress of nodes 3, 12 and 5 and 52.9% at node 9, to which the hosts offered 69.6% of line rate in the window of 13,304 cycles, seed 44 | `make test-top` (`throughput4`) |
+| throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% or more admitted at every ingress, 97.1% to 97.4% at the egress of nodes 3, 12 and 5 and 52.8% at node 9, to which the hosts offered 69.6% of line rate in the window of 13,304 cycles, seed 44 | `make test-top` (`throughput4`) |
 | the same over a window of 401,731 cycles, 400 packets a host, seed 113 | at least 97% at ingress and egress | missed, 92.8% to 96.1% at ingress, 92.1% to 94.9% at egress, lowest at node 5's egress (per node under Known issues) | `make perf` (`throughput4_long`) |
 | throughput of the small build | none, the target covers four large adapters only | not measured | none |
 | one class-0 flow on a single link at the reset `LINK_ALLOC` (32 granules a class) | | not measured. A class then has one full cell in flight per link, so it fills a link only while the link's credit round trip is at most 34 cycles, and carries the full host rate spread over all links only while it is at most 64 (worked out in the interface specification, section Link credit). `throughput_pair` above runs at this allocation on every link | none |
-| one source of single-cell packets to one destination, at reset pools | | not measured. Such a source never owns its egress class, so it holds at most `CLASS_POOL[c] - OWNER_RESERVE` chunks (2 in the small build, 8 in the large) of four cells, 256 payload bytes with 64-byte packets, per grant round trip. That keeps the egress busy only while the round trip from grant to chunk free is at most 32 cycles in the small build and 64 in the large one (worked out from the interface specification, section Destination side, not run) | none |
-| loss, four large adapters, the switch dropping one cell in 1,000 and corrupting one in 1,000 (ten times the rate of the requirement), `RESYNC_PERIOD` 1,024, seed 41 | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: 15 cells dropped and 12 corrupted, the 4 packets affected each counted in `LOST_CELL` and ended cut short, and the credit balances settled at cycle 14,912, 400 cycles before the last delivery (cycle 15,312), against a bound of 3,072 cycles after it (two resync periods and the 1,024 cycles of `IDLE_TIME`, after which an idle VOQ returns its credit) | `make test-top` (`loss4`, large4) |
+| one source of single-cell packets of 64 bytes to one destination, at reset pools, small build | none, the target covers four large adapters only | 35% of egress cycles (seed 276, `egress_small_cells` run outside the list, in the middle 80% of the 850 packets that arrived before the test stopped on too few arrivals). Such a source never owns its egress class, so it holds at most `CLASS_POOL[c] - OWNER_RESERVE` chunks per credit round trip, 2 in the small build (32 beats) against 12 in the large one (96 beats), and the pools already fill the reorder buffer with the standing credit of every peer (interface specification, section Destination side) | `make test-top` (`egress_small_cells`, small build) |
+| loss, four large adapters, the switch dropping one cell in 1,000 and corrupting one in 1,000 (ten times the rate of the requirement), `RESYNC_PERIOD` 1,024, seed 41 | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: 12 cells dropped and 13 corrupted, the 9 packets affected each counted in `LOST_CELL` and ended cut short, and the credit balances settled at cycle 16,187, 2,405 cycles before the last delivery (cycle 18,592), against a bound of 3,072 cycles after it (two resync periods and the 1,024 cycles of `IDLE_TIME`, after which an idle VOQ returns its credit) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 159 cycles after the request (large build, seed 74) | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, at reset values | at most 2 | met at seeds 114 and 119, 2 on both adapters from the load start (parked before it), no unpark | `make test-long` (`park_low_load`) |
 | the same after 4,000 cycles of full load on every link | at most 2 | at reset values the full-load phase runs on two parked-down links and leaves a backlog. Met at seeds 114 and 117 on both adapters, two links throughout and no unpark. Missed at seed 118, where the backlog report came during a burst, 2,054 to 3,078 cycles after the fall, and brought back four links until 13,318 to 14,342 cycles after it. With the park settings written when the load falls (`+park_settings`, older tree, not rerun) met at seeds 114 and 118 | `make test-long` (`park_after_full_load`) |
@@ -372,12 +372,6 @@ Each line names the issue and its reason.
   enable, ahead of the VOQ_STATE `restart` (`restart_enable_toggle`, both
   builds). icred may not withdraw an offered cell on that port, and the
   dispatcher does not discard what is offered while the block is disabled.
-- One peer sending one-cell packets of 64 bytes fills 71.4% of the egress
-  cycles at reset values (`egress_small_cells`, large seed 276), against the
-  97% target. Such a source never owns its egress class, so it holds at
-  most `CLASS_POOL[c] - OWNER_RESERVE` chunks per grant round trip. A run
-  outside the list of one peer's 2,000 packets of 64 bytes, with the pools
-  raised, delivered 95.3% of line rate in bytes (69.7% at reset values).
 - In the small build, runs outside the list on this tree and the one before
   the write stream change gave a zero-load latency of 107 cycles for the
   200-byte class-3 packet (`latency`, seed 17) against 106 (90 plus the
