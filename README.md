@@ -411,9 +411,9 @@ Each line names the issue and its reason.
   the egress loss. Each egress idles in 2.7% to 3.5% of the window while
   cells for it wait, so the source buffers fill and admission must refuse.
 - The idle egress cycles are a loss of the design, not of the measure, and
-  they come from the sources. `throughput4`
-  (`make test-top`, seed 44, window of 13,375 cycles) refuses nothing. Its
-  egress rates are 73.5% to 99.1% with 87.1% to 108.5% offered. Node 5 is
+  they come from the sources. On an earlier tree `throughput4`
+  (`make test-top`, seed 44, window of 13,375 cycles) refused nothing. Its
+  egress rates were 73.5% to 99.1% with 87.1% to 108.5% offered. Node 5 was
   low mostly because of the traffic itself, since in 3,257 of its 3,543 idle
   cycles no cell for it was queued or on the way anywhere. A trace of the
   links and of the egress beats of that run puts each idle cycle of an
