@@ -192,7 +192,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | links `UP` again after one adapter is reset in the middle of a full cell, links joined directly with `link_up_i` held high | within two `LINK_INIT_TIMEOUT` (1,024 cycles) | 120 cycles (large, seed 270), 90 cycles (small, seed 271) | `make test-top` (`link_reset_cell`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.8% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% or more admitted at every ingress, 97.1% to 97.4% at the egress of nodes 3, 12 and 5 and 52.8% at node 9, to which the hosts offered 69.6% of line rate in the window of 13,304 cycles, seed 44 | `make test-top` (`throughput4`) |
-| the same over a window of 401,731 cycles, 400 packets a host, seed 113 | at least 97% at ingress and egress | missed, 92.8% to 96.1% at ingress, 92.1% to 94.9% at egress, lowest at node 5's egress (per node under Known issues) | `make perf` (`throughput4_long`) |
+| the same over a window of 397,095 cycles, 400 packets a host, seed 113 | at least 97% at ingress and egress | missed, 91.1% to 97.6% at ingress, 85.3% to 97.5% at egress, lowest at node 3's egress (per node under Known issues) | `make perf` (`throughput4_long`) |
 | throughput of the small build | none, the target covers four large adapters only | not measured | none |
 | one class-0 flow on a single link at the reset `LINK_ALLOC` (32 granules a class) | | not measured. A class then has one full cell in flight per link, so it fills a link only while the link's credit round trip is at most 34 cycles, and carries the full host rate spread over all links only while it is at most 64 (worked out in the interface specification, section Link credit). `throughput_pair` above runs at this allocation on every link | none |
 | one source of single-cell packets of 64 bytes to one destination, at reset pools, small build | none, the target covers four large adapters only | 35% of egress cycles (seed 276, `egress_small_cells` run outside the list, in the middle 80% of the 850 packets that arrived before the test stopped on too few arrivals). Such a source never owns its egress class, so it holds at most `CLASS_POOL[c] - OWNER_RESERVE` chunks per credit round trip, 2 in the small build (32 beats) against 12 in the large one (96 beats), and the pools already fill the reorder buffer with the standing credit of every peer (interface specification, section Destination side) | `make test-top` (`egress_small_cells`, small build) |
@@ -399,8 +399,10 @@ Each line names the issue and its reason.
   | 5 | 99.6% | 95.7% | 91.9% | 6 | 14 | 13,382 |
   | 9 | 100.2% | 94.3% | 94.5% | 14 | 12 | 13,351 |
 
-  On the present tree the same run admits 92.8% to 96.1% and delivers 92.1%
-  to 94.9%, with 9 to 20 packets refused and 8 to 14 cut short at each node.
+  On the present tree the same run (a window of 397,095 cycles, 90.2% to
+  107.8% offered per node) admits 91.1% to 97.6% and delivers 85.3% to
+  97.5%, lowest at node 3, with 8 to 32 packets refused and 3 to 16 cut
+  short at each node.
   The same run at the earlier factors (0x0405) gave 92.9% to 96.5% at
   ingress and 91.8% to 95.2% at egress, with 12 to 28 packets refused and 3
   to 9 cut short at each node, and at 0x0607 it gave 91.8% to 98.3% and
