@@ -402,7 +402,10 @@ Each line names the issue and its reason.
   On the present tree the same run (a window of 397,095 cycles, 90.2% to
   107.8% offered per node) admits 91.1% to 97.6% and delivers 85.3% to
   97.5%, lowest at node 3, with 8 to 32 packets refused and 3 to 16 cut
-  short at each node.
+  short at each node. With `OWNER_RESERVE` at 8 instead of its reset value
+  of 4 (a build with that reset value, run outside the list) node 3
+  delivers 86.3%, so the smaller reserve costs the owners about a point
+  here.
   The same run at the earlier factors (0x0405) gave 92.9% to 96.5% at
   ingress and 91.8% to 95.2% at egress, with 12 to 28 packets refused and 3
   to 9 cut short at each node, and at 0x0607 it gave 91.8% to 98.3% and
