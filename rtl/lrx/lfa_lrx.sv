@@ -119,6 +119,11 @@ module lfa_lrx
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_LINKS-1:0] link_short;
   logic [NUM_LINKS-1:0] eligible;
+  logic [NUM_LINKS-1:0] later;
+  logic [NUM_LINKS-1:0] in_order;
+  logic [NUM_LINKS-1:0] top_ready;
+  logic [NUM_LINKS-1:0] top_short;
+  logic [NUM_LINKS-1:0] top_later;
   logic [NUM_LINKS-1:0] top_eligible;
   logic [NUM_LINKS-1:0] top_grant;
   logic [NUM_LINKS-1:0] low_grant;
@@ -162,10 +167,39 @@ module lfa_lrx
       link_short[link] = (link_desc[link].hdr.len_m1 >> BEAT_SHIFT) < LEN_W'(NEAR_BEATS);
       eligible[link] = head_valid[link] && (head[link].kind == DK_DATA) && !link_busy[link]
           && (link_short[link] || lower_room);
+      top_short[link] = (c3_head[link].hdr.len_m1 >> BEAT_SHIFT) < LEN_W'(NEAR_BEATS);
     end
   end
 
-  assign top_eligible = c3_valid & ~link_top_busy;
+  assign top_ready = c3_valid & ~link_top_busy;
+
+  // Short cells of one context in sequence order, because the switch can deliver
+  // several cells of a flow in one cycle and the egress waits for the lowest. Long
+  // cells keep the round robin, which held class 3 back less under class 0 load on
+  // two links. The plain compare is a total order, so some head always stays
+  // eligible. It gets the order wrong only at the wrap of the sequence number.
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      later[link] = 1'b0;
+      top_later[link] = 1'b0;
+      for (int other = 0; other < NUM_LINKS; other++) begin
+        if (other != link && eligible[other] && link_short[link] && link_short[other]
+            && link_desc[other].hdr.src == link_desc[link].hdr.src
+            && link_desc[other].hdr.cls == link_desc[link].hdr.cls
+            && link_desc[other].hdr.seq < link_desc[link].hdr.seq) begin
+          later[link] = 1'b1;
+        end
+        if (other != link && top_ready[other] && top_short[link] && top_short[other]
+            && c3_head[other].hdr.src == c3_head[link].hdr.src
+            && c3_head[other].hdr.seq < c3_head[link].hdr.seq) begin
+          top_later[link] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign in_order = eligible & ~later;
+  assign top_eligible = top_ready & ~top_later;
 
   lfa_lrx_arb #(
       .N(NUM_LINKS)
@@ -184,7 +218,7 @@ module lfa_lrx
   ) u_low_arb (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .req_i (eligible),
+      .req_i (in_order),
       .take_i(pick && !top_any),
       .gnt_o (low_grant),
       .idx_o (low_idx),
@@ -290,6 +324,8 @@ module lfa_lrx
   `LFA_ASSERT(a_pop_onehot, $onehot0(data_pop | c3_pop), clk_i, rst_ni)
   `LFA_ASSERT(a_pick_not_busy,
               !pick || (top_any ? !link_top_busy[pick_link] : !link_busy[pick_link]), clk_i, rst_ni)
+  `LFA_ASSERT(a_pick_progress, (eligible == '0) || (in_order != '0), clk_i, rst_ni)
+  `LFA_ASSERT(a_top_progress, (top_ready == '0) || (top_eligible != '0), clk_i, rst_ni)
   `LFA_ASSERT(a_top_first, !(pick && (top_eligible != '0)) || pick_desc.hdr.cls == 2'd3, clk_i,
               rst_ni)
   `LFA_ASSERT(
@@ -303,6 +339,7 @@ module lfa_lrx
              clk_i, rst_ni)
   `LFA_COVER(c_top_passes_lower, pick && top_any && (eligible != '0), clk_i, rst_ni)
   `LFA_COVER(c_top_takes_port, |stream_yield, clk_i, rst_ni)
+  `LFA_COVER(c_flow_in_order, pick && (later != '0), clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_rx_ready_known, rx_ready_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_link_msg_valid_known, link_msg_valid_o, clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_evt_known, evt_o, clk_i, rst_ni)
