@@ -356,6 +356,22 @@ Each line names the issue and its reason.
   these tests and `long_backpressure` program 32,768. A loss timeout that
   counts only while cells of the flow's own class arrive would remove the
   dependence, and has not been reviewed.
+- `egress_c3_wait` takes the idle-port time of a command from the idle
+  latency of its five probe cells, which are shorter than some commands,
+  and idle latency grows by about a cycle a beat. At small4 seed 3, outside
+  the list, a 15-beat command after 7 to 10-beat probes counted 20 lower
+  beats against the bound of 19, about 15 from its own idle time.
+- When `CTRL.enable` is cleared, icred withdraws its offers to ltx, but a
+  GRANT that egrant has offered to ltx is not withdrawn and can leave after
+  the enable, with the old epoch. The peer's source may then send cells of
+  the old epoch, which the restarting destination drops and counts. A cell
+  already in a link queue of ltx leaves during the disable, unless the PCS
+  holds `link_tx_ready_i` low through all of it.
+- The lrx picker compares sequence numbers, sources and classes of every
+  link head ahead of its round robin, and the class 3 descriptor queue adds
+  flops (53,499 flop bits in the large build by the flop step of
+  `make power-idle`, before the picker order was added, against the aim of
+  50,000). Neither has been through `make synth` yet.
 - In the small build, runs outside the list on this tree and the one before
   the write stream change gave a zero-load latency of 107 cycles for the
   200-byte class-3 packet (`latency`, seed 17) against 106 (90 plus the
