@@ -3,9 +3,9 @@
 // with RESTART arrives. Restarts run one at a time, and for each we flush the four contexts
 // in rob, wait out the drain time, clear the flow, take the next epoch, place the standing
 // class-3 chunks and answer with RESTART_ACK. Standing chunks that the spare rule holds back
-// are left to later grants, and the answer carries the lower edge. A RESTART inside the window after an answer is
-// a repeat and is answered again, where the window is the smaller of our guard time and the
-// one the source sends. A disabled peer goes through the same flush and clear, without the
+// are left to later grants, and the answer carries the lower edge. A RESTART inside the
+// window after an answer is a repeat and is answered again, where the window is the smaller
+// of our guard time and the one the source sends. A disabled peer goes through the same flush and clear, without the
 // epoch, the chunks or the answer.
 
 `include "lfa_assert.svh"
