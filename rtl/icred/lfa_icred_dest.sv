@@ -305,9 +305,9 @@ module lfa_icred_dest
   end
 
   // Three gates: the hold-off counter until it ends, the epoch, stamp and class 3
-  // return bit of an adopt, and the flags and flight counts on any event that can move them. The
-  // walker reports a guard end on every class-0 visit, so only one that clears a
-  // guard opens the gate.
+  // return bit of an adopt, and the flags and flight counts on any event that can
+  // move them. The walker reports a guard end on every class-0 visit, so only one
+  // that clears a guard opens the gate.
   logic holdoff_en;
   logic holdoff_clk;
   logic stamp_en;
