@@ -58,58 +58,76 @@ cover point.
 Results
 -------
 
-The present target has not yet been run end to end over every unit run and
-the whole CI list. One partial run of its merge and report, on the data of
-five top-level tests of the large build (``smoke``, ``registers``,
-``mixed_classes``, ``link_spread`` and ``link_drop``), gave 97.3% of lines
-(3,791 of 3,898) and 95.0% of branches (1,550 of 1,631) for the large build,
-and hit 52 of the 74 cover points. Which cover points the whole suite leaves
-unhit is therefore not known yet, and ``make coverage`` fails on each of
-them until a test reaches it.
-
-The table below comes from the earlier version of the target, which merged
-both builds into one figure: the 24 unit testbench runs and the 67 runs of
-the CI list of that time. Every run passed except the three known issues
-(``csr_map`` on both builds and ``throughput4``), which wrote no data.
+The figures below come from a fresh-clone ``.ci/run``, the data of every
+unit testbench run and of every top-level run of the CI list that passed.
+The one listed known issue of that run (``throughput4``) wrote no data.
+Every one of the 105 cover points was hit.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - lines hit
-     - branches taken
+     - lines, large build
+     - branches, large build
+     - lines, small build
+     - branches, small build
    * - seg
-     - 100.0% (190 of 190)
+     - 100.0% (195 of 195)
+     - 97.9% (47 of 48)
+     - 100.0% (195 of 195)
      - 97.9% (47 of 48)
    * - ibuf
-     - 100.0% (291 of 291)
-     - 99.2% (128 of 129)
+     - 99.7% (396 of 397)
+     - 98.7% (147 of 149)
+     - 98.5% (391 of 397)
+     - 98.0% (146 of 149)
    * - icred
-     - 100.0% (565 of 565)
-     - 99.6% (268 of 269)
+     - 100.0% (699 of 699)
+     - 99.7% (300 of 301)
+     - 100.0% (699 of 699)
+     - 99.7% (300 of 301)
    * - ltx
-     - 99.8% (597 of 598)
-     - 99.2% (255 of 257)
+     - 99.9% (698 of 699)
+     - 99.3% (300 of 302)
+     - 99.7% (697 of 699)
+     - 99.3% (300 of 302)
    * - lrx
-     - 99.5% (363 of 365)
-     - 99.3% (142 of 143)
+     - 99.6% (467 of 469)
+     - 99.5% (192 of 193)
+     - 99.4% (466 of 469)
+     - 99.5% (192 of 193)
    * - rob
-     - 100.0% (737 of 737)
-     - 96.6% (288 of 298)
+     - 100.0% (823 of 823)
+     - 97.6% (326 of 334)
+     - 99.5% (787 of 791)
+     - 97.0% (320 of 330)
    * - egrant
-     - 99.6% (724 of 727)
-     - 96.2% (303 of 315)
+     - 99.9% (816 of 817)
+     - 97.0% (324 of 334)
+     - 99.9% (816 of 817)
+     - 97.0% (324 of 334)
    * - pwr_csr
-     - 100.0% (290 of 290)
-     - 99.3% (139 of 140)
-   * - common wrappers and macro models
-     - 100.0% (35 of 35)
-     - 100.0% (19 of 19)
+     - 100.0% (341 of 341)
+     - 99.4% (164 of 165)
+     - 100.0% (341 of 341)
+     - 99.4% (164 of 165)
+   * - common wrappers
+     - 100.0% (25 of 25)
+     - 100.0% (16 of 16)
+     - 100.0% (25 of 25)
+     - 100.0% (16 of 16)
+   * - macro models
+     - 75.0% (12 of 16)
+     - 57.1% (4 of 7)
+     - 75.0% (12 of 16)
+     - 57.1% (4 of 7)
    * - all RTL
-     - 99.8% (3,792 of 3,798)
-     - 98.2% (1,589 of 1,618)
+     - 99.8% (4,472 of 4,481)
+     - 98.4% (1,820 of 1,849)
+     - 99.6% (4,429 of 4,449)
+     - 98.3% (1,813 of 1,845)
 
-Both figures meet the 90% target. Note that Verilator's line points sit on
+Both builds meet the 90% target. Note that Verilator's line points sit on
 procedural blocks and their branches, so continuous assignments are counted
 only through the arms of their conditional operators, and a point that is
 reached is not necessarily checked. Toggle and expression coverage are not
@@ -118,13 +136,15 @@ measured.
 Uncovered points
 ----------------
 
-Most of the 29 branches that no run takes are the hold arm of a register
+Most of the branches that no run takes (29 in the large build, 32 in the
+small one) are the hold arm of a register
 whose clock gate opens on exactly the condition that loads it (for example
 ``free_q`` in ``lfa_egrant``, ``vs1_q`` in ``lfa_egrant_vs`` and the queue
 flops of ``lfa_rob_out``), or the default arm of a state machine whose
 states are all named (``lfa_lrx_frame``, ``lfa_egrant_restart``). No test
-can reach these. They are listed, not excluded. The points that a test
-should reach are these:
+can reach these. They are listed, not excluded. The points below, which a
+test should reach, were found unreached on an earlier tree and have not been
+checked against the present run:
 
 * A ``LINK_CREDIT`` whose limit is below the one held (``lfa_ltx_link_state``), so
   a stale credit limit is never dropped.

@@ -128,8 +128,8 @@ zlib (`zlib1g-dev`), rumur for `make model`, the OpenROAD flow scripts for
 
 CI must finish within 100 minutes on two cores and aims at 30 minutes on
 eight. A full `.ci/run` in a fresh clone with an empty home, build folder and
-compiler cache passed all six targets on the present tree in 750 s of wall
-time and 4,757 CPU seconds on eight cores, about 40 minutes of CPU per core
+compiler cache passed all six targets on the present tree in 891 s of wall
+time and 5,406 CPU seconds on eight cores, about 45 minutes of CPU per core
 on two. It has not been timed on two cores since the testbench changes
 below. An earlier timing on two cores, on a tree whose lfa_ibuf and lfa_rob
 unit testbenches still copied their per-cycle tasks at every call, took
@@ -137,12 +137,12 @@ unit testbenches still copied their per-cycle tasks at every call, took
 
 | target | wall on eight cores | CPU seconds |
 |---|---|---|
-| `make lint` | 23 s | 23 |
-| `make test` | 473 s | 3,277 |
-| `make elab` | 14 s | 24 |
-| `make coverage` | 7 s | 6 |
-| `make formal` | 35 s | 117 |
-| `make mutants` | 194 s | 1,306 |
+| `make lint` | 27 s | 28 |
+| `make test` | 593 s | 3,842 |
+| `make elab` | 16 s | 27 |
+| `make coverage` | 8 s | 8 |
+| `make formal` | 26 s | 120 |
+| `make mutants` | 218 s | 1,378 |
 
 Of `make test`, the four top-level builds took 1,492 CPU seconds in an
 earlier run of the same tree (small 260, large 352, small4 373, large4 507),
@@ -211,7 +211,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | worst hold slack before placement, ideal clocks | no negative slack | -2.1 ps at WC (488 endpoints), -51.9 ps at BC (11,590 endpoints), flop to register-file write data (same RTL) | `make synth` |
 | OpenSTA power, idle (registers test after synchronisation) | reported | 34.9 mW at WC, of which 31.1 mW in the macros (25.7 mW of it leakage) and 3.8 mW in standard cells; 35.9 mW at BC (31.1 mW in the macros, 4.8 mW in standard cells) (same RTL) | `make synth` |
 | OpenSTA power, full load (`throughput_pair`, a beat every cycle at ingress and egress) | reported | 108.1 mW at WC, of which 67.3 mW in the macros and 40.8 mW in standard cells; BC not finished (same RTL) | `make synth` |
-| line and branch coverage of the RTL over the unit tests and the CI list | 90% of lines and of branches in each build | not measured on the present target; the earlier version, which merged both builds, gave 99.8% of lines (3,792 of 3,798) and 98.2% of branches (1,589 of 1,618) | `make coverage` |
+| line and branch coverage of the RTL over the unit tests and the CI list | 90% of lines and of branches in each build | met, large build 99.8% of lines (4,472 of 4,481) and 98.4% of branches (1,820 of 1,849), small build 99.6% (4,429 of 4,449) and 98.3% (1,813 of 1,845), 105 of 105 cover points hit | `make coverage` |
 
 ## Layout and gate-level checks
 
