@@ -303,8 +303,10 @@ endtask
 task automatic egress_c3_wait();
   int dest = 3;
   int commander = 2;
-  int probes = 5;
   int commands = 12;
+  int probes = commands;
+  int lengths[$];
+  longint idle[$];
   int bound = BEATS_PER_CELL - 1 + 4;
   int base;
   int worst = 0;
@@ -325,9 +327,11 @@ task automatic egress_c3_wait();
   env.start();
   base = m_flow_next_seq(commander, dest, 3);
 
-  // Idle reference, from the last link word of a cell to its first egress beat
+  // Idle reference, from the last link word of a cell to its first egress beat, one probe of
+  // the length of each command, because the idle latency grows with the cell's beats
+  for (int count = 0; count < commands; count++) lengths.push_back(pick_length(20, 256));
   for (int count = 0; count < probes; count++) begin
-    env.send_to(commander, dest, 3, pick_length(100, 256));
+    env.send_to(commander, dest, 3, lengths[count]);
     wait_cycles(400);
   end
   wait_packets(dest, 3, probes, 5000);
@@ -337,6 +341,7 @@ task automatic egress_c3_wait();
     arrived = arrival_of(dest, commander, 3, (base + index) % 65536);
     if (arrived < 0) $fatal(1, "%s: probe %0d never reached node %0d", name, index, env.node[dest]);
     latency = first[index] - arrived;
+    idle.push_back(latency);
     if (idle_low < 0 || latency < idle_low) idle_low = latency;
     if (latency > idle_high) idle_high = latency;
   end
@@ -349,7 +354,7 @@ task automatic egress_c3_wait();
   wait_cycles(2500);
   window_start = env.cycle;
   for (int count = 0; count < commands; count++) begin
-    env.send_to(commander, dest, 3, pick_length(20, 256));
+    env.send_to(commander, dest, 3, lengths[count]);
     wait_cycles(400 + $urandom_range(300));
   end
   wait_packets(dest, 3, probes + commands, 5000);
@@ -365,7 +370,7 @@ task automatic egress_c3_wait();
     if (reached < 0)
       $fatal(1, "%s: command %0d never reached node %0d", name, index - probes, env.node[dest]);
     if (reached > arrived) arrived = reached;
-    idle_time = arrived + idle_high;
+    idle_time = arrived + idle[index-probes];
     foreach (sink.beat_log_cycle[entry])
     if (sink.beat_log_class[entry] != 3 && sink.beat_log_cycle[entry] >= idle_time &&
         sink.beat_log_cycle[entry] < first[index])

@@ -188,7 +188,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.5% of line rate | `make test-top` (`case_class3_rate`) |
 | class-3 rate with one flow at full rate each way at once | none is promised | not measured, no test runs it | none |
 | a class-3 command at egress while a 64 KB class-0 packet drains there, from its arrival to its last egress beat | the idle figure plus one lower cell and the four beats of the output FIFO | met, 32 cycles against 25 alone and a bound of 36 (large, seed 180), 50 against 37 and 56 (small, seed 181) | `make test-top` (`c3_egress_overtake`) |
-| lower beats at egress between the idle-port time of a class-3 command and its first beat, two peers sending 64 KB class 0 to 2 packets | at most 11 (large), 19 (small) | met, 5 (large4, seed 274) and 16 (small4, seed 275) | `make test-top` (`egress_c3_wait`) |
+| lower beats at egress between the idle-port time of a class-3 command and its first beat, two peers sending 64 KB class 0 to 2 packets | at most 11 (large), 19 (small) | met, 6 (large4, seed 274) and 15 (small4, seed 275), the idle-port time of each command taken from a probe of its own length | `make test-top` (`egress_c3_wait`) |
 | egress cycles with a beat, one peer sending 2,000 one-cell packets of 64 and then 65 bytes at reset values | at least 97%, and no idle cycle while the next cell in order is inside the adapter | met, 98.7% with 64-byte packets and 100.0% with 65-byte packets (large, seed 276), no idle cycle while the next cell in order was inside the adapter | `make test-top` (`egress_small_cells`) |
 | links `UP` again after one adapter is reset in the middle of a full cell, links joined directly with `link_up_i` held high | within two `LINK_INIT_TIMEOUT` (1,024 cycles) | 120 cycles (large, seed 270), 90 cycles (small, seed 271) | `make test-top` (`link_reset_cell`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.8% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
@@ -356,11 +356,6 @@ Each line names the issue and its reason.
   these tests and `long_backpressure` program 32,768. A loss timeout that
   counts only while cells of the flow's own class arrive would remove the
   dependence, and has not been reviewed.
-- `egress_c3_wait` takes the idle-port time of a command from the idle
-  latency of its five probe cells, which are shorter than some commands,
-  and idle latency grows by about a cycle a beat. At small4 seed 3, outside
-  the list, a 15-beat command after 7 to 10-beat probes counted 20 lower
-  beats against the bound of 19, about 15 from its own idle time.
 - When `CTRL.enable` is cleared, icred withdraws its offers to ltx, but a
   GRANT that egrant has offered to ltx is not withdrawn and can leave after
   the enable, with the old epoch. The peer's source may then send cells of
