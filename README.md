@@ -128,8 +128,8 @@ zlib (`zlib1g-dev`), rumur for `make model`, the OpenROAD flow scripts for
 
 CI must finish within 100 minutes on two cores and aims at 30 minutes on
 eight. A full `.ci/run` in a fresh clone with an empty home, build folder and
-compiler cache passed all six targets on the present tree in 891 s of wall
-time and 5,406 CPU seconds on eight cores, about 45 minutes of CPU per core
+compiler cache passed all six targets on the present tree in 921 s of wall
+time and 5,504 CPU seconds on eight cores, about 46 minutes of CPU per core
 on two. It has not been timed on two cores since the testbench changes
 below. An earlier timing on two cores, on a tree whose lfa_ibuf and lfa_rob
 unit testbenches still copied their per-cycle tasks at every call, took
@@ -137,12 +137,12 @@ unit testbenches still copied their per-cycle tasks at every call, took
 
 | target | wall on eight cores | CPU seconds |
 |---|---|---|
-| `make lint` | 27 s | 28 |
-| `make test` | 593 s | 3,842 |
-| `make elab` | 16 s | 27 |
+| `make lint` | 28 s | 29 |
+| `make test` | 607 s | 3,882 |
+| `make elab` | 17 s | 30 |
 | `make coverage` | 8 s | 8 |
-| `make formal` | 26 s | 120 |
-| `make mutants` | 218 s | 1,378 |
+| `make formal` | 27 s | 115 |
+| `make mutants` | 231 s | 1,438 |
 
 Of `make test`, the four top-level builds took 1,492 CPU seconds in an
 earlier run of the same tree (small 260, large 352, small4 373, large4 507),
