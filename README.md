@@ -276,6 +276,8 @@ reports (slack in ps, failing endpoints in parentheses). The first lfa_icred run
 | lfa_pwr_csr small, tree before the class 3 credit return | placed, ideal clocks | 20,931 after synthesis, 0 | +318.0 | +6.6 | +757.2 | -13.0 (106) | `make pnr-run PNR_UNIT=lfa_pwr_csr PNR_SIZE=small` |
 | lfa_pwr_csr small, same tree | clock tree built, hold repaired | | +71.1 | +18.7 | +634.9 | +0.1 | the same |
 | lfa_pwr_csr small, same tree | routed: no unrouted net, 0 router DRC violations | 21,484, 0 | +62.9 | +22.8 | +657.3 | -12.5 (24) | the same, `make pnr-report PNR_RUNS=lfa_pwr_csr:small` |
+| lfa_pwr_csr small, present tree, hold margin 15 ps | clock tree built, hold repaired (1,176 hold buffers) | | +71.1 | +41.0 | +634.9 | +15.0 | `make pnr-run PNR_UNIT=lfa_pwr_csr PNR_SIZE=small HOLD_SLACK_MARGIN=15` |
+| lfa_pwr_csr small, present tree, hold margin 15 ps | routed: no unrouted net, 0 router DRC violations, `make pnr-report` passes | 22,612, 0 | +64.7 | +45.1 | +657.1 | +6.3 | the same, `make pnr-report PNR_RUNS=lfa_pwr_csr:small` |
 
 The hold misses before the clock tree are of the kind that `make synth`
 reports: flop outputs into the address and data pins of the register files,
@@ -291,8 +293,9 @@ went from 676 violations after its first pass to none after the fourth (89
 minutes on a machine loaded about four times over, 2.0 GB at most). The whole
 run took 7,429 s. After routing, 37 endpoints miss hold at BC by at most
 2.0 ps (worst at `slot_q[11]`), because hold is repaired once, at the slow
-corner, before routing. `make pnr-report` therefore fails lfa_seg, and no
-layout has passed it yet.
+corner, before routing. `make pnr-report` therefore fails lfa_seg.
+lfa_pwr_csr with a hold margin of 15 ps is the one layout that passes it
+(Known issues).
 
 The gate-level checks use the netlist of `make gate-synth`: the whole small
 build (lfa_top) through the flow's synthesis step with the settings of
@@ -560,19 +563,23 @@ Each line names the issue and its reason.
   repair, and in lfa_icred (small build) the 614 misses before the clock tree
   (612 at BC, 2 at WC) were gone after it (see the layout results above).
 - Layout: of the eight runs of `make pnr`, only lfa_icred, lfa_seg,
-  lfa_egrant and lfa_pwr_csr (small build) have been run. lfa_seg,
-  lfa_egrant and lfa_pwr_csr are routed with no DRC violation but miss hold
-  at BC after routing, by up to 2.0 ps on 37 endpoints, 8.9 ps on 363
-  (register-file write data) and 12.5 ps on 24, because hold is repaired at
-  WC only, before routing, with no margin. A copy of the flow settings
+  lfa_egrant and lfa_pwr_csr (small build) have been run. With the flow's
+  settings, lfa_seg, lfa_egrant and lfa_pwr_csr are routed with no DRC
+  violation but miss hold at BC after routing, by up to 2.0 ps on 37
+  endpoints, 8.9 ps on 363 (register-file write data) and 12.5 ps on 24,
+  because hold is repaired at WC only, before routing, with no margin. With
+  a hold margin of 15 ps given on the command line (`HOLD_SLACK_MARGIN=15`),
+  lfa_pwr_csr passes `make pnr-report` (+6.3 ps at BC after routing, 1,176
+  hold buffers, 4,895 s on a machine at load 5 to 10), the only layout that
+  does. The margin is not in `pnr/config.mk`, because it has not been tried
+  on the units with register files. A copy of the flow settings
   with a hold margin of 20 ps (`HOLD_SLACK_MARGIN`) was tried on lfa_seg:
   the hold repair after the clock tree inserted 890 buffers, reached the
   flow's buffer limit (RSZ-0060) and stopped the run, so the setting is not
   taken. The lfa_egrant run (6,662 s on
   a machine loaded about four times over) used the tree before the chunk
   pass and the restart window changes of lfa_egrant. The present
-  lfa_icred run had not finished placement, so no layout has passed
-  `make pnr-report`. On a machine loaded about four times over, the
+  lfa_icred run had not finished placement. On a machine loaded about four times over, the
   floorplan step of lfa_icred took 17 minutes and its global placement 42. The other six units
   have been through the synthesis step only, for the cell counts of the
   split. The proof-size synthesis of lfa_rob was
