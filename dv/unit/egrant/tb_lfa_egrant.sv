@@ -1079,6 +1079,15 @@ module tb_lfa_egrant;
     end
   endfunction
 
+  // Chunks out exactly up to the spare
+  function automatic void expect_spare_out(string what);
+    if (model.outstanding != ROB_CHUNKS - SPARE_CHUNKS) begin
+      model.error(
+          $sformatf(
+          "%s: %0d chunks out, expected %0d", what, model.outstanding, ROB_CHUNKS - SPARE_CHUNKS));
+    end
+  endfunction
+
   // Release the cells of the context's oldest held chunk, so E passes it
   task automatic pass_chunk(ctx_t ctx);
     src_sent[ctx] = {model.gedge[ctx] - chunk_no_t'(rob_unpassed(ctx) - 1), 2'b00};
@@ -1302,12 +1311,7 @@ module tb_lfa_egrant;
     ctrl_step(20);
     set_demand(b, 4 * ROB_CHUNKS);
     ctrl_step(40 * ROB_CHUNKS);
-    if (model.outstanding != ROB_CHUNKS - SPARE_CHUNKS) begin
-      model.error(
-          $sformatf(
-          "spare_owner: %0d chunks out, expected %0d", model.outstanding, ROB_CHUNKS - SPARE_CHUNKS
-          ));
-    end
+    expect_spare_out("spare_owner");
     set_demand(a, 4 * 8);
     ctrl_step(100);
     expect_edge("spare_owner", a, 1);
@@ -1352,13 +1356,7 @@ module tb_lfa_egrant;
     // Exactly the chunks that leave SPARE_CHUNKS free
     set_demand(b, 4 * (ROB_CHUNKS - SPARE_CHUNKS - 2 * Standing - 1));
     ctrl_step(40 * ROB_CHUNKS);
-    if (model.outstanding != ROB_CHUNKS - SPARE_CHUNKS) begin
-      model.error($sformatf(
-                  "spare_restart: %0d chunks out before the restarts, expected %0d",
-                  model.outstanding,
-                  ROB_CHUNKS - SPARE_CHUNKS
-                  ));
-    end
+    expect_spare_out("spare_restart, before the restarts");
 
     // Two more peers restart into the full buffer
     for (int n = 0; n < NUM_NODES && late.size() < 2; n++) begin
@@ -1371,13 +1369,7 @@ module tb_lfa_egrant;
     model.set_cfg(cfg);
     foreach (late[k]) wait_synced(late[k], 4000);
     ctrl_step(50);
-    if (model.outstanding != ROB_CHUNKS - SPARE_CHUNKS) begin
-      model.error($sformatf(
-                  "spare_restart: %0d chunks out after the restarts, expected %0d",
-                  model.outstanding,
-                  ROB_CHUNKS - SPARE_CHUNKS
-                  ));
-    end
+    expect_spare_out("spare_restart, after the restarts");
     foreach (late[k]) begin
       ctx_t x = voq_of(node_t'(late[k]), 2'd3);
       if (src_gedge[x] != '0) begin
