@@ -229,7 +229,7 @@ chunks). `make pnr` runs the list below in this order, one layout at a time.
 |---|---|---|---|
 | lfa_icred | small | 26,054, 9 register files | the worst setup path of `make synth`, and hold misses into register-file pins before the clock tree |
 | lfa_egrant | small | 18,881, 7 register files | fits |
-| lfa_ibuf | small | 15,612, 16 single-port RAMs and 10 register files | fits, with the most macros of any unit |
+| lfa_ibuf | small | 18,858, 16 single-port RAMs and 10 register files | fits, with the most macros of any unit |
 | lfa_pwr_csr | small | 18,763, none | fits |
 | lfa_seg | small | 3,334, none | fits |
 | lfa_rob | tiny | 40,302, 16 single-port RAMs and 9 register files | at the limit before the flow adds buffers and hold cells |
@@ -237,8 +237,9 @@ chunks). `make pnr` runs the list below in this order, one layout at a time.
 | lfa_ltx | tiny | 41,933, 8 register files | past the limit |
 
 The cell counts come from the synthesis step of `make pnr` (flow synthesis,
-area mapping as in `make synth`). Those of lfa_icred and lfa_seg are from the
-present tree, the others from an earlier one, on which the sum over the units
+area mapping as in `make synth`). Those of lfa_seg and lfa_ibuf are from the
+present tree, that of lfa_icred from a later tree than the rest, and the
+others from an earlier one, on which the sum over the units
 was 5% above the flat small build (197,249 cells then), because the flat
 synthesis optimizes across unit boundaries. lfa_rst_sync
 (two flops) is laid out only as part of the top level, which has no layout.
@@ -270,7 +271,7 @@ reports (slack in ps, failing endpoints in parentheses). The first lfa_icred run
 | lfa_seg small | placed, ideal clocks | 3,609, 0 | +473.9 | +3.9 | +820.2 | -13.4 (152) | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small` |
 | lfa_seg small | clock tree built, hold repaired (146 hold buffers) | 3,861, 0 | +315.5 | +6.2 | +752.0 | +0.1 | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small` |
 | lfa_seg small | routed: 12,013 um of wire, no unrouted net, 0 router DRC violations | 3,861, 0 | +322.5 | +7.9 | +779.2 | -2.0 (37) | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small`, `make pnr-report PNR_RUNS=lfa_seg:small` |
-| lfa_egrant small, tree before the chunk pass and restart window changes | placed, ideal clocks | 17,401 after synthesis, 8 | +874.8 | -13.6 (8) | +1,481.2 | -46.5 (795) | `make pnr-run PNR_UNIT=lfa_egrant PNR_SIZE=small` |
+| lfa_egrant small, RTL from before commit 3be8d91 (chunk pass) | placed, ideal clocks | 17,401 after synthesis, 8 | +874.8 | -13.6 (8) | +1,481.2 | -46.5 (795) | `make pnr-run PNR_UNIT=lfa_egrant PNR_SIZE=small` |
 | lfa_egrant small, same tree | clock tree built, hold repaired | | +505.5 | +1.6 | +1,276.6 | +0.0 | the same |
 | lfa_egrant small, same tree | routed: no unrouted net, 0 router DRC violations | 18,114, 8 | +510.9 | +2.0 | +1,335.8 | -8.9 (363) | the same, `make pnr-report PNR_RUNS=lfa_egrant:small` |
 | lfa_pwr_csr small, tree before the class 3 credit return | placed, ideal clocks | 20,931 after synthesis, 0 | +318.0 | +6.6 | +757.2 | -13.0 (106) | `make pnr-run PNR_UNIT=lfa_pwr_csr PNR_SIZE=small` |
@@ -278,6 +279,10 @@ reports (slack in ps, failing endpoints in parentheses). The first lfa_icred run
 | lfa_pwr_csr small, same tree | routed: no unrouted net, 0 router DRC violations | 21,484, 0 | +62.9 | +22.8 | +657.3 | -12.5 (24) | the same, `make pnr-report PNR_RUNS=lfa_pwr_csr:small` |
 | lfa_pwr_csr small, present tree, hold margin 15 ps | clock tree built, hold repaired (1,176 hold buffers) | | +71.1 | +41.0 | +634.9 | +15.0 | `make pnr-run PNR_UNIT=lfa_pwr_csr PNR_SIZE=small HOLD_SLACK_MARGIN=15` |
 | lfa_pwr_csr small, present tree, hold margin 15 ps | routed: no unrouted net, 0 router DRC violations, `make pnr-report` passes | 22,612, 0 | +64.7 | +45.1 | +657.1 | +6.3 | the same, `make pnr-report PNR_RUNS=lfa_pwr_csr:small` |
+| lfa_seg small, present tree, hold margin 10 ps | clock tree built, hold repaired (419 hold buffers) | | +315.5 | +12.4 | +752.0 | +10.1 | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small HOLD_SLACK_MARGIN=10` |
+| lfa_seg small, present tree, hold margin 10 ps | routed: no unrouted net, 0 router DRC violations, `make pnr-report` passes | 4,144, 0 | +320.2 | +14.9 | +779.4 | +4.8 | the same, `make pnr-report PNR_RUNS=lfa_seg:small` |
+| lfa_ibuf small, present tree, hold margin 15 ps | placed, ideal clocks | 20,980, 26 | +539.3 | -19.9 (169) | +855.9 | -47.9 (728) | `make pnr-run PNR_UNIT=lfa_ibuf PNR_SIZE=small HOLD_SLACK_MARGIN=15` |
+| lfa_ibuf small, present tree, hold margin 15 ps | clock tree built, hold repaired (2,098 hold buffers) | 23,404, 26 | +360.2 | +30.6 | +772.3 | +15.0 | the same; detailed routing did not finish (Known issues) |
 
 The hold misses before the clock tree are of the kind that `make synth`
 reports: flop outputs into the address and data pins of the register files,
@@ -294,8 +299,8 @@ minutes on a machine loaded about four times over, 2.0 GB at most). The whole
 run took 7,429 s. After routing, 37 endpoints miss hold at BC by at most
 2.0 ps (worst at `slot_q[11]`), because hold is repaired once, at the slow
 corner, before routing. `make pnr-report` therefore fails lfa_seg.
-lfa_pwr_csr with a hold margin of 15 ps is the one layout that passes it
-(Known issues).
+lfa_pwr_csr with a hold margin of 15 ps and lfa_seg with one of 10 ps pass
+it (Known issues).
 
 The gate-level checks use the netlist of `make gate-synth`: the whole small
 build (lfa_top) through the flow's synthesis step with the settings of
@@ -563,25 +568,32 @@ Each line names the issue and its reason.
   repair, and in lfa_icred (small build) the 614 misses before the clock tree
   (612 at BC, 2 at WC) were gone after it (see the layout results above).
 - Layout: of the eight runs of `make pnr`, only lfa_icred, lfa_seg,
-  lfa_egrant and lfa_pwr_csr (small build) have been run. With the flow's
+  lfa_egrant, lfa_pwr_csr and lfa_ibuf (small build) have been run. With the flow's
   settings, lfa_seg, lfa_egrant and lfa_pwr_csr are routed with no DRC
   violation but miss hold at BC after routing, by up to 2.0 ps on 37
   endpoints, 8.9 ps on 363 (register-file write data) and 12.5 ps on 24,
   because hold is repaired at WC only, before routing, with no margin. With
   a hold margin of 15 ps given on the command line (`HOLD_SLACK_MARGIN=15`),
   lfa_pwr_csr passes `make pnr-report` (+6.3 ps at BC after routing, 1,176
-  hold buffers, 4,895 s on a machine at load 5 to 10), the only layout that
-  does. The margin is not in `pnr/config.mk`, because it has not been tried
-  on the units with register files. A copy of the flow settings
+  hold buffers, 4,895 s on a machine at load 5 to 10), and lfa_seg with a
+  margin of 10 ps passes it too (+4.8 ps at BC after routing, 419 hold
+  buffers after the clock tree and 10 after global routing, 3,118 s on a
+  machine at load 6 to 17). The lfa_ibuf run with a margin of 15 ps met
+  setup and hold at both corners after the clock tree (2,098 hold buffers),
+  but its detailed routing was stopped by the kernel (signal 9) at 17.3 GB,
+  40% through the first pass with 1,626 violations, on a 24 GB machine that
+  also ran `make synth` and simulations, so it has no routed figures. The
+  margin is not in `pnr/config.mk`, because no unit with register files
+  has been routed with it. A copy of the flow settings
   with a hold margin of 20 ps (`HOLD_SLACK_MARGIN`) was tried on lfa_seg:
   the hold repair after the clock tree inserted 890 buffers, reached the
   flow's buffer limit (RSZ-0060) and stopped the run, so the setting is not
   taken. The lfa_egrant run (6,662 s on
   a machine loaded about four times over) used the tree before the chunk
-  pass and the restart window changes of lfa_egrant. The present
-  lfa_icred run had not finished placement. On a machine loaded about four times over, the
-  floorplan step of lfa_icred took 17 minutes and its global placement 42. The other six units
-  have been through the synthesis step only, for the cell counts of the
+  pass and the restart window changes of lfa_egrant. A later
+  lfa_icred run was stopped before placement finished. On a machine loaded about four times over, the
+  floorplan step of lfa_icred took 17 minutes and its global placement 42. lfa_rob, lfa_lrx and
+  lfa_ltx have been through the synthesis step only, for the cell counts of the
   split. The proof-size synthesis of lfa_rob was
   stopped after 25 minutes in ABC on a loaded machine, so the cell counts of
   lfa_rob, lfa_lrx and lfa_ltx in the proof-size build, and whether they stay
