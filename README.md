@@ -370,6 +370,23 @@ Each line names the issue and its reason.
   the old epoch, which the restarting destination drops and counts. A cell
   already in a link queue of ltx leaves during the disable, unless the PCS
   holds `link_tx_ready_i` low through all of it.
+- A write of `STANDING` from 3 to 1 a few cycles after `CTRL.enable` is
+  cleared, which the software rules allow, makes egrant fail its assertion
+  `a_eg_held_total` while the disable still passes class 3 chunks. The
+  count of class 3 chunks beyond the standing credit is raised at a commit
+  and lowered at a pass, each compared with the `STANDING` register of that
+  cycle, so a chunk granted under the old value is taken off against the
+  new one and the count wraps. A write from 1 to 3 would leave it too high
+  and shrink the class 3 pool. Found by a top-level run with the 300-cycle
+  wait after the clear taken out, which is not in the suite. The mend is to
+  keep, per node, the `STANDING` its class 3 chunks were counted against,
+  taken from the register only in a cycle that leaves the node no class 3
+  chunk. It is not in the tree.
+- A peer cleared in `PEER_MASK` while the PCS holds `link_tx_ready_i` low
+  through the clear gets the same cells of the old epoch after its bit is
+  set again as after a block disable (the item above), and icred and egrant
+  do not withdraw their offers to ltx for a cleared peer at all. No test of
+  the suite holds ready low through a peer clear.
 - The lrx picker compares sequence numbers, sources and classes of every
   link head ahead of its round robin, and the class 3 descriptor queue adds
   flops (53,499 flop bits in the large build by the flop step of
