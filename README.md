@@ -384,7 +384,7 @@ Each line names the issue and its reason.
   chunk. It is not in the tree.
 - A peer cleared in `PEER_MASK` while the PCS holds `link_tx_ready_i` low
   through the clear gets the same cells of the old epoch after its bit is
-  set again as after a block disable (the item above), and icred and egrant
+  set again as after a block disable (the `CTRL.enable` item), and icred and egrant
   do not withdraw their offers to ltx for a cleared peer at all. No test of
   the suite holds ready low through a peer clear.
 - The lrx picker compares sequence numbers, sources and classes of every
