@@ -407,8 +407,9 @@ Fabric links
      - receive word
 
 A word moves in a cycle where valid and ready are both high, and valid never
-waits for ready. The words of a cell go in order and may be separated by idle
-cycles. From the first clock edge at which ``link_up_i[l]`` is low,
+waits for ready. A word on offer stays on offer, unchanged, until it moves,
+unless ``link_up_i[l]`` falls. The words of a cell go in order and may be
+separated by idle cycles. From the first clock edge at which ``link_up_i[l]`` is low,
 ``link_tx_valid_o[l]`` is low, so it can still be high in the cycle in which
 ``link_up_i[l]`` falls. While ``link_up_i[l]`` is low the adapter ignores the
 receive side of the link and abandons any cell in progress in either
@@ -1585,13 +1586,17 @@ at the source is ignored.
 
 Block disable. Clearing ``CTRL.enable`` makes every peer unsynchronised in
 both directions at once, so ``TX_SYNC`` and ``RX_SYNC`` read 0 while the
-block is disabled. The cells queued at the source are kept. A data cell or
-VOQ_STATE that was already assigned to a link leaves on it early in the
-disable, because it already holds that link's credit. Every other data cell
-that had left its queue is dropped (``TX_RESTART_DROP``) and every other
-VOQ_STATE is discarded, so nothing of the old epoch is sent after the block
-is enabled again. A discarded restart request or credit return that was
-already counted in ``RESTART_SENT`` or ``CREDIT_RETURN`` stays counted. Each
+block is disabled. The cells queued in the VOQs are kept. Every data cell,
+VOQ_STATE and GRANT that has left its queue but has not started on a link is
+discarded, whether or not the PCS takes words during the disable, and a
+discarded data cell counts in ``TX_RESTART_DROP``. A cell has started once
+its first word has been on offer on ``link_tx_valid_o``. Because a word on
+offer stays until it moves, a cell that had started when the enable fell is
+finished, and while the PCS holds ``link_tx_ready_i`` low it can leave after
+the enable is set again. That is at most one cell per link. It carries the
+old epoch, and the peer drops it as it drops every cell and message of
+another epoch. A discarded restart request or credit return that was already
+counted in ``RESTART_SENT`` or ``CREDIT_RETURN`` stays counted. Each
 destination's counters and edges are zeroed and the rest of each started
 packet is marked for dropping, as in step 1. Setting ``CTRL.enable`` again
 sends the VOQ_STATE ``restart`` of step 1 to every enabled peer, and
@@ -1601,8 +1606,10 @@ peer.
 Software rule. A peer that is disabled in ``PEER_MASK`` (or an adapter with
 ``CTRL.enable`` cleared) must stay disabled for at least ``GUARD_TIME``
 cycles before it is enabled again. Disabling a peer discards its queued
-cells at the source (``TX_RESTART_DROP``) and flushes its contexts at the
-destination, and standing credit is reserved only for enabled peers.
+cells at the source (``TX_RESTART_DROP``), discards every data cell,
+VOQ_STATE and GRANT to it that has not started on a link, as a block disable
+does, and flushes its contexts at the destination. Standing credit is
+reserved only for enabled peers.
 
 Restart messages by state
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2012,7 +2019,7 @@ two links failing a CRC in one cycle add 2.
      - none
    * - 40 + c
      - ``CELL_OUT0`` + c
-     - data cells sent on the links in class ``c``
+     - data cells of class ``c`` whose first word moved on a link
      - none
    * - 44 + c
      - ``PKT_DELIVERED0`` + c
@@ -2042,7 +2049,8 @@ two links failing a CRC in one cycle add 2.
      - none
    * - 56 + c
      - ``PKT_OUT0`` + c
-     - packets sent on the links in class ``c`` (data cells with ``last``)
+     - data cells of class ``c`` with ``last`` whose first word moved on a
+       link
      - none
 
 Interrupt

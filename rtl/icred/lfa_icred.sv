@@ -559,16 +559,9 @@ module lfa_icred
     if (!rst_ni) begin
       evt_o <= '0;
     end else begin
-      for (int cls = 0; cls < NUM_CLASSES - 1; cls++) begin
-        evt_o.cell_out[cls] <= cell_valid_o && cell_ready_i && (cell_o.cls == class_t'(cls));
-        evt_o.pkt_out[cls]  <= cell_valid_o && cell_ready_i && (cell_o.cls == class_t'(cls)) &&
-            cell_o.last;
-      end
-      evt_o.cell_out[NUM_CLASSES-1] <= c3_valid_o && c3_ready_i;
-      evt_o.pkt_out[NUM_CLASSES-1] <= c3_valid_o && c3_ready_i && c3_o.last;
-      evt_o.restart_drop <= cm_drop || rel_pulled;
+      evt_o.restart_drop  <= cm_drop || rel_pulled;
       evt_o.credit_return <= ret_push || ret_repeat;
-      evt_o.restart_sent <= restart_sent;
+      evt_o.restart_sent  <= restart_sent;
     end
   end
 

@@ -227,6 +227,12 @@ module lfa_ltx
     );
   end
 
+  // Cell events, placeholder until the framer marks first words
+  assign evt_o.restart_drop = '0;
+  assign evt_o.cell_out = '0;
+  assign evt_o.pkt_out = '0;
+  assign evt_o.cell_cls = '0;
+
   // Assertions
   `LFA_ASSERT(a_sync_tick_due, sync_count_q < timer_t'(cfg_i.link_sync_period) || sync_tick, clk_i,
               rst_ni)

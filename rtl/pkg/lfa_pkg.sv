@@ -532,8 +532,6 @@ package lfa_pkg;
   } seg_evt_t;
 
   typedef struct packed {
-    logic [NUM_CLASSES-1:0] pkt_out;
-    logic [NUM_CLASSES-1:0] cell_out;
     logic restart_drop;
     logic credit_return;
     logic restart_sent;
@@ -574,6 +572,12 @@ package lfa_pkg;
     logic [NUM_LINKS-1:0] park_done;
     logic [NUM_LINKS-1:0] unpark_done;
     logic [NUM_LINKS-1:0] park_retry;
+    // data cells discarded before their first word was offered
+    logic [NUM_LINKS-1:0][1:0] restart_drop;
+    // first word of a data cell moved, with its class and last flag
+    logic [NUM_LINKS-1:0] cell_out;
+    logic [NUM_LINKS-1:0] pkt_out;
+    class_t [NUM_LINKS-1:0] cell_cls;
   } ltx_evt_t;
 
 endpackage

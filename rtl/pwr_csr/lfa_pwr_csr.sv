@@ -452,6 +452,9 @@ module lfa_pwr_csr
     cnt_inc[CNT_BAD_DEST] = inc_t'(seg_evt_i.bad_dest);
     cnt_inc[CNT_TX_RESTART_DROP] = inc_t'(icred_evt_i.restart_drop) +
         (flush_done_i ? inc_t'(flush_count_i) : '0);
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      cnt_inc[CNT_TX_RESTART_DROP] += inc_t'(ltx_evt_i.restart_drop[link]);
+    end
     cnt_inc[CNT_CREDIT_RETURN] = inc_t'(icred_evt_i.credit_return);
     cnt_inc[CNT_RESTART_SENT] = inc_t'(icred_evt_i.restart_sent);
     cnt_inc[CNT_HDR_FAIL] = inc_t'($countones(lrx_evt_i.hdr_fail));
@@ -478,11 +481,15 @@ module lfa_pwr_csr
     cnt_inc[CNT_UNPARK_DONE] = inc_t'($countones(ltx_evt_i.unpark_done));
     cnt_inc[CNT_PARK_RETRY] = inc_t'($countones(ltx_evt_i.park_retry));
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      cnt_inc[int'(CNT_PKT_IN0)+cls] = inc_t'(seg_evt_i.pkt_in[cls]);
+      cnt_inc[int'(CNT_PKT_IN0)+cls]  = inc_t'(seg_evt_i.pkt_in[cls]);
       cnt_inc[int'(CNT_CELL_IN0)+cls] = inc_t'(seg_evt_i.cell_in[cls]);
-      cnt_inc[int'(CNT_CELL_OUT0)+cls] = inc_t'(icred_evt_i.cell_out[cls]);
-      cnt_inc[int'(CNT_PKT_OUT0)+cls] = inc_t'(icred_evt_i.pkt_out[cls]);
-      cnt_inc[int'(CNT_PKT_DELIVERED0)+cls] = inc_t'(rob_evt_i.pkt_out[cls]);
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (ltx_evt_i.cell_out[link] && ltx_evt_i.cell_cls[link] == class_t'(cls)) begin
+          cnt_inc[int'(CNT_CELL_OUT0)+cls] += inc_t'(1);
+          cnt_inc[int'(CNT_PKT_OUT0)+cls] += inc_t'(ltx_evt_i.pkt_out[link]);
+        end
+      end
+      cnt_inc[int'(CNT_PKT_DELIVERED0)+cls]  = inc_t'(rob_evt_i.pkt_out[cls]);
       cnt_inc[int'(CNT_CELL_DELIVERED0)+cls] = inc_t'(rob_evt_i.cell_out[cls]);
     end
   end
