@@ -1590,7 +1590,9 @@ block is disabled. The cells queued in the VOQs are kept. Every data cell,
 VOQ_STATE and GRANT that has left its queue but has not started on a link is
 discarded, whether or not the PCS takes words during the disable, and a
 discarded data cell counts in ``TX_RESTART_DROP``. A cell has started once
-its first word has been on offer on ``link_tx_valid_o``. Because a word on
+its first word has been on offer on ``link_tx_valid_o``, and one whose first
+word is first offered in the four cycles after the access cycle of the write
+may still count as started before it. Because a word on
 offer stays until it moves, a cell that had started when the enable fell is
 finished, and while the PCS holds ``link_tx_ready_i`` low it can leave after
 the enable is set again. That is at most one cell per link. It carries the
