@@ -212,6 +212,9 @@ module lfa_ltx
         .park_done_o     (evt_o.park_done[link]),
         .unpark_done_o   (evt_o.unpark_done[link]),
         .park_retry_o    (evt_o.park_retry[link]),
+        .cell_out_o      (evt_o.cell_out[link]),
+        .pkt_out_o       (evt_o.pkt_out[link]),
+        .cell_cls_o      (evt_o.cell_cls[link]),
         .commit_i        (commit[link]),
         .commit_entry_i  (commit_entry),
         .usable_o        (usable[link]),
@@ -227,11 +230,7 @@ module lfa_ltx
     );
   end
 
-  // Cell events, placeholder until the framer marks first words
   assign evt_o.restart_drop = '0;
-  assign evt_o.cell_out = '0;
-  assign evt_o.pkt_out = '0;
-  assign evt_o.cell_cls = '0;
 
   // Assertions
   `LFA_ASSERT(a_sync_tick_due, sync_count_q < timer_t'(cfg_i.link_sync_period) || sync_tick, clk_i,

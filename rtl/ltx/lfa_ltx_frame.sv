@@ -29,7 +29,11 @@ module lfa_ltx_frame
     // gasket
     output logic                   tx_valid_o,
     input  logic                   tx_ready_i,
-    output logic      [LINK_W-1:0] tx_data_o
+    output logic      [LINK_W-1:0] tx_data_o,
+    // first word of a data cell moved
+    output logic                   cell_out_o,
+    output logic                   pkt_out_o,
+    output class_t                 cell_cls_o
 );
 
   logic [HOST_W-1:0] row_data;
@@ -47,6 +51,7 @@ module lfa_ltx_frame
   logic [31:0] crc64;
   logic [31:0] crc32;
   logic [OUT_DEPTH-1:0][LINK_W-1:0] out_q;
+  logic [OUT_DEPTH-1:0] out_first_q;
   logic [OUT_PTR_W-1:0] out_head_q;
   logic [OUT_PTR_W-1:0] out_tail_q;
   logic [OUT_CNT_W-1:0] out_count_q;
@@ -165,11 +170,14 @@ module lfa_ltx_frame
 
   // Output words share the word path clock, as push implies s1_valid_q
   logic [OUT_DEPTH-1:0][LINK_W-1:0] out_d;
+  logic [OUT_DEPTH-1:0] out_first_d;
 
   always_comb begin
     out_d = out_q;
+    out_first_d = out_first_q;
     if (push) begin
       out_d[out_tail_q] = word;
+      out_first_d[out_tail_q] = s1_req_q.data_first;
     end
   end
 
@@ -177,9 +185,56 @@ module lfa_ltx_frame
     out_q <= out_d;
   end
 
+  always_ff @(posedge word_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_first_q <= '0;
+    end else begin
+      out_first_q <= out_first_d;
+    end
+  end
+
   assign tx_valid_o = out_count_q != '0;
   assign busy_o = s1_valid_q || tx_valid_o;
   assign tx_data_o = out_q[out_head_q];
+
+  // Cell events, from the class and last flag of the header word that moved
+  // Only the type, class and last flag of the moved header are read
+  // verilator lint_off UNUSEDSIGNAL
+  hdr_data_t moved_hdr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic cell_moved;
+  logic event_en;
+  logic event_clk;
+  logic cell_out_q;
+  logic pkt_out_q;
+  class_t cell_cls_q;
+
+  assign moved_hdr  = hdr_data_t'({32'd0, tx_data_o});
+  assign cell_moved = pop && out_first_q[out_head_q];
+  assign event_en   = cell_moved || cell_out_q || !rst_ni;
+
+  lfa_clk_gate u_event_gate (
+      .clk_i    (free_clk_i),
+      .en_i     (event_en),
+      .test_en_i(1'b0),
+      .gclk_o   (event_clk)
+  );
+
+  always_ff @(posedge event_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_out_q <= 1'b0;
+      pkt_out_q  <= 1'b0;
+      cell_cls_q <= '0;
+    end else begin
+      cell_out_q <= cell_moved;
+      pkt_out_q  <= cell_moved && moved_hdr.last;
+      cell_cls_q <= cell_moved ? class_t'(moved_hdr.cls) : cell_cls_q;
+    end
+  end
+
+  assign cell_out_o = cell_out_q;
+  assign pkt_out_o  = pkt_out_q;
+  assign cell_cls_o = cell_cls_q;
 
   // Assertions
   `LFA_ASSERT_HANDSHAKE(a_tx, tx_valid_o, tx_ready_i, tx_data_o, clk_i, rst_ni && link_up_i)
@@ -188,9 +243,11 @@ module lfa_ltx_frame
   `LFA_ASSERT(a_req_has_space, !req_valid_i || space_o, clk_i, rst_ni)
   `LFA_ASSERT(
       a_word_gate,
-      !word_en |-> (s1_req_d == s1_req_q) && (carry_d == carry_q) && (crc_d == crc_q) && (out_d == out_q),
+      !word_en |-> (s1_req_d == s1_req_q) && (carry_d == carry_q) && (crc_d == crc_q) && (out_d == out_q) && (out_first_d == out_first_q),
       clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_tx_valid_known, tx_valid_o, clk_i, rst_ni)
   `LFA_ASSERT(a_tx_data_known, !tx_valid_o || !$isunknown(tx_data_o), clk_i, rst_ni)
+  `LFA_ASSERT(a_first_is_data,
+              !(tx_valid_o && out_first_q[out_head_q]) || moved_hdr.ctype == CT_DATA, clk_i, rst_ni)
 
 endmodule

@@ -42,6 +42,10 @@ module lfa_ltx_link
     output logic                                       park_done_o,
     output logic                                       unpark_done_o,
     output logic                                       park_retry_o,
+    // first word of a data cell moved
+    output logic                                       cell_out_o,
+    output logic                                       pkt_out_o,
+    output class_t                                     cell_cls_o,
     // commit from the dispatcher
     input  logic                                       commit_i,
     input  commit_t                                    commit_entry_i,
@@ -337,7 +341,8 @@ module lfa_ltx_link
     req_row = {cur_upper_q, cur_row + REGION_W'(row_offset)};
     if (!cur_active_q) begin
       req.word0 = 1'b1;
-      req.hdr   = fill ? FILL_WORD : start_hdr[63:0];
+      req.data_first = start == START_QUEUE && head.data;
+      req.hdr = fill ? FILL_WORD : start_hdr[63:0];
     end else begin
       req.word1 = cur_word_q == WORD_W'(1);
       req.last  = cur_word_q == cur_last_q;
@@ -429,7 +434,10 @@ module lfa_ltx_link
       .wr_data_i  (wr_data_i),
       .tx_valid_o (tx_valid_o),
       .tx_ready_i (tx_ready_i),
-      .tx_data_o  (tx_data_o)
+      .tx_data_o  (tx_data_o),
+      .cell_out_o (cell_out_o),
+      .pkt_out_o  (pkt_out_o),
+      .cell_cls_o (cell_cls_o)
   );
 
   // Assertions

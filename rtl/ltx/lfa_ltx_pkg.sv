@@ -131,6 +131,7 @@ package lfa_ltx_pkg;
   // One link word asked of the framer
   typedef struct packed {
     logic              word0;
+    logic              data_first;
     logic              word1;
     logic              last;
     logic              read;
