@@ -193,7 +193,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | links `UP` again after one adapter is reset in the middle of a full cell, links joined directly with `link_up_i` held high | within two `LINK_INIT_TIMEOUT` (1,024 cycles) | 120 cycles (large, seed 270), 90 cycles (small, seed 271) | `make test-top` (`link_reset_cell`) |
 | one class-0 flow each way, 64 KB packets, two large adapters | | 99.8% of line rate at both egress ports | `make test-top` (`throughput_pair`) |
 | throughput, four large adapters, uniform random destinations, 64 B to 64 KB, each host sending in the order generated | at least 97% at ingress and egress | missed, 99.9% or more admitted at every ingress, 97.1% to 97.4% at the egress of nodes 3, 12 and 5 and 52.8% at node 9, to which the hosts offered 69.6% of line rate in the window of 13,304 cycles, seed 44 | `make test-top` (`throughput4`) |
-| the same over a window of 397,095 cycles, 400 packets a host, seed 113 | at least 97% at ingress and egress | missed, 91.1% to 97.6% at ingress, 85.3% to 97.5% at egress, lowest at node 3's egress (per node under Known issues) | `make perf` (`throughput4_long`) |
+| the same over a window of 397,095 cycles, 400 packets a host, seed 113 | at least 97% at ingress and egress | missed, 91.1% to 97.6% at ingress, 85.3% to 97.5% at egress, lowest at node 3's egress (per node under Known issues), tree of commit e290123 | `make perf` (`throughput4_long`) |
 | throughput of the small build | none, the target covers four large adapters only | not measured | none |
 | one class-0 flow on a single link at the reset `LINK_ALLOC` (32 granules a class) | | not measured. A class then has one full cell in flight per link, so it fills a link only while the link's credit round trip is at most 34 cycles, and carries the full host rate spread over all links only while it is at most 64 (worked out in the interface specification, section Link credit). `throughput_pair` above runs at this allocation on every link | none |
 | one source of single-cell packets of 64 bytes to one destination, at reset pools, small build | none, the target covers four large adapters only | 35% of egress cycles (seed 276, `egress_small_cells` run outside the list, in the middle 80% of the 850 packets that arrived before the test stopped on too few arrivals). Such a source never owns its egress class, so it holds at most `CLASS_POOL[c] - OWNER_RESERVE` chunks per credit round trip, 2 in the small build (32 beats) against 12 in the large one (96 beats), and the pools already fill the reorder buffer with the standing credit of every peer (interface specification, section Destination side) | `make test-top` (`egress_small_cells`, small build) |
@@ -238,7 +238,7 @@ chunks). `make pnr` runs the list below in this order, one layout at a time.
 
 The cell counts come from the synthesis step of `make pnr` (flow synthesis,
 area mapping as in `make synth`). Those of lfa_seg and lfa_ibuf are from the
-present tree, that of lfa_icred from a later tree than the rest, and the
+RTL of commit 0f00e92, that of lfa_icred from a later tree than the rest, and the
 others from an earlier one, on which the sum over the units
 was 5% above the flat small build (197,249 cells then), because the flat
 synthesis optimizes across unit boundaries. lfa_rst_sync
@@ -277,12 +277,12 @@ reports (slack in ps, failing endpoints in parentheses). The first lfa_icred run
 | lfa_pwr_csr small, tree before the class 3 credit return | placed, ideal clocks | 20,931 after synthesis, 0 | +318.0 | +6.6 | +757.2 | -13.0 (106) | `make pnr-run PNR_UNIT=lfa_pwr_csr PNR_SIZE=small` |
 | lfa_pwr_csr small, same tree | clock tree built, hold repaired | | +71.1 | +18.7 | +634.9 | +0.1 | the same |
 | lfa_pwr_csr small, same tree | routed: no unrouted net, 0 router DRC violations | 21,484, 0 | +62.9 | +22.8 | +657.3 | -12.5 (24) | the same, `make pnr-report PNR_RUNS=lfa_pwr_csr:small` |
-| lfa_pwr_csr small, present tree, hold margin 15 ps | clock tree built, hold repaired (1,176 hold buffers) | | +71.1 | +41.0 | +634.9 | +15.0 | `make pnr-run PNR_UNIT=lfa_pwr_csr PNR_SIZE=small HOLD_SLACK_MARGIN=15` |
-| lfa_pwr_csr small, present tree, hold margin 15 ps | routed: no unrouted net, 0 router DRC violations, `make pnr-report` passes | 22,612, 0 | +64.7 | +45.1 | +657.1 | +6.3 | the same, `make pnr-report PNR_RUNS=lfa_pwr_csr:small` |
-| lfa_seg small, present tree, hold margin 10 ps | clock tree built, hold repaired (419 hold buffers) | | +315.5 | +12.4 | +752.0 | +10.1 | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small HOLD_SLACK_MARGIN=10` |
-| lfa_seg small, present tree, hold margin 10 ps | routed: no unrouted net, 0 router DRC violations, `make pnr-report` passes | 4,144, 0 | +320.2 | +14.9 | +779.4 | +4.8 | the same, `make pnr-report PNR_RUNS=lfa_seg:small` |
-| lfa_ibuf small, present tree, hold margin 15 ps | placed, ideal clocks | 20,980, 26 | +539.3 | -19.9 (169) | +855.9 | -47.9 (728) | `make pnr-run PNR_UNIT=lfa_ibuf PNR_SIZE=small HOLD_SLACK_MARGIN=15` |
-| lfa_ibuf small, present tree, hold margin 15 ps | clock tree built, hold repaired (2,098 hold buffers) | 23,404, 26 | +360.2 | +30.6 | +772.3 | +15.0 | the same; detailed routing did not finish (Known issues) |
+| lfa_pwr_csr small, RTL of commit 0f00e92, hold margin 15 ps | clock tree built, hold repaired (1,176 hold buffers) | | +71.1 | +41.0 | +634.9 | +15.0 | `make pnr-run PNR_UNIT=lfa_pwr_csr PNR_SIZE=small HOLD_SLACK_MARGIN=15` |
+| lfa_pwr_csr small, RTL of commit 0f00e92, hold margin 15 ps | routed: no unrouted net, 0 router DRC violations, `make pnr-report` passes | 22,612, 0 | +64.7 | +45.1 | +657.1 | +6.3 | the same, `make pnr-report PNR_RUNS=lfa_pwr_csr:small` |
+| lfa_seg small, RTL of commit 0f00e92, hold margin 10 ps | clock tree built, hold repaired (419 hold buffers) | | +315.5 | +12.4 | +752.0 | +10.1 | `make pnr-run PNR_UNIT=lfa_seg PNR_SIZE=small HOLD_SLACK_MARGIN=10` |
+| lfa_seg small, RTL of commit 0f00e92, hold margin 10 ps | routed: no unrouted net, 0 router DRC violations, `make pnr-report` passes | 4,144, 0 | +320.2 | +14.9 | +779.4 | +4.8 | the same, `make pnr-report PNR_RUNS=lfa_seg:small` |
+| lfa_ibuf small, RTL of commit 0f00e92, hold margin 15 ps | placed, ideal clocks | 20,980, 26 | +539.3 | -19.9 (169) | +855.9 | -47.9 (728) | `make pnr-run PNR_UNIT=lfa_ibuf PNR_SIZE=small HOLD_SLACK_MARGIN=15` |
+| lfa_ibuf small, RTL of commit 0f00e92, hold margin 15 ps | clock tree built, hold repaired (2,098 hold buffers) | 23,404, 26 | +360.2 | +30.6 | +772.3 | +15.0 | the same; detailed routing did not finish (Known issues) |
 
 The hold misses before the clock tree are of the kind that `make synth`
 reports: flop outputs into the address and data pins of the register files,
@@ -304,7 +304,7 @@ it (Known issues).
 
 The gate-level checks use the netlist of `make gate-synth`: the whole small
 build (lfa_top) through the flow's synthesis step with the settings of
-`pnr/config.mk`, 209,251 cells and 88 macros on the present tree (197,249
+`pnr/config.mk`, 209,251 cells and 88 macros on an earlier tree (197,249
 cells and 87 macros on the earlier tree of the `make gate-x` figures below).
 `make gate-x` runs it in Icarus
 with the platform's ASAP7 cell models (`*RVT*.v` and `empty.v`) and the macro
@@ -419,7 +419,7 @@ Each line names the issue and its reason.
   | 5 | 99.6% | 95.7% | 91.9% | 6 | 14 | 13,382 |
   | 9 | 100.2% | 94.3% | 94.5% | 14 | 12 | 13,351 |
 
-  On the present tree the same run (a window of 397,095 cycles, 90.2% to
+  On the tree of commit e290123 the same run (a window of 397,095 cycles, 90.2% to
   107.8% offered per node) admits 91.1% to 97.6% and delivers 85.3% to
   97.5%, lowest at node 3, with 8 to 32 packets refused and 3 to 16 cut
   short at each node. With `OWNER_RESERVE` at 8 instead of its reset value
