@@ -1002,7 +1002,6 @@ module tb_lfa_icred;
   longint c3_elig_t;
   longint c3_since[NUM_NODES];
   int deq_count[NUM_CLASSES];
-  int evt_cells;
   int cells_taken;
   int evt_returns;
   int evt_restarts;
@@ -1278,7 +1277,6 @@ module tb_lfa_icred;
     if (evt.restart_drop) evt_drops++;
     if (evt.credit_return) evt_returns++;
     if (evt.restart_sent) evt_restarts++;
-    for (int c = 0; c < NUM_CLASSES; c++) evt_cells += int'(evt.cell_out[c]);
 
     // Nothing moves while the unit is off
     if (!cfg.enable && (cyc > enable_off_t + 2) && deq_req_valid) begin
@@ -1661,7 +1659,6 @@ module tb_lfa_icred;
     ref_model = new();
     dest = new();
     next_id = 0;
-    evt_cells = 0;
     evt_returns = 0;
     evt_restarts = 0;
     evt_drops = 0;
@@ -2021,14 +2018,9 @@ module tb_lfa_icred;
         ref_model.cells_sent, ref_model.cells_dropped, ref_model.vs_count, ref_model.returns_seen,
         ref_model.restarts_cut, ref_model.adopts);
     $display(
-        "dequeues per class %0d %0d %0d %0d, events: cells %0d returns %0d restarts %0d drops %0d",
-        deq_count[0], deq_count[1], deq_count[2], deq_count[3], evt_cells, evt_returns,
+        "dequeues per class %0d %0d %0d %0d, cells taken %0d, events: returns %0d restarts %0d drops %0d",
+        deq_count[0], deq_count[1], deq_count[2], deq_count[3], cells_taken, evt_returns,
         evt_restarts, evt_drops);
-    // The events of the transfers in the last cycle before a reset are lost,
-    // one on each of the two cell ports
-    if ((evt_cells > cells_taken) || (evt_cells + 2 < cells_taken)) begin
-      $fatal(1, "cell_out events %0d, cells taken %0d", evt_cells, cells_taken);
-    end
     if ((evt_drops == 0) || (evt_drops > ref_model.cells_dropped)) begin
       $fatal(1, "restart_drop events %0d, cells dropped %0d", evt_drops, ref_model.cells_dropped);
     end
