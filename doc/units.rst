@@ -264,22 +264,35 @@ most one cell of the four inputs in a cycle. Cells of one path are taken in
 the order icred presents them.
 
 A presented cell or VOQ_STATE stays until ltx takes it, with one exception.
-ltx takes nothing while ``CTRL.enable`` is clear, and icred withdraws an
-offer that is still up in the second cycle with the enable clear, so its
-valid falls in the third. We wait for the second cycle because icred
-registers the enable and ltx reads it directly, so a valid can only fall
+ltx takes nothing while ``CTRL.enable`` is clear, nor anything for a peer
+whose bit in ``PEER_MASK`` is clear. icred withdraws an offer that is still
+up in the second cycle with the enable or its peer's bit clear, so its valid
+falls in the third. We wait for the second cycle because icred registers the
+enable and the mask and ltx reads them directly, so a valid can only fall
 while ltx is sure not to take it. A withdrawn data cell goes back to ibuf on
-the release port (the class 3 cell first, the lower cell in the cycle after)
-and counts in ``TX_RESTART_DROP``. A withdrawn VOQ_STATE is not sent, and the
-credit returns still queued for the VOQ_STATE register are dropped. The
-restart that follows the enable zeroes the edges they carried.
+the release port and counts in ``TX_RESTART_DROP``. The class 3 slot goes
+first and the lower slot in the cycle after, and the commit hands over no
+cell in either cycle because it shares the port. A class 3 cell whose pull
+meets the release of a lower slot waits one more cycle. A withdrawn VOQ_STATE
+is not sent.
+
+Credit returns still queued for the VOQ_STATE register are dropped while the
+block is disabled, and so is every return to a peer whose bit is clear. Such
+a return is marked stale in its queue as soon as the bit is seen clear, so it
+is dropped even when the bit is set again before the return reaches the
+head. The restart that follows zeroes the edges they carried.
 
 For example, the block is disabled while a class 1 cell and a VOQ_STATE wait
 in their registers because every link is busy. Both valids fall two cycles
 later, and the cell's slot is released in the cycle after that. The class 0
 to 2 cells still in the lower output queue stay there until the enable is
 set again, and are then released at commit, because no peer is
-synchronised. Nothing of the old epoch leaves icred after the enable.
+synchronised. When one peer is cleared instead, its offers are withdrawn in
+the same way while the block runs on, and its cells in the output queues are
+released at commit. A cell between pick and commit holds off the peer's next
+adopt, so none of them can be sent once the peer is synchronised again.
+Nothing of the old epoch leaves icred after the enable, or after the peer's
+bit is set again.
 
 A cell that ltx committed to a link before the enable fell already holds
 link credit, so it leaves during the disable, behind at most the cells
@@ -1823,6 +1836,12 @@ placed edge) and by an end condition of its own.
    * - flush meets a pick
      - picks held while ``flush_valid_o`` is high
      - ``a_flush_not_deq``
+   * - a peer cleared while a cell and a VOQ_STATE to it wait in their
+       registers, and set again after ``GUARD_TIME``
+     - both withdrawn in the second cycle with the bit clear, queued returns
+       of the peer marked stale
+     - ``a_cell_peer_gone``, ``a_c3_peer_gone``, ``a_vs_peer_gone``, unit case
+       "offers held at a peer disable"
 
 Throughput and latency
 ~~~~~~~~~~~~~~~~~~~~~~

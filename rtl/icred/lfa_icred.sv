@@ -283,6 +283,7 @@ module lfa_icred
       .rst_ni            (rst_ni),
       .enable_i          (enable_q),
       .withdraw_i        (withdraw),
+      .peer_mask_i       (cfg_i.peer_mask),
       .peer_en_i         (peer_en_q),
       .sync_i            (sync_q),
       .epoch_i           (epoch_q),
@@ -401,6 +402,7 @@ module lfa_icred
       .rst_ni            (rst_ni),
       .enable_i          (enable_q),
       .withdraw_i        (withdraw),
+      .peer_mask_i       (cfg_i.peer_mask),
       .holdoff_done_i    (holdoff_done_q),
       .resync_period_i   (cfg_i.resync_period),
       .guard_time_i      (cfg_i.guard_time),
@@ -543,7 +545,8 @@ module lfa_icred
 
   // Offers to ltx are withdrawn only while both our registered enable and the
   // live one are clear. ltx reads the live enable, so it cannot take an offer in
-  // the cycle in which it is withdrawn.
+  // the cycle in which it is withdrawn. An offer to a disabled peer is withdrawn
+  // the same way, on peer_en_q and the live PEER_MASK bit.
   assign withdraw = !enable_q && !cfg_i.enable;
   assign peer_sync_o = sync_q;
 
@@ -579,5 +582,38 @@ module lfa_icred
   `LFA_ASSERT_NEXT(a_no_deq_when_off, !enable_q, !deq_valid_o, clk_i, rst_ni)
 
   `LFA_COVER(c_credit_return, ret_push, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Offers to a peer whose bit has been clear for three cycles are gone. A class 3
+  // pull can wait a cycle behind the lower slot's release, so it gets four.
+  logic [2:0][NUM_NODES-1:0] mask_hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_hist_q <= '1;
+    end else begin
+      mask_hist_q <= {mask_hist_q[1:0], cfg_i.peer_mask};
+    end
+  end
+
+  function automatic logic peer_seen(node_t node, logic [NUM_NODES-1:0] mask,
+                                     logic [2:0][NUM_NODES-1:0] hist, int unsigned cycles);
+    logic seen;
+    seen = mask[node];
+    for (int k = 0; k < 3; k++) begin
+      if (k < int'(cycles) - 1) begin
+        seen |= hist[k][node];
+      end
+    end
+    return seen;
+  endfunction
+
+  `LFA_ASSERT(a_cell_peer_gone, cell_valid_o |-> peer_seen(cell_o.dst, cfg_i.peer_mask,
+                                                           mask_hist_q, 3), clk_i, rst_ni)
+  `LFA_ASSERT(a_c3_peer_gone, c3_valid_o |-> peer_seen(c3_o.dst, cfg_i.peer_mask, mask_hist_q, 4),
+              clk_i, rst_ni)
+  `LFA_ASSERT(a_vs_peer_gone, vs_valid_o |-> peer_seen(vs_o.peer, cfg_i.peer_mask, mask_hist_q, 3),
+              clk_i, rst_ni)
+`endif
 
 endmodule

@@ -4,8 +4,8 @@
 // that ltx has not taken. One head cell a cycle is handed to its register or,
 // for a destination that is restarting or disabled, released. A cell marked by
 // P2 or held by the grant stage sets vs_pend of its VOQ when it is handed over.
-// While the block is disabled, a cell that ltx has not taken is withdrawn from
-// its register and its slot released.
+// While the block or the cell's peer is disabled, a cell that ltx has not taken
+// is withdrawn from its register and its slot released.
 
 `include "lfa_assert.svh"
 
@@ -23,6 +23,7 @@ module lfa_icred_commit
     // verilator lint_on SYNCASYNCNET
     input  logic                       enable_i,
     input  logic                       withdraw_i,
+    input  logic       [NUM_NODES-1:0] peer_mask_i,
     input  logic       [NUM_NODES-1:0] peer_en_i,
     input  logic       [NUM_NODES-1:0] sync_i,
     input  epoch_t     [NUM_NODES-1:0] epoch_i,
@@ -235,8 +236,8 @@ module lfa_icred_commit
   assign lo_drop = drop_reason(lo_head.voq, peer_en_i, sync_i, drop_i);
   assign lo_free = !cell_valid_q || cell_ready_i;
   assign hi_free = !c3_valid_q || c3_ready_i;
-  assign hi_go = enable_i && !cell_rel_q && hi_valid && (hi_drop || hi_free);
-  assign lo_go = enable_i && !cell_rel_q && lo_valid && (lo_drop || lo_free) && !hi_go;
+  assign hi_go = enable_i && !cell_rel_q && !c3_pull && hi_valid && (hi_drop || hi_free);
+  assign lo_go = enable_i && !cell_rel_q && !c3_pull && lo_valid && (lo_drop || lo_free) && !hi_go;
   assign cm_valid = hi_go || lo_go;
   assign cm_entry = hi_go ? hi_head : lo_head;
   assign cm_drop_reason = hi_go ? hi_drop : lo_drop;
@@ -363,17 +364,24 @@ module lfa_icred_commit
     end
   end
 
-  assign cm_valid_o   = cm_valid;
-  assign cm_send_o    = cm_send;
-  assign cm_drop_o    = cm_drop;
-  assign cm_voq_o     = cm_voq;
-  assign cm_last_o    = cm_entry.desc.last;
-  assign cm_chunk_o   = cm_send && (cm_entry.chunk || cm_entry.held);
+  assign cm_valid_o = cm_valid;
+  assign cm_send_o  = cm_send;
+  assign cm_drop_o  = cm_drop;
+  assign cm_voq_o   = cm_voq;
+  assign cm_last_o  = cm_entry.desc.last;
+  assign cm_chunk_o = cm_send && (cm_entry.chunk || cm_entry.held);
 
   // Withdrawn offers. The release port takes the class 3 slot at once and the
-  // lower slot a cycle later, from cell_q, which holds it until then.
-  assign c3_pull      = withdraw_i && c3_valid_q && !c3_ready_i;
-  assign cell_pull    = withdraw_i && cell_valid_q && !cell_ready_i;
+  // lower slot a cycle later, from cell_q, which holds it until then. Nothing is
+  // committed in either cycle, so the port is free. A class 3 pull that meets
+  // the lower slot's release waits a cycle.
+  logic c3_gone;
+  logic cell_gone;
+
+  assign c3_gone      = !peer_en_i[c3_q.dst] && !peer_mask_i[c3_q.dst];
+  assign cell_gone    = !peer_en_i[cell_q.dst] && !peer_mask_i[cell_q.dst];
+  assign c3_pull      = (withdraw_i || c3_gone) && c3_valid_q && !c3_ready_i && !cell_rel_q;
+  assign cell_pull    = (withdraw_i || cell_gone) && cell_valid_q && !cell_ready_i;
   assign rel_pulled_o = c3_pull || cell_rel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -472,11 +480,12 @@ module lfa_icred_commit
     end
   end
 
-  `LFA_ASSERT_NEXT(a_cell_hold, cell_valid_o && !cell_ready_i && !withdraw_i, cell_valid_o, clk_i,
-                   rst_ni)
+  `LFA_ASSERT_NEXT(a_cell_hold, cell_valid_o && !cell_ready_i && !withdraw_i && !cell_gone,
+                   cell_valid_o, clk_i, rst_ni)
   `LFA_ASSERT_NEXT(a_cell_stable, cell_valid_o && !cell_ready_i, !cell_valid_o || $stable(cell_o),
                    clk_i, rst_ni)
-  `LFA_ASSERT_NEXT(a_c3_hold, c3_valid_o && !c3_ready_i && !withdraw_i, c3_valid_o, clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(a_c3_hold, c3_valid_o && !c3_ready_i && !withdraw_i && !c3_gone, c3_valid_o,
+                   clk_i, rst_ni)
   `LFA_ASSERT_NEXT(a_c3_stable, c3_valid_o && !c3_ready_i, !c3_valid_o || $stable(c3_o), clk_i,
                    rst_ni)
   `LFA_ASSERT_KNOWN(a_cell_known, {cell_valid_o, c3_valid_o}, clk_i, rst_ni)
@@ -501,5 +510,6 @@ module lfa_icred_commit
   `LFA_COVER(c_last_chunk_held, cm_send && cm_entry.held, clk_i, rst_ni)
   `LFA_COVER(c_last_chunk_held_two, held_o && held_other, clk_i, rst_ni)
   `LFA_COVER(c_pull_both, c3_pull && cell_pull, clk_i, rst_ni)
+  `LFA_COVER(c_pull_peer, (c3_pull || cell_pull) && !withdraw_i, clk_i, rst_ni)
 
 endmodule

@@ -3,8 +3,8 @@
 // an enqueue, or the walker's VOQ at least every second cycle. Two cycles later,
 // with the tables read and forwarded, it builds the VOQ_STATE that is due or asks
 // the pick stage for a credit return. Returns queue ahead of everything else.
-// While the block is disabled, the message that ltx has not taken is withdrawn
-// and queued returns are dropped.
+// While the block or the message's peer is disabled, the message that ltx has
+// not taken is withdrawn and queued returns are dropped.
 
 `include "lfa_assert.svh"
 
@@ -19,6 +19,7 @@ module lfa_icred_report
     // verilator lint_on SYNCASYNCNET
     input  logic                       enable_i,
     input  logic                       withdraw_i,
+    input  logic       [NUM_NODES-1:0] peer_mask_i,
     input  logic                       holdoff_done_i,
     input  timer_t                     idle_time_i,
     input  timer_t                     guard_time_i,
@@ -93,6 +94,15 @@ module lfa_icred_report
 
   localparam int unsigned RET_DEPTH = 2;
   localparam int unsigned RET_CNT_W = $clog2(RET_DEPTH + 1);
+
+  // A queued return whose peer was disabled is marked stale and never sent, even
+  // once the peer is enabled again
+  typedef struct packed {
+    logic    stale;
+    vs_msg_t msg;
+  } ret_entry_t;
+
+  localparam int unsigned RET_STALE_BIT = $bits(vs_msg_t);
 
   typedef enum logic [1:0] {
     SEL_WALK    = 2'd0,
@@ -253,10 +263,13 @@ module lfa_icred_report
   logic ret_room;
   logic ret_valid;
   logic ret_pop;
-  vs_msg_t ret_head;
+  logic ret_stale;
+  ret_entry_t ret_head;
+  ret_entry_t ret_push_entry;
   logic [RET_CNT_W-1:0] ret_count;
-  vs_msg_t [RET_DEPTH-1:0] unused_ret_entries;
-  logic [RET_DEPTH-1:0] unused_ret_valid;
+  ret_entry_t [RET_DEPTH-1:0] ret_entries;
+  logic [RET_DEPTH-1:0] ret_entry_valid;
+  logic [RET_DEPTH-1:0] ret_mark;
   logic vs_valid_q;
   vs_msg_t vs_q;
   logic vs_free;
@@ -413,24 +426,35 @@ module lfa_icred_report
   assign ret_seq_o = ret_seq_q;
 
   // Output: returns first
+  assign ret_push_entry = '{stale: !peer_mask_i[ret_msg_i.peer], msg: ret_msg_i};
+
+  always_comb begin
+    for (int k = 0; k < RET_DEPTH; k++) begin
+      ret_mark[k] = ret_entry_valid[k] && !ret_entries[k].stale &&
+          !peer_mask_i[ret_entries[k].msg.peer];
+    end
+  end
+
   lfa_icred_fifo #(
-      .DEPTH(RET_DEPTH),
-      .WIDTH($bits(vs_msg_t))
+      .DEPTH   (RET_DEPTH),
+      .WIDTH   ($bits(ret_entry_t)),
+      .MARK_BIT(RET_STALE_BIT)
   ) u_ret_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .push_i(ret_push_i),
-      .data_i(ret_msg_i),
+      .data_i(ret_push_entry),
       .pop_i(ret_pop),
-      .mark_i('0),
+      .mark_i(ret_mark),
       .valid_o(ret_valid),
       .data_o(ret_head),
       .count_o(ret_count),
-      .entries_o(unused_ret_entries),
-      .entry_valid_o(unused_ret_valid)
+      .entries_o(ret_entries),
+      .entry_valid_o(ret_entry_valid)
   );
 
-  assign ret_pop = ret_valid && ((vs_free && enable_i) || withdraw_i);
+  assign ret_stale = ret_head.stale || !peer_mask_i[ret_head.msg.peer];
+  assign ret_pop   = ret_valid && ((vs_free && enable_i) || withdraw_i || ret_stale);
 
   // Message build. A restart carries our guard time in its edge fields.
   vs_msg_t built;
@@ -456,12 +480,16 @@ module lfa_icred_report
   // Message register, clocked when a message loads or leaves
   logic vs_clk;
   logic vs_pull;
+  logic vs_gone;
+  logic ret_load;
 
-  assign vs_pull = withdraw_i && vs_valid_q && !vs_ready_i;
+  assign vs_gone  = !peer_en_i[vs_q.peer] && !peer_mask_i[vs_q.peer];
+  assign vs_pull  = (withdraw_i || vs_gone) && vs_valid_q && !vs_ready_i;
+  assign ret_load = ret_pop && enable_i && !ret_stale;
 
   lfa_clk_gate u_vs_gate (
       .clk_i    (clk_i),
-      .en_i     (ret_pop || build || restart_build || vs_ready_i || vs_pull || !rst_ni),
+      .en_i     (ret_load || build || restart_build || vs_ready_i || vs_pull || !rst_ni),
       .test_en_i(1'b0),
       .gclk_o   (vs_clk)
   );
@@ -471,9 +499,9 @@ module lfa_icred_report
       vs_valid_q <= 1'b0;
       vs_q       <= '0;
     end else begin
-      if (ret_pop && enable_i) begin
+      if (ret_load) begin
         vs_valid_q <= 1'b1;
-        vs_q       <= ret_head;
+        vs_q       <= ret_head.msg;
       end else if (build || restart_build) begin
         vs_valid_q <= 1'b1;
         vs_q       <= built;
@@ -488,11 +516,13 @@ module lfa_icred_report
   assign ret_repeat_o = build && ret_range;
 
   `LFA_ASSERT(a_zero_gate, !zero_en |-> dem_zero_d == dem_zero_q, clk_i, rst_ni)
-  `LFA_ASSERT_NEXT(a_vs_hold, vs_valid_o && !vs_ready_i && !withdraw_i, vs_valid_o, clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(a_vs_hold, vs_valid_o && !vs_ready_i && !withdraw_i && !vs_gone, vs_valid_o,
+                   clk_i, rst_ni)
   `LFA_ASSERT_NEXT(a_vs_stable, vs_valid_o && !vs_ready_i, !vs_valid_o || $stable(vs_o), clk_i,
                    rst_ni)
-  `LFA_ASSERT(a_nothing_when_off, !enable_i |-> !build && !give_back && (!ret_pop || withdraw_i),
-              clk_i, rst_ni)
+  `LFA_ASSERT(a_nothing_when_off,
+              !enable_i |-> !build && !give_back && (!ret_pop || withdraw_i || ret_stale), clk_i,
+              rst_ni)
   `LFA_ASSERT(a_withdraw_when_off, withdraw_i |-> !enable_i, clk_i, rst_ni)
   `LFA_ASSERT(a_restart_after_holdoff, restart_sent_o |-> holdoff_done_i, clk_i, rst_ni)
   // A restart goes out only after the destination's counters were zeroed
@@ -512,6 +542,7 @@ module lfa_icred_report
   `LFA_COVER(c_report_cells_inside, build && query_hit_i, clk_i, rst_ni)
   `LFA_COVER(c_report_meets_enq, build && enq_we_i && (enq_waddr_i == v), clk_i, rst_ni)
   `LFA_COVER(c_repend, repend_o, clk_i, rst_ni)
+  `LFA_COVER(c_vs_pull_peer, vs_pull && !withdraw_i, clk_i, rst_ni)
   `LFA_COVER(c_lap_repeat,
              build && lap_visit && (queued == '0) && (reported == demand) && !heard_i[v], clk_i,
              rst_ni)

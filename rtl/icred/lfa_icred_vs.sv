@@ -16,6 +16,7 @@ module lfa_icred_vs
     // verilator lint_on SYNCASYNCNET
     input  logic                       enable_i,
     input  logic                       withdraw_i,
+    input  logic       [NUM_NODES-1:0] peer_mask_i,
     input  logic                       holdoff_done_i,
     input  timer_t                     resync_period_i,
     input  timer_t                     guard_time_i,
@@ -137,6 +138,7 @@ module lfa_icred_vs
       .rst_ni         (rst_ni),
       .enable_i       (enable_i),
       .withdraw_i     (withdraw_i),
+      .peer_mask_i    (peer_mask_i),
       .holdoff_done_i (holdoff_done_i),
       .idle_time_i    (idle_time_i),
       .guard_time_i   (guard_time_i),

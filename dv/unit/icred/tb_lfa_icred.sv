@@ -920,19 +920,23 @@ module tb_lfa_icred;
   logic vs_valid;
   logic vs_ready;
   vs_msg_t vs;
-  // ltx stand-in: like ltx, it takes nothing while CTRL.enable is clear
+  // ltx stand-in: like ltx, it takes nothing while CTRL.enable or the peer's bit is
+  // clear. A directed case holds every offer to hold_node.
   logic cell_take;
   logic c3_take;
   logic vs_take;
+  int hold_node = -1;
   logic grant_valid;
   logic grant_ready;
   grant_msg_t grant;
   logic [NUM_NODES-1:0] peer_sync;
   icred_evt_t evt;
 
-  assign cell_ready = cell_take && cfg.enable;
-  assign c3_ready   = c3_take && cfg.enable;
-  assign vs_ready   = vs_take && cfg.enable;
+  assign cell_ready = cell_take && cfg.enable && cfg.peer_mask[tx_cell.dst] &&
+      (int'(tx_cell.dst) != hold_node);
+  assign c3_ready = c3_take && cfg.enable && cfg.peer_mask[tx_c3.dst] &&
+      (int'(tx_c3.dst) != hold_node);
+  assign vs_ready = vs_take && cfg.enable && cfg.peer_mask[vs.peer] && (int'(vs.peer) != hold_node);
 
   lfa_icred u_dut (
       .clk_i        (clk),
@@ -995,6 +999,10 @@ module tb_lfa_icred;
   vs_msg_t shown_vs_msg;
   longint enable_off_t;
   bit enable_seen[2];
+  logic [NUM_NODES-1:0] mask_seen[2];
+  longint shown_cell_t;
+  longint shown_c3_t;
+  longint shown_vs_t;
   islot_t pulled_slots[$];
   longint pulled_t[$];
   int pulled_cells;
@@ -1156,9 +1164,24 @@ module tb_lfa_icred;
   // Cycle loop: sample the edge, then drive the next cycle
   // ---------------------------------------------------------------------------
 
-  function automatic void check_pull(string what);
-    if (enable_seen[0] || enable_seen[1]) begin
-      $fatal(1, "[%0d] %s withdrawn with CTRL.enable set in the last two cycles", cyc, what);
+  function automatic void check_pull(string what, node_t node);
+    if ((enable_seen[0] || enable_seen[1]) && (mask_seen[0][node] || mask_seen[1][node])) begin
+      $fatal(
+          1,
+          "[%0d] %s withdrawn with CTRL.enable and the bit of peer %0d set in the last two cycles",
+          cyc, what, node);
+    end
+  endfunction
+
+  // An offer shown before its peer or the block was disabled is never taken after that
+  function automatic void check_take(string what, node_t node, longint shown_t);
+    if ((shown_t <= ref_model.disable_t[node]) && (cyc + 1 >= ref_model.disable_t[node])) begin
+      $fatal(1, "[%0d] %s to %0d shown at %0d taken after the peer was disabled at %0d", cyc, what,
+             node, shown_t, ref_model.disable_t[node]);
+    end
+    if ((shown_t <= ref_model.off_t + 1) && (cyc >= ref_model.off_t)) begin
+      $fatal(1, "[%0d] %s to %0d shown at %0d taken after the unit off at %0d", cyc, what, node,
+             shown_t, ref_model.off_t);
     end
   endfunction
 
@@ -1176,6 +1199,7 @@ module tb_lfa_icred;
     pulled_slots.delete();
     pulled_t.delete();
     enable_seen = '{1'b1, 1'b1};
+    mask_seen   = '{'1, '1};
     c3_elig_t   = -1;
     for (int d = 0; d < NUM_NODES; d++) c3_since[d] = -1;
   endtask
@@ -1197,21 +1221,22 @@ module tb_lfa_icred;
       ref_model.on_grant(grant, cyc);
     end
 
-    // Offers withdrawn in the last cycle: only after two cycles with the enable clear
+    // Offers withdrawn in the last cycle: only after two cycles with the enable or
+    // the peer's bit clear
     if (in_flight_cell && !cell_valid) begin
-      check_pull("cell");
+      check_pull("cell", shown_cell.dst);
       pulled_slots.push_back(shown_cell.slot);
       pulled_t.push_back(cyc);
       in_flight_cell = 1'b0;
     end
     if (in_flight_c3 && !c3_valid) begin
-      check_pull("class 3 cell");
+      check_pull("class 3 cell", shown_c3.dst);
       pulled_slots.push_back(shown_c3.slot);
       pulled_t.push_back(cyc);
       in_flight_c3 = 1'b0;
     end
     if (shown_vs && !vs_valid) begin
-      check_pull($sformatf("VOQ_STATE to %0d", shown_vs_msg.peer));
+      check_pull($sformatf("VOQ_STATE to %0d", shown_vs_msg.peer), shown_vs_msg.peer);
       pulled_vs++;
       shown_vs = 1'b0;
     end
@@ -1220,11 +1245,13 @@ module tb_lfa_icred;
     if (cell_valid && !in_flight_cell) begin
       ref_model.on_cell(tx_cell, cyc);
       shown_cell = tx_cell;
+      shown_cell_t = cyc;
       in_flight_cell = 1'b1;
     end else if (cell_valid && (tx_cell != shown_cell)) begin
       $fatal(1, "[%0d] cell changed while waiting", cyc);
     end
     if (cell_valid && cell_ready) begin
+      check_take("cell", tx_cell.dst, shown_cell_t);
       cells_taken++;
       if (!lost_cell(tx_cell)) dest.on_cell(tx_cell, cyc);
       free_slot(tx_cell.slot);
@@ -1235,11 +1262,13 @@ module tb_lfa_icred;
     if (c3_valid && !in_flight_c3) begin
       ref_model.on_cell(tx_c3, cyc);
       shown_c3 = tx_c3;
+      shown_c3_t = cyc;
       in_flight_c3 = 1'b1;
     end else if (c3_valid && (tx_c3 != shown_c3)) begin
       $fatal(1, "[%0d] class 3 cell changed while waiting", cyc);
     end
     if (c3_valid && c3_ready) begin
+      check_take("class 3 cell", tx_c3.dst, shown_c3_t);
       cells_taken++;
       if (!lost_cell(tx_c3)) dest.on_cell(tx_c3, cyc);
       free_slot(tx_c3.slot);
@@ -1249,8 +1278,10 @@ module tb_lfa_icred;
       ref_model.on_vs(vs, cyc);
       shown_vs = 1'b1;
       shown_vs_msg = vs;
+      shown_vs_t = cyc;
     end
     if (vs_valid && vs_ready) begin
+      check_take("VOQ_STATE", vs.peer, shown_vs_t);
       if (!lost_report(vs)) dest.on_vs(vs, cyc);
       shown_vs = 1'b0;
     end
@@ -1274,6 +1305,8 @@ module tb_lfa_icred;
     end
     enable_seen[1] = enable_seen[0];
     enable_seen[0] = cfg.enable;
+    mask_seen[1]   = mask_seen[0];
+    mask_seen[0]   = cfg.peer_mask;
     if (evt.restart_drop) evt_drops++;
     if (evt.credit_return) evt_returns++;
     if (evt.restart_sent) evt_restarts++;
@@ -1345,9 +1378,9 @@ module tb_lfa_icred;
     end else begin
       enq_valid <= 1'b0;
     end
-    cell_take   <= chance(ready_percent);
-    c3_take     <= chance(ready_percent);
-    vs_take     <= chance(vs_ready_percent);
+    cell_take  <= chance(ready_percent);
+    c3_take    <= chance(ready_percent);
+    vs_take    <= chance(vs_ready_percent);
     flush_ready <= chance(60);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (chance(10)) class_ok[c] <= chance(class_ok_percent);
@@ -1940,6 +1973,8 @@ module tb_lfa_icred;
       run(1000);
     end
 
+    held_offer_case();
+
     // Grants only in answer to VOQ_STATE, so a backlog moves on the last-chunk report
     dest.grant_on_arrival = 1'b0;
     for (int d = 0; d < NUM_NODES; d++) dest.cap[d] = 2;
@@ -2469,6 +2504,64 @@ module tb_lfa_icred;
 
   // Directed cases for the table pipelines; the reference model checks every cell and
   // report, and each case must show at the ports that its hazard happened
+  function automatic bit offered_to(int d);
+    return (cell_valid && (int'(tx_cell.dst) == d)) || (c3_valid && (int'(tx_c3.dst) == d)) ||
+        (vs_valid && (int'(vs.peer) == d));
+  endfunction
+
+  task automatic enable_peer(int d);
+    for (int c = 0; c < NUM_CLASSES; c++) open_cells[voq_of(node_t'(d), class_t'(c))] = 0;
+    peers[d] = 1'b1;
+    set_peers(peers);
+    traffic_nodes.push_back(d);
+    wait_adopt(d);
+  endtask
+
+  // A cell and a VOQ_STATE to one peer stay offered because ltx holds them, and the
+  // peer is disabled and enabled again. Both are withdrawn at the disable, the cell's
+  // slot is released once, and neither is taken after the peer is enabled again.
+  task automatic held_offer_case();
+    int d;
+    int held;
+    int cells_before;
+    int vs_before;
+    ref_model.stall_check = 1'b0;
+    traffic_on = 1'b1;
+    d = traffic_nodes[traffic_nodes.size()-1];
+    hold_node = d;
+    for (int k = 0; k < 5000; k++) begin
+      if (vs_valid && (int'(vs.peer) == d) && ((cell_valid && (int'(tx_cell.dst) == d)) ||
+                                               (c3_valid && (int'(tx_c3.dst) == d))))
+        break;
+      run(1);
+    end
+    held = int'(cell_valid && (int'(tx_cell.dst) == d)) + int'(c3_valid && (int'(tx_c3.dst) == d));
+    if (!(vs_valid && (int'(vs.peer) == d)) || (held == 0)) begin
+      $fatal(1, "[%0d] no cell and VOQ_STATE to %0d held", cyc, d);
+    end
+    cells_before = pulled_cells;
+    vs_before = pulled_vs;
+    traffic_nodes.delete(traffic_nodes.size() - 1);
+    peers[d] = 1'b0;
+    set_peers(peers);
+    run(SETTLE);
+    if (offered_to(d)) begin
+      $fatal(1, "[%0d] offers to %0d still up %0d cycles after its disable", cyc, d, SETTLE);
+    end
+    run(int'(cfg.guard_time) + 200);
+    if ((pulled_cells != cells_before + held) || (pulled_vs != vs_before + 1) ||
+        (pulled_slots.size() != 0)) begin
+      $fatal(1, "[%0d] %0d of %0d cells and %0d VOQ_STATE withdrawn at the disable of %0d", cyc,
+             pulled_cells - cells_before, held, pulled_vs - vs_before, d);
+    end
+    $display("offers held at a peer disable: peer %0d, %0d cells and a VOQ_STATE withdrawn", d,
+             held);
+    hold_node = -1;
+    enable_peer(d);
+    run(2000);
+    ref_model.arm_stall(cyc);
+  endtask
+
   task automatic hazard_cases();
     int d;
     int v;
