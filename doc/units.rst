@@ -1523,7 +1523,12 @@ the pick word's ``dseq``, the grant edge and the reported demand instead of
 writing four entries, and clear ``cred`` of the four VOQs in the same cycle.
 An adopt writes the class-3 edge through G's own port and sets class 3's
 ``cred`` from it. They apply only when the destination has nothing between
-pick and commit, nothing in P1 or P2, and no credit return in flight.
+pick and commit and no credit return between R and P2. A flush of one of its
+VOQs may be in P1 or P2 in that cycle, for example when cells for a cleared
+peer keep arriving while its last picked cells commit. The flush numbers no
+cell and sends no message. It writes the dequeue total, ``avail`` and an
+unchanged ``dseq``, and the change's zero flags and ``cred`` are placed after
+P2's writes, so the change wins.
 
 Report stage R. Each cycle R selects one VOQ: a RESTART request, otherwise a
 VOQ with ``vs_pend`` or ``chk`` by round robin, with the sweep taking at least
@@ -1836,6 +1841,12 @@ placed edge) and by an end condition of its own.
    * - flush meets a pick
      - picks held while ``flush_valid_o`` is high
      - ``a_flush_not_deq``
+   * - a restart, adopt or disable in the cycle a flush of one of its VOQs is
+       in P2
+     - the flush writes only the dequeue total, ``avail`` and an unchanged
+       ``dseq``, and the change's zero flags and ``cred`` are placed after it
+     - ``a_apply_over_p2``, ``a_apply_quiet_p2`` (picks and returns), unit
+       case "flush meeting the disable of its peer"
    * - a peer cleared while a cell and a VOQ_STATE to it wait in their
        registers, and set again after ``GUARD_TIME``
      - both withdrawn in the second cycle with the bit clear, queued returns

@@ -345,9 +345,17 @@ module lfa_icred_pick
   `LFA_ASSERT(a_pick_in_credit, (num_valid_o && !drop_pick) |-> chunk_lt(chunk_no_t'(dseq_in >> 2),
                                                                          edge_in), clk_i, rst_ni)
   `LFA_ASSERT(a_count_bound, p2_valid_q |-> (left <= total_t'(IBUF_SLOTS)), clk_i, rst_ni)
-  // A restart never meets a cell of its destination in P2
-  `LFA_ASSERT(a_apply_quiet_p2, (ap_valid_i && p2_valid_q) |-> (p2_node != ap_node_i), clk_i,
-              rst_ni)
+  // A destination-wide change never meets a pick or a credit return of its destination in P2.
+  // A flush may be there, because it neither numbers a cell nor sends a message. It writes the
+  // dequeue total, dseq unchanged and avail, and the change's zero flag and cred come after it.
+  `LFA_ASSERT(a_apply_quiet_p2,
+              (ap_valid_i && p2_valid_q && (p2_op_q != OP_FLUSH)) |-> (p2_node != ap_node_i),
+              clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(
+      a_apply_over_p2,
+      ap_valid_i && p2_valid_q && (p2_node == ap_node_i) && !((ap_kind_i == APPLY_ADOPT) && (voq_class(
+      p2_voq_q) == 2'd3)), seq_zero_q[$past(p2_voq_q)] && (cred_q[$past(p2_voq_q)] == '0), clk_i,
+      rst_ni)
   `LFA_ASSERT(
       a_return_matches,
       (p2_valid_q && (p2_op_q == OP_RETURN) && !seq_zero_q[p2_voq_q]) |-> (dseq_in == p2_seq_q),
@@ -359,5 +367,8 @@ module lfa_icred_pick
   `LFA_COVER(c_enq_meets_pick, num_valid_o && enq_same && (enq_now == deq_in + total_t'(1)), clk_i,
              rst_ni)
   `LFA_COVER(c_return, ret_push_o, clk_i, rst_ni)
+  `LFA_COVER(c_apply_meets_flush,
+             ap_valid_i && p2_valid_q && (p2_op_q == OP_FLUSH) && (p2_node == ap_node_i), clk_i,
+             rst_ni)
 
 endmodule

@@ -910,6 +910,7 @@ module tb_lfa_icred;
   logic flush_valid;
   voq_t flush_voq;
   logic flush_ready;
+  logic flush_open;
   logic [NUM_CLASSES-1:0] class_ok;
   logic cell_valid;
   logic cell_ready;
@@ -920,6 +921,9 @@ module tb_lfa_icred;
   logic vs_valid;
   logic vs_ready;
   vs_msg_t vs;
+  // Like ibuf, no flush is taken while an enqueue of its VOQ is offered
+  assign flush_ready = flush_open && !(enq_valid && (enq_voq == flush_voq));
+
   // ltx stand-in: like ltx, it takes nothing while CTRL.enable or the peer's bit is
   // clear. A directed case holds every offer to hold_node.
   logic cell_take;
@@ -1003,6 +1007,8 @@ module tb_lfa_icred;
   longint shown_cell_t;
   longint shown_c3_t;
   longint shown_vs_t;
+  int flush_ready_percent;
+  int flush_apply_hits;
   islot_t pulled_slots[$];
   longint pulled_t[$];
   int pulled_cells;
@@ -1334,6 +1340,14 @@ module tb_lfa_icred;
     end
 
     hazard_watch();
+    // Design probe, counted only to show that the flush case met its hazard
+    if (u_dut.u_pick.ap_valid_i && u_dut.u_pick.p2_valid_q &&
+        (u_dut.u_pick.p2_op_q == lfa_icred_pkg::OP_FLUSH) &&
+        (voq_node(
+            u_dut.u_pick.p2_voq_q
+        ) == u_dut.u_pick.ap_node_i)) begin
+      flush_apply_hits++;
+    end
 
     // ibuf: dequeue, its response, flush
     for (int k = IBUF_DEQ_LAT - 1; k > 0; k--) rsp_pipe[k] = rsp_pipe[k-1];
@@ -1381,7 +1395,7 @@ module tb_lfa_icred;
     cell_take  <= chance(ready_percent);
     c3_take    <= chance(ready_percent);
     vs_take    <= chance(vs_ready_percent);
-    flush_ready <= chance(60);
+    flush_open <= chance(flush_ready_percent);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (chance(10)) class_ok[c] <= chance(class_ok_percent);
     end
@@ -1633,7 +1647,7 @@ module tb_lfa_icred;
     cell_take = 1'b0;
     c3_take = 1'b0;
     vs_take = 1'b0;
-    flush_ready = 1'b0;
+    flush_open = 1'b0;
     nonempty = '0;
     class_ok = '1;
     repeat (3) @(negedge clk);
@@ -1735,6 +1749,8 @@ module tb_lfa_icred;
     enable_off_t = -100;
     pulled_cells = 0;
     pulled_vs = 0;
+    flush_ready_percent = 60;
+    flush_apply_hits = 0;
     class_weight = '{30, 20, 20, 10};
     enq_percent = 40;
     ready_percent = 60;
@@ -1974,6 +1990,7 @@ module tb_lfa_icred;
     end
 
     held_offer_case();
+    flush_apply_case();
 
     // Grants only in answer to VOQ_STATE, so a backlog moves on the last-chunk report
     dest.grant_on_arrival = 1'b0;
@@ -2559,6 +2576,54 @@ module tb_lfa_icred;
     hold_node = -1;
     enable_peer(d);
     run(2000);
+    ref_model.arm_stall(cyc);
+  endtask
+
+  // A peer is disabled while one of its VOQs is picked in every cycle and cells keep
+  // arriving for it, so its flushes run while its last picked cells commit. The
+  // enqueues hold back only the flush of their own VOQ, which is not of class 0.
+  // Trials go on until a flush of the peer is in P2 in the cycle its disable is
+  // applied.
+  task automatic flush_apply_case();
+    int d;
+    int v;
+    int trials;
+    ref_model.stall_check = 1'b0;
+    traffic_on = 1'b0;
+    ready_percent = 100;
+    drain(20000);
+    flush_apply_hits = 0;
+    for (trials = 0; (trials < 16) && (flush_apply_hits == 0); trials++) begin
+      flush_ready_percent = (trials % 2 == 0) ? 100 : 60;
+      d = traffic_nodes[1+trials%(traffic_nodes.size()-1)];
+      v = int'(voq_of(node_t'(d), class_t'(1 + trials % 2)));
+      dest.gedge[v] = dest.gedge[v] + chunk_no_t'(160);
+      dest.post(cyc, dest.grant_of(v));
+      force_voq = v;
+      force_period = 1;
+      force_limit = 8;
+      force_cells = 6;
+      run(100 + trials);
+      foreach (traffic_nodes[k]) begin
+        if (traffic_nodes[k] == d) begin
+          traffic_nodes.delete(k);
+          break;
+        end
+      end
+      peers[d] = 1'b0;
+      set_peers(peers);
+      run(2 + trials % 4);
+      force_voq = -1;
+      run(int'(cfg.guard_time) + 200);
+      enable_peer(d);
+      run(300);
+    end
+    $display("flush meeting the disable of its peer: %0d in %0d trials", flush_apply_hits, trials);
+    if (flush_apply_hits == 0) $fatal(1, "no flush met the disable of its peer");
+    flush_ready_percent = 60;
+    ready_percent = 60;
+    traffic_on = 1'b1;
+    run(1000);
     ref_model.arm_stall(cyc);
   endtask
 
