@@ -216,7 +216,7 @@ Ingress buffer and credit
        in request order.
    * - ``rel_valid``, ``rel_slot``, ``rel_class``
      - icred drops a dequeued cell (restart, or an offer to ltx withdrawn
-       while the block is disabled) and returns its slot.
+       while the block or the cell's peer is disabled) and returns its slot.
    * - ``flush_valid``, ``flush_voq``, ``flush_ready``
      - splice the whole VOQ onto the flush walker in one operation. Its cells
        leave the class occupancy one a cycle as the walker frees their
@@ -1969,9 +1969,9 @@ stage still commits one head cell a cycle: the head of the class 3 queue
 when it is to be dropped or the ``c3`` register is free (empty, or taken in
 this cycle), and otherwise the head of the lower queue on the same condition
 for the ``cell`` register. A presented cell stays until ltx takes it or the
-block is disabled. The cycle in which a withdrawn lower cell's slot is
-released commits nothing, because that slot is read from the ``cell``
-register.
+block or the cell's peer is disabled. The cycles in which a withdrawn cell's
+slot is released commit nothing, because the commit shares the release port
+and the lower slot is read from the ``cell`` register.
 
 For example, a class 0 cell sits in the ``cell`` register because neither
 active link can take it. A class 3 cell picked after it reaches the ``c3``
