@@ -216,7 +216,7 @@ Ingress buffer and credit
        in request order.
    * - ``rel_valid``, ``rel_slot``, ``rel_class``
      - icred drops a dequeued cell (restart, or an offer to ltx withdrawn
-       while the block is disabled) and returns its slot.
+       while the block or the cell's peer is disabled) and returns its slot.
    * - ``flush_valid``, ``flush_voq``, ``flush_ready``
      - splice the whole VOQ onto the flush walker in one operation. Its cells
        leave the class occupancy one a cycle as the walker frees their
@@ -264,22 +264,35 @@ most one cell of the four inputs in a cycle. Cells of one path are taken in
 the order icred presents them.
 
 A presented cell or VOQ_STATE stays until ltx takes it, with one exception.
-ltx takes nothing while ``CTRL.enable`` is clear, and icred withdraws an
-offer that is still up in the second cycle with the enable clear, so its
-valid falls in the third. We wait for the second cycle because icred
-registers the enable and ltx reads it directly, so a valid can only fall
+ltx takes nothing while ``CTRL.enable`` is clear, nor anything for a peer
+whose bit in ``PEER_MASK`` is clear. icred withdraws an offer that is still
+up in the second cycle with the enable or its peer's bit clear, so its valid
+falls in the third. We wait for the second cycle because icred registers the
+enable and the mask and ltx reads them directly, so a valid can only fall
 while ltx is sure not to take it. A withdrawn data cell goes back to ibuf on
-the release port (the class 3 cell first, the lower cell in the cycle after)
-and counts in ``TX_RESTART_DROP``. A withdrawn VOQ_STATE is not sent, and the
-credit returns still queued for the VOQ_STATE register are dropped. The
-restart that follows the enable zeroes the edges they carried.
+the release port and counts in ``TX_RESTART_DROP``. The class 3 slot goes
+first and the lower slot in the cycle after, and the commit hands over no
+cell in either cycle because it shares the port. A class 3 cell whose pull
+meets the release of a lower slot waits one more cycle. A withdrawn VOQ_STATE
+is not sent.
+
+Credit returns still queued for the VOQ_STATE register are dropped while the
+block is disabled, and so is every return to a peer whose bit is clear. Such
+a return is marked stale in its queue as soon as the bit is seen clear, so it
+is dropped even when the bit is set again before the return reaches the
+head. The restart that follows zeroes the edges they carried.
 
 For example, the block is disabled while a class 1 cell and a VOQ_STATE wait
 in their registers because every link is busy. Both valids fall two cycles
 later, and the cell's slot is released in the cycle after that. The class 0
 to 2 cells still in the lower output queue stay there until the enable is
 set again, and are then released at commit, because no peer is
-synchronised. Nothing of the old epoch leaves icred after the enable.
+synchronised. When one peer is cleared instead, its offers are withdrawn in
+the same way while the block runs on, and its cells in the output queues are
+released at commit. A cell between pick and commit holds off the peer's next
+adopt, so none of them can be sent once the peer is synchronised again.
+Nothing of the old epoch leaves icred after the enable, or after the peer's
+bit is set again.
 
 A cell that ltx committed to a link before the enable fell already holds
 link credit, so it leaves during the disable, behind at most the cells
@@ -1510,7 +1523,12 @@ the pick word's ``dseq``, the grant edge and the reported demand instead of
 writing four entries, and clear ``cred`` of the four VOQs in the same cycle.
 An adopt writes the class-3 edge through G's own port and sets class 3's
 ``cred`` from it. They apply only when the destination has nothing between
-pick and commit, nothing in P1 or P2, and no credit return in flight.
+pick and commit and no credit return between R and P2. A flush of one of its
+VOQs may be in P1 or P2 in that cycle, for example when cells for a cleared
+peer keep arriving while its last picked cells commit. The flush numbers no
+cell and sends no message. It writes the dequeue total, ``avail`` and an
+unchanged ``dseq``, and the change's zero flags and ``cred`` are placed after
+P2's writes, so the change wins.
 
 Report stage R. Each cycle R selects one VOQ: a RESTART request, otherwise a
 VOQ with ``vs_pend`` or ``chk`` by round robin, with the sweep taking at least
@@ -1823,6 +1841,18 @@ placed edge) and by an end condition of its own.
    * - flush meets a pick
      - picks held while ``flush_valid_o`` is high
      - ``a_flush_not_deq``
+   * - a restart, adopt or disable in the cycle a flush of one of its VOQs is
+       in P2
+     - the flush writes only the dequeue total, ``avail`` and an unchanged
+       ``dseq``, and the change's zero flags and ``cred`` are placed after it
+     - ``a_apply_over_p2``, ``a_apply_quiet_p2`` (picks and returns), unit
+       case "flush meeting the disable of its peer"
+   * - a peer cleared while a cell and a VOQ_STATE to it wait in their
+       registers, and set again after ``GUARD_TIME``
+     - both withdrawn in the second cycle with the bit clear, queued returns
+       of the peer marked stale
+     - ``a_cell_peer_gone``, ``a_c3_peer_gone``, ``a_vs_peer_gone``, unit case
+       "offers held at a peer disable"
 
 Throughput and latency
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1939,9 +1969,9 @@ stage still commits one head cell a cycle: the head of the class 3 queue
 when it is to be dropped or the ``c3`` register is free (empty, or taken in
 this cycle), and otherwise the head of the lower queue on the same condition
 for the ``cell`` register. A presented cell stays until ltx takes it or the
-block is disabled. The cycle in which a withdrawn lower cell's slot is
-released commits nothing, because that slot is read from the ``cell``
-register.
+block or the cell's peer is disabled. The cycles in which a withdrawn cell's
+slot is released commit nothing, because the commit shares the release port
+and the lower slot is read from the ``cell`` register.
 
 For example, a class 0 cell sits in the ``cell`` register because neither
 active link can take it. A class 3 cell picked after it reaches the ``c3``

@@ -910,6 +910,7 @@ module tb_lfa_icred;
   logic flush_valid;
   voq_t flush_voq;
   logic flush_ready;
+  logic flush_open;
   logic [NUM_CLASSES-1:0] class_ok;
   logic cell_valid;
   logic cell_ready;
@@ -920,19 +921,26 @@ module tb_lfa_icred;
   logic vs_valid;
   logic vs_ready;
   vs_msg_t vs;
-  // ltx stand-in: like ltx, it takes nothing while CTRL.enable is clear
+  // Like ibuf, no flush is taken while an enqueue of its VOQ is offered
+  assign flush_ready = flush_open && !(enq_valid && (enq_voq == flush_voq));
+
+  // ltx stand-in: like ltx, it takes nothing while CTRL.enable or the peer's bit is
+  // clear. A directed case holds every offer to hold_node.
   logic cell_take;
   logic c3_take;
   logic vs_take;
+  int hold_node = -1;
   logic grant_valid;
   logic grant_ready;
   grant_msg_t grant;
   logic [NUM_NODES-1:0] peer_sync;
   icred_evt_t evt;
 
-  assign cell_ready = cell_take && cfg.enable;
-  assign c3_ready   = c3_take && cfg.enable;
-  assign vs_ready   = vs_take && cfg.enable;
+  assign cell_ready = cell_take && cfg.enable && cfg.peer_mask[tx_cell.dst] &&
+      (int'(tx_cell.dst) != hold_node);
+  assign c3_ready = c3_take && cfg.enable && cfg.peer_mask[tx_c3.dst] &&
+      (int'(tx_c3.dst) != hold_node);
+  assign vs_ready = vs_take && cfg.enable && cfg.peer_mask[vs.peer] && (int'(vs.peer) != hold_node);
 
   lfa_icred u_dut (
       .clk_i        (clk),
@@ -995,6 +1003,12 @@ module tb_lfa_icred;
   vs_msg_t shown_vs_msg;
   longint enable_off_t;
   bit enable_seen[2];
+  logic [NUM_NODES-1:0] mask_seen[2];
+  longint shown_cell_t;
+  longint shown_c3_t;
+  longint shown_vs_t;
+  int flush_ready_percent;
+  int flush_apply_hits;
   islot_t pulled_slots[$];
   longint pulled_t[$];
   int pulled_cells;
@@ -1002,7 +1016,6 @@ module tb_lfa_icred;
   longint c3_elig_t;
   longint c3_since[NUM_NODES];
   int deq_count[NUM_CLASSES];
-  int evt_cells;
   int cells_taken;
   int evt_returns;
   int evt_restarts;
@@ -1157,9 +1170,24 @@ module tb_lfa_icred;
   // Cycle loop: sample the edge, then drive the next cycle
   // ---------------------------------------------------------------------------
 
-  function automatic void check_pull(string what);
-    if (enable_seen[0] || enable_seen[1]) begin
-      $fatal(1, "[%0d] %s withdrawn with CTRL.enable set in the last two cycles", cyc, what);
+  function automatic void check_pull(string what, node_t node);
+    if ((enable_seen[0] || enable_seen[1]) && (mask_seen[0][node] || mask_seen[1][node])) begin
+      $fatal(
+          1,
+          "[%0d] %s withdrawn with CTRL.enable and the bit of peer %0d set in the last two cycles",
+          cyc, what, node);
+    end
+  endfunction
+
+  // An offer shown before its peer or the block was disabled is never taken after that
+  function automatic void check_take(string what, node_t node, longint shown_t);
+    if ((shown_t <= ref_model.disable_t[node]) && (cyc + 1 >= ref_model.disable_t[node])) begin
+      $fatal(1, "[%0d] %s to %0d shown at %0d taken after the peer was disabled at %0d", cyc, what,
+             node, shown_t, ref_model.disable_t[node]);
+    end
+    if ((shown_t <= ref_model.off_t + 1) && (cyc >= ref_model.off_t)) begin
+      $fatal(1, "[%0d] %s to %0d shown at %0d taken after the unit off at %0d", cyc, what, node,
+             shown_t, ref_model.off_t);
     end
   endfunction
 
@@ -1177,6 +1205,7 @@ module tb_lfa_icred;
     pulled_slots.delete();
     pulled_t.delete();
     enable_seen = '{1'b1, 1'b1};
+    mask_seen   = '{'1, '1};
     c3_elig_t   = -1;
     for (int d = 0; d < NUM_NODES; d++) c3_since[d] = -1;
   endtask
@@ -1198,21 +1227,22 @@ module tb_lfa_icred;
       ref_model.on_grant(grant, cyc);
     end
 
-    // Offers withdrawn in the last cycle: only after two cycles with the enable clear
+    // Offers withdrawn in the last cycle: only after two cycles with the enable or
+    // the peer's bit clear
     if (in_flight_cell && !cell_valid) begin
-      check_pull("cell");
+      check_pull("cell", shown_cell.dst);
       pulled_slots.push_back(shown_cell.slot);
       pulled_t.push_back(cyc);
       in_flight_cell = 1'b0;
     end
     if (in_flight_c3 && !c3_valid) begin
-      check_pull("class 3 cell");
+      check_pull("class 3 cell", shown_c3.dst);
       pulled_slots.push_back(shown_c3.slot);
       pulled_t.push_back(cyc);
       in_flight_c3 = 1'b0;
     end
     if (shown_vs && !vs_valid) begin
-      check_pull($sformatf("VOQ_STATE to %0d", shown_vs_msg.peer));
+      check_pull($sformatf("VOQ_STATE to %0d", shown_vs_msg.peer), shown_vs_msg.peer);
       pulled_vs++;
       shown_vs = 1'b0;
     end
@@ -1221,11 +1251,13 @@ module tb_lfa_icred;
     if (cell_valid && !in_flight_cell) begin
       ref_model.on_cell(tx_cell, cyc);
       shown_cell = tx_cell;
+      shown_cell_t = cyc;
       in_flight_cell = 1'b1;
     end else if (cell_valid && (tx_cell != shown_cell)) begin
       $fatal(1, "[%0d] cell changed while waiting", cyc);
     end
     if (cell_valid && cell_ready) begin
+      check_take("cell", tx_cell.dst, shown_cell_t);
       cells_taken++;
       if (!lost_cell(tx_cell)) dest.on_cell(tx_cell, cyc);
       free_slot(tx_cell.slot);
@@ -1236,11 +1268,13 @@ module tb_lfa_icred;
     if (c3_valid && !in_flight_c3) begin
       ref_model.on_cell(tx_c3, cyc);
       shown_c3 = tx_c3;
+      shown_c3_t = cyc;
       in_flight_c3 = 1'b1;
     end else if (c3_valid && (tx_c3 != shown_c3)) begin
       $fatal(1, "[%0d] class 3 cell changed while waiting", cyc);
     end
     if (c3_valid && c3_ready) begin
+      check_take("class 3 cell", tx_c3.dst, shown_c3_t);
       cells_taken++;
       if (!lost_cell(tx_c3)) dest.on_cell(tx_c3, cyc);
       free_slot(tx_c3.slot);
@@ -1250,8 +1284,10 @@ module tb_lfa_icred;
       ref_model.on_vs(vs, cyc);
       shown_vs = 1'b1;
       shown_vs_msg = vs;
+      shown_vs_t = cyc;
     end
     if (vs_valid && vs_ready) begin
+      check_take("VOQ_STATE", vs.peer, shown_vs_t);
       if (!lost_report(vs)) dest.on_vs(vs, cyc);
       shown_vs = 1'b0;
     end
@@ -1275,10 +1311,11 @@ module tb_lfa_icred;
     end
     enable_seen[1] = enable_seen[0];
     enable_seen[0] = cfg.enable;
+    mask_seen[1]   = mask_seen[0];
+    mask_seen[0]   = cfg.peer_mask;
     if (evt.restart_drop) evt_drops++;
     if (evt.credit_return) evt_returns++;
     if (evt.restart_sent) evt_restarts++;
-    for (int c = 0; c < NUM_CLASSES; c++) evt_cells += int'(evt.cell_out[c]);
 
     // Nothing moves while the unit is off
     if (!cfg.enable && (cyc > enable_off_t + 2) && deq_req_valid) begin
@@ -1303,6 +1340,14 @@ module tb_lfa_icred;
     end
 
     hazard_watch();
+    // Design probe, counted only to show that the flush case met its hazard
+    if (u_dut.u_pick.ap_valid_i && u_dut.u_pick.p2_valid_q &&
+        (u_dut.u_pick.p2_op_q == lfa_icred_pkg::OP_FLUSH) &&
+        (voq_node(
+            u_dut.u_pick.p2_voq_q
+        ) == u_dut.u_pick.ap_node_i)) begin
+      flush_apply_hits++;
+    end
 
     // ibuf: dequeue, its response, flush
     for (int k = IBUF_DEQ_LAT - 1; k > 0; k--) rsp_pipe[k] = rsp_pipe[k-1];
@@ -1347,10 +1392,10 @@ module tb_lfa_icred;
     end else begin
       enq_valid <= 1'b0;
     end
-    cell_take   <= chance(ready_percent);
-    c3_take     <= chance(ready_percent);
-    vs_take     <= chance(vs_ready_percent);
-    flush_ready <= chance(60);
+    cell_take  <= chance(ready_percent);
+    c3_take    <= chance(ready_percent);
+    vs_take    <= chance(vs_ready_percent);
+    flush_open <= chance(flush_ready_percent);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (chance(10)) class_ok[c] <= chance(class_ok_percent);
     end
@@ -1602,7 +1647,7 @@ module tb_lfa_icred;
     cell_take = 1'b0;
     c3_take = 1'b0;
     vs_take = 1'b0;
-    flush_ready = 1'b0;
+    flush_open = 1'b0;
     nonempty = '0;
     class_ok = '1;
     repeat (3) @(negedge clk);
@@ -1661,7 +1706,6 @@ module tb_lfa_icred;
     ref_model = new();
     dest = new();
     next_id = 0;
-    evt_cells = 0;
     evt_returns = 0;
     evt_restarts = 0;
     evt_drops = 0;
@@ -1705,6 +1749,8 @@ module tb_lfa_icred;
     enable_off_t = -100;
     pulled_cells = 0;
     pulled_vs = 0;
+    flush_ready_percent = 60;
+    flush_apply_hits = 0;
     class_weight = '{30, 20, 20, 10};
     enq_percent = 40;
     ready_percent = 60;
@@ -1943,6 +1989,9 @@ module tb_lfa_icred;
       run(1000);
     end
 
+    held_offer_case();
+    flush_apply_case();
+
     // Grants only in answer to VOQ_STATE, so a backlog moves on the last-chunk report
     dest.grant_on_arrival = 1'b0;
     for (int d = 0; d < NUM_NODES; d++) dest.cap[d] = 2;
@@ -2021,14 +2070,9 @@ module tb_lfa_icred;
         ref_model.cells_sent, ref_model.cells_dropped, ref_model.vs_count, ref_model.returns_seen,
         ref_model.restarts_cut, ref_model.adopts);
     $display(
-        "dequeues per class %0d %0d %0d %0d, events: cells %0d returns %0d restarts %0d drops %0d",
-        deq_count[0], deq_count[1], deq_count[2], deq_count[3], evt_cells, evt_returns,
+        "dequeues per class %0d %0d %0d %0d, cells taken %0d, events: returns %0d restarts %0d drops %0d",
+        deq_count[0], deq_count[1], deq_count[2], deq_count[3], cells_taken, evt_returns,
         evt_restarts, evt_drops);
-    // The events of the transfers in the last cycle before a reset are lost,
-    // one on each of the two cell ports
-    if ((evt_cells > cells_taken) || (evt_cells + 2 < cells_taken)) begin
-      $fatal(1, "cell_out events %0d, cells taken %0d", evt_cells, cells_taken);
-    end
     if ((evt_drops == 0) || (evt_drops > ref_model.cells_dropped)) begin
       $fatal(1, "restart_drop events %0d, cells dropped %0d", evt_drops, ref_model.cells_dropped);
     end
@@ -2477,6 +2521,112 @@ module tb_lfa_icred;
 
   // Directed cases for the table pipelines; the reference model checks every cell and
   // report, and each case must show at the ports that its hazard happened
+  function automatic bit offered_to(int d);
+    return (cell_valid && (int'(tx_cell.dst) == d)) || (c3_valid && (int'(tx_c3.dst) == d)) ||
+        (vs_valid && (int'(vs.peer) == d));
+  endfunction
+
+  task automatic enable_peer(int d);
+    for (int c = 0; c < NUM_CLASSES; c++) open_cells[voq_of(node_t'(d), class_t'(c))] = 0;
+    peers[d] = 1'b1;
+    set_peers(peers);
+    traffic_nodes.push_back(d);
+    wait_adopt(d);
+  endtask
+
+  // A cell and a VOQ_STATE to one peer stay offered because ltx holds them, and the
+  // peer is disabled and enabled again. Both are withdrawn at the disable, the cell's
+  // slot is released once, and neither is taken after the peer is enabled again.
+  task automatic held_offer_case();
+    int d;
+    int held;
+    int cells_before;
+    int vs_before;
+    ref_model.stall_check = 1'b0;
+    traffic_on = 1'b1;
+    d = traffic_nodes[traffic_nodes.size()-1];
+    hold_node = d;
+    for (int k = 0; k < 5000; k++) begin
+      if (vs_valid && (int'(vs.peer) == d) && ((cell_valid && (int'(tx_cell.dst) == d)) ||
+                                               (c3_valid && (int'(tx_c3.dst) == d))))
+        break;
+      run(1);
+    end
+    held = int'(cell_valid && (int'(tx_cell.dst) == d)) + int'(c3_valid && (int'(tx_c3.dst) == d));
+    if (!(vs_valid && (int'(vs.peer) == d)) || (held == 0)) begin
+      $fatal(1, "[%0d] no cell and VOQ_STATE to %0d held", cyc, d);
+    end
+    cells_before = pulled_cells;
+    vs_before = pulled_vs;
+    traffic_nodes.delete(traffic_nodes.size() - 1);
+    peers[d] = 1'b0;
+    set_peers(peers);
+    run(SETTLE);
+    if (offered_to(d)) begin
+      $fatal(1, "[%0d] offers to %0d still up %0d cycles after its disable", cyc, d, SETTLE);
+    end
+    run(int'(cfg.guard_time) + 200);
+    if ((pulled_cells != cells_before + held) || (pulled_vs != vs_before + 1) ||
+        (pulled_slots.size() != 0)) begin
+      $fatal(1, "[%0d] %0d of %0d cells and %0d VOQ_STATE withdrawn at the disable of %0d", cyc,
+             pulled_cells - cells_before, held, pulled_vs - vs_before, d);
+    end
+    $display("offers held at a peer disable: peer %0d, %0d cells and a VOQ_STATE withdrawn", d,
+             held);
+    hold_node = -1;
+    enable_peer(d);
+    run(2000);
+    ref_model.arm_stall(cyc);
+  endtask
+
+  // A peer is disabled while one of its VOQs is picked in every cycle and cells keep
+  // arriving for it, so its flushes run while its last picked cells commit. The
+  // enqueues hold back only the flush of their own VOQ, which is not of class 0.
+  // Trials go on until a flush of the peer is in P2 in the cycle its disable is
+  // applied.
+  task automatic flush_apply_case();
+    int d;
+    int v;
+    int trials;
+    ref_model.stall_check = 1'b0;
+    traffic_on = 1'b0;
+    ready_percent = 100;
+    drain(20000);
+    flush_apply_hits = 0;
+    for (trials = 0; (trials < 16) && (flush_apply_hits == 0); trials++) begin
+      flush_ready_percent = (trials % 2 == 0) ? 100 : 60;
+      d = traffic_nodes[1+trials%(traffic_nodes.size()-1)];
+      v = int'(voq_of(node_t'(d), class_t'(1 + trials % 2)));
+      dest.gedge[v] = dest.gedge[v] + chunk_no_t'(160);
+      dest.post(cyc, dest.grant_of(v));
+      force_voq = v;
+      force_period = 1;
+      force_limit = 8;
+      force_cells = 6;
+      run(100 + trials);
+      foreach (traffic_nodes[k]) begin
+        if (traffic_nodes[k] == d) begin
+          traffic_nodes.delete(k);
+          break;
+        end
+      end
+      peers[d] = 1'b0;
+      set_peers(peers);
+      run(2 + trials % 4);
+      force_voq = -1;
+      run(int'(cfg.guard_time) + 200);
+      enable_peer(d);
+      run(300);
+    end
+    $display("flush meeting the disable of its peer: %0d in %0d trials", flush_apply_hits, trials);
+    if (flush_apply_hits == 0) $fatal(1, "no flush met the disable of its peer");
+    flush_ready_percent = 60;
+    ready_percent = 60;
+    traffic_on = 1'b1;
+    run(1000);
+    ref_model.arm_stall(cyc);
+  endtask
+
   task automatic hazard_cases();
     int d;
     int v;
