@@ -107,6 +107,7 @@ module lfa_egrant_restart
   logic sweep_expired;
   logic fsm_done;
   logic clear_epoch;
+  logic pick_restart;
 
   assign en = {NUM_NODES{enable_i}} & peer_mask_i;
 
@@ -138,6 +139,11 @@ module lfa_egrant_restart
       .valid_o  (pick_valid),
       .idx_o    (pick_node)
   );
+
+  // A RESTART that arrives as the pick takes its node's queued flush rides on that pick, so
+  // the run is a full restart. Otherwise the pick clears the new request and leaves the node
+  // busy with no restart queued.
+  assign pick_restart = en[pick_node] && (req_q[pick_node] || (vs_start && vs_node_i == pick_node));
 
   // Restart sequencer
   assign flush_valid_o = (state_q == RS_FLUSH);
@@ -175,7 +181,7 @@ module lfa_egrant_restart
         RS_IDLE: begin
           if (pick_valid) begin
             cur_q      <= pick_node;
-            cur_drop_q <= !req_q[pick_node];
+            cur_drop_q <= !pick_restart;
             state_q    <= RS_START;
           end
         end
@@ -473,6 +479,21 @@ module lfa_egrant_restart
   assign peer_epoch_o = epoch_q;
   assign peer_sync_o = sync_q;
 
+`ifndef SYNTHESIS
+  // A busy node has its restart queued or running, or no later RESTART can reach it
+  logic busy_owned;
+
+  always_comb begin
+    busy_owned = 1'b1;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      if (busy_q[n] && !req_q[n] &&
+          !(state_q != RS_IDLE && !cur_drop_q && cur_q == node_t'(n))) begin
+        busy_owned = 1'b0;
+      end
+    end
+  end
+`endif
+
   `LFA_ASSERT(
       a_peer_gate,
       !peer_en |-> (en_d == en_q) && (sync_d == sync_q) && (busy_d == busy_q) && (req_d == req_q) && (drop_d == drop_q) && (want_d == want_q) && (guard_d == guard_q) && (ack_set_d == ack_set_o) && (restart_set_d == restart_set_o),
@@ -488,6 +509,7 @@ module lfa_egrant_restart
               clk_i, rst_ni)
   `LFA_ASSERT(a_rs_sync_not_busy, (sync_q & busy_q) == '0, clk_i, rst_ni)
   `LFA_ASSERT(a_rs_req_busy, (req_q & ~busy_q) == '0, clk_i, rst_ni)
+  `LFA_ASSERT(a_rs_busy_owned, busy_owned, clk_i, rst_ni)
   `LFA_ASSERT(a_rs_cur_busy, (state_q != RS_IDLE && !cur_drop_q) |-> busy_q[cur_q], clk_i, rst_ni)
   `LFA_ASSERT(a_rs_inject_placed, inject_valid_o |-> placed_q < standing_i, clk_i, rst_ni)
   `LFA_ASSERT(a_rs_done_flush, flush_done_i |-> state_q == RS_WAIT, clk_i, rst_ni)
@@ -501,6 +523,8 @@ module lfa_egrant_restart
   `LFA_COVER(c_rs_epoch_skip, clear_epoch && (epoch_q[cur_q] + 2'd1 == req_epoch_q[cur_q]), clk_i,
              rst_ni)
   `LFA_COVER(c_rs_queue, vs_start && state_q != RS_IDLE, clk_i, rst_ni)
+  `LFA_COVER(c_rs_start_at_pick,
+             vs_start && state_q == RS_IDLE && pick_valid && vs_node_i == pick_node, clk_i, rst_ni)
   `LFA_COVER(c_rs_standing_held, inject_valid_o && inject_hold_i && !inject_take_i, clk_i, rst_ni)
 
 endmodule

@@ -42,6 +42,9 @@ package lfa_egrant_ref_pkg;
     int repeat_due[NUM_NODES];
     bit restart_due[NUM_NODES];
     bit drop_due[NUM_NODES];
+    // The flush taken for the restart may have been the disable flush, so the restart's own
+    // flush can still follow
+    bit flush_again[NUM_NODES];
     longint off_cycle[NUM_NODES];
     longint restart_due_cycle[NUM_NODES];
     longint last_restart_grant[NUM_NODES];
@@ -146,6 +149,7 @@ package lfa_egrant_ref_pkg;
         repeat_due[n] = 0;
         restart_due[n] = 0;
         drop_due[n] = 0;
+        flush_again[n] = 0;
         off_cycle[n] = -1000000;
         last_restart_grant[n] = now;
         last_node_alloc[n] = -1000000;
@@ -224,6 +228,7 @@ package lfa_egrant_ref_pkg;
             off_cycle[n] = cycle;
           end
           pstate[n] = PS_OFF;
+          flush_again[n] = 0;
           restart_due[n] = 0;
           repeat_due[n] = 0;
           for (int c = 0; c < NUM_CLASSES; c++) answer_due[voq_of(node_t'(n), class_t'(c))] = 0;
@@ -529,14 +534,24 @@ package lfa_egrant_ref_pkg;
       refund_now = 16 * (longint'(CHUNK_BYTES) - longint'(f.used_bytes));
     endfunction
 
+    // The flush of a restart also discards what a disable left to flush. A disable flush still
+    // queued when the peer is enabled again may run before or after its VOQ_STATE RESTART, or
+    // be the restart's flush when the two meet in the sequencer.
     function void on_flush(node_t n);
-      if (pstate[n] == PS_OFF && drop_due[n]) begin
+      if (pstate[n] == PS_REQ) begin
+        pstate[n] = PS_FLUSHED;
+        if (drop_due[n]) begin
+          drop_due[n] = 0;
+          flush_again[n] = 1;
+          n_drops++;
+        end
+      end else if (pstate[n] == PS_FLUSHED && flush_again[n]) begin
+        flush_again[n] = 0;
+      end else if (pstate[n] != PS_SYNC && drop_due[n]) begin
         drop_due[n] = 0;
         n_drops++;
-      end else if (pstate[n] != PS_REQ) begin
-        error($sformatf("flush of peer %0d in state %s", n, pstate[n].name()));
       end else begin
-        pstate[n] = PS_FLUSHED;
+        error($sformatf("flush of peer %0d in state %s", n, pstate[n].name()));
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         ctx_t ctx = voq_of(n, class_t'(c));
@@ -600,6 +615,7 @@ package lfa_egrant_ref_pkg;
           if (!sync || out_epoch != next) error($sformatf("peer %0d sync outputs wrong", n));
           epoch[n] = next;
           pstate[n] = PS_SYNC;
+          flush_again[n] = 0;
           ack_cycle[n] = cycle;
           first_ack_cycle[n] = cycle;
           exp_done++;

@@ -154,6 +154,9 @@ module tb_lfa_egrant;
   bit rob_flushing;
   node_t rob_flush_node;
   int rob_flush_wait;
+  longint flush_done_cycle;
+  // A VOQ_STATE RESTART met the pick of its own node's queued flush
+  int restart_at_pick_hits;
   out_chunk_t rob_out[$];
   bit rob_stall;
   logic [NUM_CLASSES-1:0] rob_owner_valid;
@@ -637,6 +640,11 @@ module tb_lfa_egrant;
                    alloc.pchunk);
         end
       end
+      if (dut.u_restart.vs_start && dut.u_restart.pick_valid &&
+          dut.u_restart.state_q == dut.u_restart.RS_IDLE &&
+          dut.u_restart.vs_node_i == dut.u_restart.pick_node) begin
+        restart_at_pick_hits++;
+      end
       if (flush_valid) begin
         model.on_flush(flush_src);
         for (int c = 0; c < NUM_CLASSES; c++) edge_known[voq_of(flush_src, class_t'(c))] = 0;
@@ -702,6 +710,7 @@ module tb_lfa_egrant;
       end
       grant_ready = chance(ph.ready_pct);
       rob_step();
+      if (flush_done) flush_done_cycle = cycle;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         owner_valid[c] = rob_owner_valid[c];
         owner_node[c]  = rob_owner_node[c];
@@ -1796,6 +1805,52 @@ module tb_lfa_egrant;
     finish_directed();
   endtask
 
+  // Take every peer or one peer out of service, as software may
+  function automatic void disable_peers(bit block, int n);
+    if (block) cfg.enable = 1'b0;
+    else cfg.peer_mask[n] = 1'b0;
+    model.set_cfg(cfg);
+    foreach (active_nodes[k]) begin
+      if (block || active_nodes[k] == n) src_state[active_nodes[k]] = SRC_IDLE;
+    end
+  endfunction
+
+  // Peer n is cleared and peer m two cycles later, so m's flush waits behind n's, which takes
+  // DRAIN_TIME. m is set again, ignores our GRANT RESTART, and its VOQ_STATE RESTART reaches the
+  // restart stage offset cycles from the pick of its flush. It must start a restart at any
+  // offset. The pick falls on offset 0, two cycles past the drain after n's flush_done.
+  task automatic case_restart_at_pick(int offset);
+    cfg_t c;
+    int   n;
+    int   m;
+    c = directed_cfg();
+    c.drain_time = timer_t'(500);
+    start_directed($sformatf("restart_at_pick %0d", offset), 2, c);
+    n = active_nodes[0];
+    m = active_nodes[1];
+    src_deaf[m] = 1000;
+    flush_done_cycle = 0;
+    disable_peers(0, n);
+    ctrl_step(2);
+    disable_peers(0, m);
+    for (int t = 0; t < 200 && flush_done_cycle == 0; t++) ctrl_step(1);
+    if (flush_done_cycle == 0) model.error("restart_at_pick: flush of the first peer not done");
+    ctrl_step(int'(cfg.guard_time) + 10);
+    cfg.peer_mask[m] = 1'b1;
+    model.set_cfg(cfg);
+    while (cycle < flush_done_cycle + longint'(cfg.drain_time) + 1 + longint'(offset)) begin
+      ctrl_step(1);
+    end
+    src_deaf[m] = 0;
+    source_restart(m);
+    ctrl_step(4);
+    wait_synced(m, 4000);
+    cfg.peer_mask[n] = 1'b1;
+    model.set_cfg(cfg);
+    wait_synced(n, 4000);
+    finish_directed();
+  endtask
+
   initial begin
     int seed;
     phase_t p;
@@ -2014,6 +2069,12 @@ module tb_lfa_egrant;
     case_spare_restart();
     case_peer_guard();
     case_guard_wrap();
+    restart_at_pick_hits = 0;
+    for (int offset = -3; offset <= 3; offset++) case_restart_at_pick(offset);
+    if (restart_at_pick_hits == 0) begin
+      $display("ERROR restart_at_pick never met the pick");
+      total_errors++;
+    end
 
     if (total_errors == 0) begin
       $display("TEST PASSED");
