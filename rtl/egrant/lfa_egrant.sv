@@ -588,6 +588,7 @@ module lfa_egrant
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (cfg_i.enable),
+      .peer_mask_i    (cfg_i.peer_mask),
       .guard_time_i   (cfg_i.guard_time),
       .standing_i     (cfg_i.standing_credit),
       .node_en_i      (node_en),

@@ -11,6 +11,7 @@ module lfa_egrant_queue
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       enable_i,
+    input  logic       [NUM_NODES-1:0] peer_mask_i,
     input  timer_t                     guard_time_i,
     input  logic       [          2:0] standing_i,
     input  logic       [NUM_NODES-1:0] node_en_i,
@@ -44,6 +45,8 @@ module lfa_egrant_queue
   logic [NUM_NODES-1:0] restart_q;
   logic [NUM_CTX-1:0] ctx_q;
   logic [NUM_CTX-1:0] ctx_live;
+  logic [NUM_NODES-1:0] peer_on;
+  logic [NUM_CTX-1:0] ctx_on;
 
   logic ack_valid;
   node_t ack_node;
@@ -73,10 +76,17 @@ module lfa_egrant_queue
   ctx_t read_ctx_q;
   logic skid_valid_q;
   grant_msg_t skid_q;
+  logic read_keep;
+  logic skid_keep;
+  logic out_keep;
+
+  // Peers enabled in the registers of this cycle. The node flags follow a cycle later.
+  assign peer_on = {NUM_NODES{enable_i}} & peer_mask_i;
 
   always_comb begin
     for (int i = 0; i < NUM_CTX; i++) begin
       ctx_live[i] = node_live_i[voq_node(ctx_t'(i))];
+      ctx_on[i]   = ctx_live[i] && peer_on[voq_node(ctx_t'(i))];
     end
   end
 
@@ -86,7 +96,7 @@ module lfa_egrant_queue
   ) u_ack_rr (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (ack_q),
+      .req_i    (ack_q & peer_on),
       .advance_i(load_ack),
       .valid_o  (ack_valid),
       .idx_o    (ack_node)
@@ -97,7 +107,7 @@ module lfa_egrant_queue
   ) u_restart_rr (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (restart_q),
+      .req_i    (restart_q & peer_on),
       .advance_i(load_restart),
       .valid_o  (restart_valid),
       .idx_o    (restart_node)
@@ -108,15 +118,21 @@ module lfa_egrant_queue
   ) u_ctx_rr (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (ctx_q),
+      .req_i    (ctx_q & ctx_on),
       .advance_i(load_ctx),
       .valid_o  (ctx_valid),
       .idx_o    (ctx_pick)
   );
 
+  // A message for a peer that software has disabled is dropped wherever it waits. ltx takes
+  // none from the first cycle of the change, so the output may drop its valid a cycle later.
+  assign read_keep = read_valid_q && peer_on[read_node_q];
+  assign skid_keep = skid_valid_q && peer_on[skid_q.peer];
+  assign out_keep = grant_valid_o && peer_on[grant_o.peer];
+
   // One message may wait in the read stage or the skid register, never both
-  assign out_free = !grant_valid_o || grant_ready_i;
-  assign select = enable_i && (ack_valid || restart_valid || ctx_valid) &&
+  assign out_free = !out_keep || grant_ready_i;
+  assign select = (ack_valid || restart_valid || ctx_valid) &&
       ((!read_valid_q && !skid_valid_q) || ((read_valid_q ^ skid_valid_q) && out_free));
   assign load_ack = select && ack_valid;
   assign load_restart = select && !ack_valid && restart_valid;
@@ -239,18 +255,18 @@ module lfa_egrant_queue
       skid_q        <= '0;
     end else begin
       if (out_free) begin
-        grant_valid_o <= skid_valid_q || read_valid_q;
-        if (skid_valid_q) begin
+        grant_valid_o <= skid_keep || read_keep;
+        if (skid_keep) begin
           grant_o <= skid_q;
-        end else if (read_valid_q) begin
+        end else if (read_keep) begin
           grant_o <= msg;
         end
       end
 
-      if (read_valid_q && (skid_valid_q || !out_free)) begin
+      if (read_keep && (skid_keep || !out_free)) begin
         skid_valid_q <= 1'b1;
         skid_q       <= msg;
-      end else if (out_free) begin
+      end else if (out_free || !skid_keep) begin
         skid_valid_q <= 1'b0;
       end
     end
@@ -335,6 +351,17 @@ module lfa_egrant_queue
   assign sent_match = sent_now == ((answer_valid_i && answer_ctx_i == read_ctx_q) ? answer_sent_i :
       sent_known_i[read_ctx_q] ? shadow_sent_q[read_ctx_q] : '0);
 
+  // Peers enabled in the cycle before
+  logic [NUM_NODES-1:0] peer_on_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_on_q <= '0;
+    end else begin
+      peer_on_q <= peer_on;
+    end
+  end
+
   assign edge_match = edge_now == ((acct_we_i && acct_ctx_i == read_ctx_q) ? acct_edge_i :
       grant_known_i[read_ctx_q] ? shadow_edge_q[read_ctx_q] : '0);
 `endif
@@ -347,7 +374,10 @@ module lfa_egrant_queue
   `LFA_ASSERT(a_pend_gate,
               !pend_en |-> (ack_d == ack_q) && (restart_d == restart_q) && (ctx_d == ctx_q), clk_i,
               rst_ni)
-  `LFA_ASSERT_HANDSHAKE(a_queue_grant, grant_valid_o, grant_ready_i, grant_o, clk_i, rst_ni)
+  // Valid and payload hold until ready, unless the peer is disabled
+  `LFA_ASSERT_NEXT(a_queue_grant_hold, grant_valid_o && !grant_ready_i && peer_on[grant_o.peer],
+                   grant_valid_o && $stable(grant_o), clk_i, rst_ni)
+  `LFA_ASSERT(a_queue_grant_enabled, grant_valid_o |-> peer_on_q[grant_o.peer], clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_queue_valid_known, grant_valid_o, clk_i, rst_ni)
   `LFA_ASSERT(a_queue_restart_epoch, (grant_valid_o && grant_o.restart) |-> (grant_o.epoch == '0),
               clk_i, rst_ni)

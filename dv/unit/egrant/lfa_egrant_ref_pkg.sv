@@ -569,8 +569,6 @@ package lfa_egrant_ref_pkg;
     function void on_grant(grant_msg_t g, logic sync, epoch_t out_epoch);
       node_t n = g.peer;
       ctx_t  ctx = voq_of(g.peer, g.cls);
-      // A GRANT already in the output register leaves after its peer was disabled
-      if (pstate[n] == PS_OFF && cycle - off_cycle[n] < 200) return;
       if (!enabled(n)) error($sformatf("GRANT to disabled peer %0d", n));
       if (cycle < holdoff_end && (g.restart || g.restart_ack)) begin
         error($sformatf("restart GRANT to %0d inside the hold-off", n));

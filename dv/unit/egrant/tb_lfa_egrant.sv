@@ -708,7 +708,9 @@ module tb_lfa_egrant;
           vs = vs_queue[0];
         end
       end
-      grant_ready = chance(ph.ready_pct);
+      // ltx takes no GRANT for a peer that the registers of this cycle disable
+      grant_ready = chance(ph.ready_pct) &&
+          !(grant_valid && !(cfg.enable && cfg.peer_mask[grant.peer]));
       rob_step();
       if (flush_done) flush_done_cycle = cycle;
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -1815,6 +1817,34 @@ module tb_lfa_egrant;
     end
   endfunction
 
+  // ltx holds the GRANT output while GRANTs of two classes of one peer wait at the output, in
+  // the skid register and in the pending bits. The block, or that peer, is disabled and enabled
+  // again after the guard time. Nothing built before the disable may leave after it: the model
+  // takes a GRANT of a flow or an answer to an unsynchronised peer as an error.
+  task automatic case_disable_held(bit block);
+    cfg_t c;
+    int   n;
+    c = directed_cfg();
+    start_directed(block ? "disable_held" : "peer_clear_held", 2, c);
+    n = active_nodes[0];
+    ph.ready_pct = 0;
+    set_demand(voq_of(node_t'(n), 2'd0), 12);
+    set_demand(voq_of(node_t'(n), 2'd1), 12);
+    ctrl_step(60);
+    if (!grant_valid || grant.peer != node_t'(n) || grant.restart || grant.restart_ack) begin
+      model.error("disable_held: no GRANT of a flow held at the output");
+    end
+    disable_peers(block, n);
+    ctrl_step(int'(cfg.guard_time) + 50);
+    if (block) cfg.enable = 1'b1;
+    else cfg.peer_mask[n] = 1'b1;
+    model.set_cfg(cfg);
+    ctrl_step(1 + int'($urandom % 20));
+    ph.ready_pct = 100;
+    foreach (active_nodes[k]) wait_synced(active_nodes[k], 4000);
+    finish_directed();
+  endtask
+
   // Peer n is cleared and peer m two cycles later, so m's flush waits behind n's, which takes
   // DRAIN_TIME. m is set again, ignores our GRANT RESTART, and its VOQ_STATE RESTART reaches the
   // restart stage offset cycles from the pick of its flush. It must start a restart at any
@@ -2069,6 +2099,8 @@ module tb_lfa_egrant;
     case_spare_restart();
     case_peer_guard();
     case_guard_wrap();
+    case_disable_held(1);
+    case_disable_held(0);
     restart_at_pick_hits = 0;
     for (int offset = -3; offset <= 3; offset++) case_restart_at_pick(offset);
     if (restart_at_pick_hits == 0) begin
