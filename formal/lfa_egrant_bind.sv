@@ -29,13 +29,13 @@ bind lfa_egrant lfa_gate_props #(
     .q_i   ({hungry_q, sent_known_q})
 );
 bind lfa_egrant_account lfa_gate_props #(
-    .WIDTH($bits({grant_known_q, held3_q, standing_full_q}))
+    .WIDTH($bits({grant_known_q, held3_q, standing_full_q, standing_held_q}))
 ) u_known_gate_props (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  (u_known_gate.en_i),
-    .d_i   ({grant_known_d, held3_d, standing_full_d}),
-    .q_i   ({grant_known_q, held3_q, standing_full_q})
+    .d_i   ({grant_known_d, held3_d, standing_full_d, standing_held_d}),
+    .q_i   ({grant_known_q, held3_q, standing_full_q, standing_held_q})
 );
 bind lfa_egrant_cap lfa_gate_stable_props #(
     .WIDTH($bits(

@@ -93,6 +93,8 @@ module lfa_egrant_props
   logic [NUM_NODES-1:0][TOP_WAIT_W-1:0] top_wait_q;
   logic [NUM_NODES-1:0] standing_full_q;
   logic [NUM_CLASSES-1:0][PCHUNK_CNT_W-1:0] pool_q;
+  // STANDING when the context last held nothing, which its held chunks count against
+  logic [NUM_CTX-1:0][2:0] standing_at_q;
 
   ctx_t grant_ctx;
   ctx_t alloc_ctx;
@@ -126,8 +128,8 @@ module lfa_egrant_props
       if (!(own_valid_hist_q[0][cls] && voq_of(own_node_hist_q[0][cls], cls) == ctx_t'(i))) begin
         other_held[cls] = other_held[cls] + held_q[i];
       end
-      if (cls == TOP && held_q[i] > count_t'(cfg_i.standing_credit)) begin
-        top_extra = top_extra + held_q[i] - count_t'(cfg_i.standing_credit);
+      if (cls == TOP && held_q[i] > count_t'(standing_at_q[i])) begin
+        top_extra = top_extra + held_q[i] - count_t'(standing_at_q[i]);
       end
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -176,6 +178,7 @@ module lfa_egrant_props
       top_wait_q <= '0;
       standing_full_q <= '0;
       pool_q <= '0;
+      standing_at_q <= '0;
     end else begin
       // chunks
       outstanding_q <= outstanding_q + count_t'(alloc_valid_o) - count_t'(free_valid_i);
@@ -220,6 +223,11 @@ module lfa_egrant_props
         standing_full_q[clear_node] <= 1'b0;
       end
       pool_q <= cfg_i.class_pool;
+      for (int i = 0; i < NUM_CTX; i++) begin
+        if (held_q[i] == '0 && !(alloc_valid_o && alloc_ctx == ctx_t'(i))) begin
+          standing_at_q[i] <= cfg_i.standing_credit;
+        end
+      end
 
       vs_valid_q <= vs_valid_i;
       vs_ready_q <= vs_ready_o;

@@ -61,6 +61,7 @@ module lfa_egrant
   logic [NUM_CTX-1:0] grant_known;
   logic [NUM_NODES-1:0][STANDING_W-1:0] held3;
   logic [NUM_NODES-1:0] standing_full;
+  logic [NUM_NODES-1:0][STANDING_W-1:0] standing_held;
 
   // Class holdings, with class 3 counted only beyond standing credit
   held_t [2:0] class_held_q;
@@ -151,6 +152,7 @@ module lfa_egrant
   pchunk_t commit_pchunk;
   held_t pass_held_before;
   class_t pass_class;
+  node_t pass_node;
 
   // Restart and queue
   logic clear_valid;
@@ -425,6 +427,7 @@ module lfa_egrant
   assign commit_held_old = acct_held_old;
   assign pass_held_before = acct_held_old;
   assign pass_class = voq_class(pass_ctx_q);
+  assign pass_node = voq_node(pass_ctx_q);
 
   lfa_egrant_account #(
       .STANDING_W(STANDING_W)
@@ -462,7 +465,8 @@ module lfa_egrant
       .held_old_o     (acct_held_old),
       .commit_hungry_o(commit_hungry),
       .held3_o        (held3),
-      .standing_full_o(standing_full)
+      .standing_full_o(standing_full),
+      .standing_held_o(standing_held)
   );
 
   lfa_egrant_owner u_owner (
@@ -569,11 +573,11 @@ module lfa_egrant
             held_t'(pass_valid_q && pass_class == class_t'(c));
       end
       if (pass_valid_q && pass_class == TOP &&
-          pass_held_before > held_t'(cfg_i.standing_credit)) begin
+          pass_held_before > held_t'(standing_held[pass_node])) begin
         top_extra = top_extra - 1'b1;
       end
       if (commit_valid_q && commit_class == TOP &&
-          commit_held_old >= held_t'(cfg_i.standing_credit)) begin
+          commit_held_old >= held_t'(standing_held[commit_node])) begin
         top_extra = top_extra + 1'b1;
       end
       top_extra_q <= top_extra;

@@ -51,7 +51,9 @@ module lfa_egrant_account
     // class 3 held per node, saturated
     output logic      [   NUM_NODES-1:0][STANDING_W-1:0] held3_o,
     // class 3 H has reached STANDING since the restart
-    output logic      [   NUM_NODES-1:0]                 standing_full_o
+    output logic      [   NUM_NODES-1:0]                 standing_full_o,
+    // STANDING under which the class 3 chunks now held were counted
+    output logic      [   NUM_NODES-1:0][STANDING_W-1:0] standing_held_o
 );
 
   localparam int unsigned HELD_W = PCHUNK_CNT_W;
@@ -77,6 +79,7 @@ module lfa_egrant_account
   logic [NUM_CTX-1:0] grant_known_q;
   logic [NUM_NODES-1:0][STANDING_W-1:0] held3_q;
   logic [NUM_NODES-1:0] standing_full_q;
+  logic [NUM_NODES-1:0][STANDING_W-1:0] standing_held_q;
 
   // Record port
   lfa_ram_1r1w #(
@@ -172,10 +175,14 @@ module lfa_egrant_account
 
   // Known bits and class-3 chunks held, clocked on a write or a clear. A class-3 commit that
   // brings H to STANDING marks the standing credit as held in full, so a later standing grant
-  // of the node only replaces a passed chunk.
+  // of the node only replaces a passed chunk. STANDING is copied per node only while the node
+  // holds no class 3 chunk and none commits, so a chunk is passed under the value it was
+  // committed under, even when software writes the register while chunks drain.
   logic [NUM_CTX-1:0] grant_known_d;
   logic [NUM_NODES-1:0][STANDING_W-1:0] held3_d;
   logic [NUM_NODES-1:0] standing_full_d;
+  logic [NUM_NODES-1:0][STANDING_W-1:0] standing_held_d;
+  logic [NUM_NODES-1:0] standing_copy;
   logic commit_top;
   logic known_en;
   logic known_clk;
@@ -183,9 +190,22 @@ module lfa_egrant_account
   assign commit_top = commit_valid_i && voq_class(commit_ctx_i) == TOP;
 
   always_comb begin
+    for (int n = 0; n < NUM_NODES; n++) begin
+      standing_copy[n] = held3_q[n] == '0 && standing_held_q[n] != standing_i &&
+          !(commit_top && voq_node(commit_ctx_i) == node_t'(n));
+    end
+  end
+
+  always_comb begin
     grant_known_d = grant_known_q;
     held3_d = held3_q;
     standing_full_d = standing_full_q;
+    standing_held_d = standing_held_q;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      if (standing_copy[n]) begin
+        standing_held_d[n] = standing_i;
+      end
+    end
     if (acct_we_o) begin
       grant_known_d[acct_ctx_o] = 1'b1;
     end
@@ -208,7 +228,7 @@ module lfa_egrant_account
     end
   end
 
-  assign known_en = acct_we_o || clear_valid_i || !rst_ni;
+  assign known_en = acct_we_o || clear_valid_i || (|standing_copy) || !rst_ni;
 
   lfa_clk_gate u_known_gate (
       .clk_i    (clk_i),
@@ -222,10 +242,12 @@ module lfa_egrant_account
       grant_known_q   <= '0;
       held3_q         <= '0;
       standing_full_q <= '0;
+      standing_held_q <= '0;
     end else begin
       grant_known_q   <= grant_known_d;
       held3_q         <= held3_d;
       standing_full_q <= standing_full_d;
+      standing_held_q <= standing_held_d;
     end
   end
 
@@ -236,6 +258,7 @@ module lfa_egrant_account
   assign grant_known_o   = grant_known_q;
   assign held3_o         = held3_q;
   assign standing_full_o = standing_full_q;
+  assign standing_held_o = standing_held_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -281,7 +304,7 @@ module lfa_egrant_account
   // verilator lint_off SYNCASYNCNET
   `LFA_ASSERT(
       a_known_gate,
-      !known_en |-> (grant_known_d == grant_known_q) && (held3_d == held3_q) && (standing_full_d == standing_full_q),
+      !known_en |-> (grant_known_d == grant_known_q) && (held3_d == held3_q) && (standing_full_d == standing_full_q) && (standing_held_d == standing_held_q),
       clk_i, rst_ni)
   `LFA_ASSERT(a_acct_single, !(commit_valid_i && pass_valid_i), clk_i, rst_ni)
   `LFA_ASSERT(a_acct_read, stage_valid |-> read_q && read_ctx_q == stage_ctx, clk_i, rst_ni)

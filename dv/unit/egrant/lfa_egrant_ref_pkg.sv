@@ -63,6 +63,9 @@ package lfa_egrant_ref_pkg;
     // the full mark also when a recent pass may hide it.
     bit standing_full[NUM_CTX];
     bit standing_full_late[NUM_CTX];
+    // STANDING when the context took its first held chunk. Its chunks beyond the standing
+    // credit are counted against this value, also after software rewrites the register.
+    int standing_at[NUM_CTX];
     longint last_pass[NUM_CTX];
     bit answer_due[NUM_CTX];
     chunk_no_t answer_min[NUM_CTX];
@@ -165,6 +168,7 @@ package lfa_egrant_ref_pkg;
         held[i] = 0;
         standing_full[i] = 0;
         standing_full_late[i] = 0;
+        standing_at[i] = 0;
         last_pass[i] = -1000000;
         answer_due[i] = 0;
         last_sent_edge[i] = '0;
@@ -326,6 +330,7 @@ package lfa_egrant_ref_pkg;
       // A pick made just before the peer was disabled still lands
       bit just_off = (pstate[n] == PS_OFF && cycle - off_cycle[n] <= 4);
       n_alloc++;
+      if (held[ctx] == 0) standing_at[ctx] = standing;
       if (!enabled(n) && !just_off) error($sformatf("alloc to disabled peer %0d", n));
       if (out[a.pchunk]) error($sformatf("pchunk %0d placed twice", a.pchunk));
       if (a.chunk_no != gedge[ctx]) begin
@@ -389,7 +394,7 @@ package lfa_egrant_ref_pkg;
             error($sformatf("non-owners of class %0d hold %0d chunks", c, others + 1));
           end
         end
-      end else if (!is_restart && held[ctx] >= standing) begin
+      end else if (!is_restart && held[ctx] >= standing_at[ctx]) begin
         int owner = stable_owner(3, 2, 6);
         if (top_extra() + 1 > int'(cfg.class_pool[3])) begin
           error($sformatf("class 3 holds %0d chunks beyond standing credit", top_extra() + 1));
@@ -415,7 +420,7 @@ package lfa_egrant_ref_pkg;
         end
       end
 
-      if (c == 3 && held[ctx] >= standing) top_extra_count++;
+      if (c == 3 && held[ctx] >= standing_at[ctx]) top_extra_count++;
       class_count[c]++;
       out[a.pchunk] = 1;
       outstanding++;
@@ -519,7 +524,7 @@ package lfa_egrant_ref_pkg;
         error($sformatf("pass of ctx %0d, which holds no chunk", ctx));
         return;
       end
-      if (voq_class(ctx) == 2'd3 && held[ctx] > int'(cfg.standing_credit)) top_extra_count--;
+      if (voq_class(ctx) == 2'd3 && held[ctx] > standing_at[ctx]) top_extra_count--;
       class_count[voq_class(ctx)]--;
       held[ctx]--;
       last_pass[ctx] = cycle;

@@ -1881,6 +1881,36 @@ module tb_lfa_egrant;
     finish_directed();
   endtask
 
+  // STANDING is written while the block is disabled and a class 3 context holds two chunks
+  // beyond its standing credit, which the flush then passes. After the restart the context must
+  // get the whole of CLASS_POOL[3] beyond the new standing credit.
+  task automatic case_standing_write(int old_value, int new_value);
+    cfg_t c;
+    ctx_t x;
+    int   pool;
+    c = directed_cfg();
+    c.standing_credit = 3'(old_value);
+    pool = int'(c.class_pool[3]);
+    start_directed($sformatf("standing_write %0d to %0d", old_value, new_value), 2, c);
+    x = voq_of(node_t'(active_nodes[0]), 2'd3);
+    set_demand(x, 4 * (old_value + 2));
+    ctrl_step(100);
+    expect_edge("standing_write", x, old_value + 2);
+    disable_peers(1, 0);
+    ctrl_step(1 + int'($urandom % 6));
+    cfg.standing_credit = 3'(new_value);
+    model.set_cfg(cfg);
+    ctrl_step(int'(cfg.guard_time) + 50);
+    cfg.enable = 1'b1;
+    model.set_cfg(cfg);
+    foreach (active_nodes[k]) wait_synced(active_nodes[k], 4000);
+    set_demand(x, 4 * (new_value + pool));
+    ctrl_step(200);
+    expect_edge("standing_write", x, new_value + pool);
+    free_all(x, 3);
+    finish_directed();
+  endtask
+
   initial begin
     int seed;
     phase_t p;
@@ -2107,6 +2137,8 @@ module tb_lfa_egrant;
       $display("ERROR restart_at_pick never met the pick");
       total_errors++;
     end
+    case_standing_write(3, 1);
+    case_standing_write(1, 3);
 
     if (total_errors == 0) begin
       $display("TEST PASSED");
