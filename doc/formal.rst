@@ -332,7 +332,9 @@ rules that out.
        the class has an owner
      - BMC 19
    * - ``p_eg_top_pool``
-     - class-3 chunks beyond standing credit stay within ``class_pool[3]``
+     - class-3 chunks beyond standing credit stay within ``class_pool[3]``,
+       each context's chunks counted against the ``STANDING`` of the cycle
+       in which it last held none
      - BMC 19
    * - ``p_eg_top_owner_reserve``
      - with ``STANDING`` 0, an allocation to a class 3 non-owner leaves the

@@ -256,7 +256,8 @@ Credit and link transmit
    * - ``vs_valid``, ``vs_ready``, ``vs`` (``vs_msg_t``)
      - one VOQ_STATE to send to ``vs.peer``.
    * - ``grant_valid``, ``grant_ready``, ``grant`` (egrant to ltx)
-     - one GRANT to send to ``grant.peer``.
+     - one GRANT to send to ``grant.peer``. It stays until ltx takes it,
+       unless the peer is disabled (see GRANT queue below).
 
 The two data paths follow the valid/ready rule each on its own, so a class 3
 cell never waits for a lower-class cell that ltx has not taken. ltx takes at
@@ -529,6 +530,17 @@ gets a GRANT ``restart`` only while the node is not busy. The GRANT queue
 sends GRANT ``restart`` with epoch 0 and our ``GUARD_TIME`` in ``sent_edge``
 and ``grant_edge``, and the answer (GRANT ``restart_ack``) with the current
 class 3 edge and our ``STANDING`` in ``sent_edge``.
+
+Restarts and the flushes of disabled peers wait in one round-robin queue
+(``req`` and ``drop`` bits per node), and the sequencer runs one at a time. A
+node is busy from its VOQ_STATE ``restart`` until the answer, and a busy node
+always has its restart queued or running, because no later VOQ_STATE
+``restart`` can start one for it. So when a VOQ_STATE ``restart`` reaches the
+second stage in the cycle in which the idle sequencer picks the same node's
+queued flush, the pick becomes a full restart. The flush of a restart also
+does what the disable flush would have done. After a block disable every
+enabled peer's flush is queued, and the flushes can last longer than
+``GUARD_TIME``, so this meeting is common there.
 
 Reorder buffer table pipeline
 -----------------------------
@@ -1050,6 +1062,17 @@ chunk was passed and the grant renews it. The bit stays set when ``G`` wraps.
 cycle from the old ``H`` of the record. A pass and a commit never share the
 stage.
 
+The extra count compares ``H`` with a per-node copy of ``STANDING``
+(``standing_held``) rather than with the register. Software writes
+``STANDING`` only while the block is disabled, but class 3 chunks counted
+under the old value can still be held then, until the flush or the egress
+passes them. The account stage copies the register only while the node holds
+no class 3 chunk and no class 3 commit of the node is in the stage, so every
+chunk leaves the count under the value it entered it with. For example, a
+context holding 5 chunks with ``STANDING`` 3 counts 2 extra chunks. If
+``STANDING`` is then written 1, its passes still compare with 3 and take off
+exactly 2, and the copy moves to 1 once the context holds nothing.
+
 Owner cache
 ~~~~~~~~~~~
 
@@ -1106,6 +1129,17 @@ goes to the output register, or into a one-entry skid register when ltx holds
 the output. A new select is made only when the skid register will be empty
 in the next cycle, so one GRANT per cycle still leaves when ltx takes one
 per cycle.
+
+Nothing built for a peer before it is disabled (``CTRL.enable`` or its bit
+in ``PEER_MASK`` clear) may leave after it is enabled again. The select
+therefore takes only pending bits of peers that the registers of this cycle
+enable, and for a context also only while its node is live, so a disabled or
+unsynchronised peer gets no GRANT of a flow. A message for a disabled peer
+in the read stage, the skid register or the output register is dropped at
+the next clock edge. ltx takes no GRANT for a disabled peer from the first
+cycle in which ``cfg`` shows the change, so the valid may fall a cycle later
+without breaking a transfer. The pending bits of the peer are cleared one
+cycle after that, when the node flags follow the registers.
 
 Free chunk list
 ~~~~~~~~~~~~~~~
@@ -1734,6 +1768,26 @@ placed edge) and by an end condition of its own.
      - the new peer adopts edge 0 and nothing enters the spare, the owner's
        ``G`` rises by one after each pass, and once the other source's
        chunks are freed the new peer holds edge 7 from later GRANTs
+   * - ``disable_held``, ``peer_clear_held``
+     - ltx holds the GRANT output with GRANTs of two classes of one peer at
+       the output, in the skid register and pending. The block, or that
+       peer, is disabled, and enabled again after ``GUARD_TIME`` + 50
+       cycles
+     - after the enable the peer gets only GRANT ``restart`` and the answer
+       until it is synchronised (checked by the model)
+   * - ``restart_at_pick``
+     - ``DRAIN_TIME`` 500. Peer n is cleared in ``PEER_MASK`` and peer m two
+       cycles later, and m is set again. Its VOQ_STATE ``restart`` reaches
+       the restart stage at offsets -3 to +3 from the pick of m's flush
+     - m is answered and synchronised at every offset, and offset 0 meets
+       the pick
+   * - ``standing_write``
+     - a class 3 context holds 2 chunks beyond ``STANDING``. The block is
+       disabled, ``STANDING`` is written 3 to 1 (and 1 to 3) a few cycles
+       later, and the flush passes the chunks
+     - after the restart the context is granted the whole
+       ``CLASS_POOL[3]`` beyond the new standing credit, and
+       ``a_eg_held_total`` holds
      - checked by
    * - both write streams complete cells of one context while the commit
        releases its head cell

@@ -228,7 +228,7 @@ chunks). `make pnr` runs the list below in this order, one layout at a time.
 | unit | size | small build after synthesis: cells, macros | why this size |
 |---|---|---|---|
 | lfa_icred | small | 26,054, 9 register files | the worst setup path of `make synth`, and hold misses into register-file pins before the clock tree |
-| lfa_egrant | small | 18,881, 7 register files | fits |
+| lfa_egrant | small | 18,881, 7 register files, from RTL no later than commit 0fe7524 (before the GRANT drop at a disable and the per-node `STANDING` copy) | fits |
 | lfa_ibuf | small | 18,858, 16 single-port RAMs and 10 register files | fits, with the most macros of any unit |
 | lfa_pwr_csr | small | 18,763, none | fits |
 | lfa_seg | small | 3,334, none | fits |
@@ -364,28 +364,15 @@ Each line names the issue and its reason.
   these tests and `long_backpressure` program 32,768. A loss timeout that
   counts only while cells of the flow's own class arrive would remove the
   dependence, and has not been reviewed.
-- When `CTRL.enable` is cleared, icred withdraws its offers to ltx, but a
-  GRANT that egrant has offered to ltx is not withdrawn and can leave after
-  the enable, with the old epoch. The peer's source may then send cells of
-  the old epoch, which the restarting destination drops and counts. A cell
-  already in a link queue of ltx leaves during the disable, unless the PCS
-  holds `link_tx_ready_i` low through all of it.
-- A write of `STANDING` from 3 to 1 a few cycles after `CTRL.enable` is
-  cleared, which the software rules allow, makes egrant fail its assertion
-  `a_eg_held_total` while the disable still passes class 3 chunks. The
-  count of class 3 chunks beyond the standing credit is raised at a commit
-  and lowered at a pass, each compared with the `STANDING` register of that
-  cycle, so a chunk granted under the old value is taken off against the
-  new one and the count wraps. A write from 1 to 3 would leave it too high
-  and shrink the class 3 pool. Found by a top-level run with the 300-cycle
-  wait after the clear taken out, which is not in the suite. The mend is to
-  keep, per node, the `STANDING` its class 3 chunks were counted against,
-  taken from the register only in a cycle that leaves the node no class 3
-  chunk. It is not in the tree.
+- When `CTRL.enable` is cleared, icred withdraws its offers to ltx and
+  egrant drops its GRANTs, but a cell already in a link queue of ltx leaves
+  during the disable only if the PCS takes words. If the PCS holds
+  `link_tx_ready_i` low through all of it, the cell leaves after the enable
+  with the old epoch.
 - A peer cleared in `PEER_MASK` while the PCS holds `link_tx_ready_i` low
   through the clear gets the same cells of the old epoch after its bit is
-  set again as after a block disable (the `CTRL.enable` item), and icred and egrant
-  do not withdraw their offers to ltx for a cleared peer at all. No test of
+  set again as after a block disable (the `CTRL.enable` item), and icred
+  does not withdraw its offers to ltx for a cleared peer at all. No test of
   the suite holds ready low through a peer clear.
 - The lrx picker compares sequence numbers, sources and classes of every
   link head ahead of its round robin, and the class 3 descriptor queue adds
