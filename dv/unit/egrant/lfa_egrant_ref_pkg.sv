@@ -42,6 +42,9 @@ package lfa_egrant_ref_pkg;
     int repeat_due[NUM_NODES];
     bit restart_due[NUM_NODES];
     bit drop_due[NUM_NODES];
+    // The flush taken for the restart may have been the disable flush, so the restart's own
+    // flush can still follow
+    bit flush_again[NUM_NODES];
     longint off_cycle[NUM_NODES];
     longint restart_due_cycle[NUM_NODES];
     longint last_restart_grant[NUM_NODES];
@@ -60,6 +63,9 @@ package lfa_egrant_ref_pkg;
     // the full mark also when a recent pass may hide it.
     bit standing_full[NUM_CTX];
     bit standing_full_late[NUM_CTX];
+    // STANDING when the context took its first held chunk. Its chunks beyond the standing
+    // credit are counted against this value, also after software rewrites the register.
+    int standing_at[NUM_CTX];
     longint last_pass[NUM_CTX];
     bit answer_due[NUM_CTX];
     chunk_no_t answer_min[NUM_CTX];
@@ -146,6 +152,7 @@ package lfa_egrant_ref_pkg;
         repeat_due[n] = 0;
         restart_due[n] = 0;
         drop_due[n] = 0;
+        flush_again[n] = 0;
         off_cycle[n] = -1000000;
         last_restart_grant[n] = now;
         last_node_alloc[n] = -1000000;
@@ -161,6 +168,7 @@ package lfa_egrant_ref_pkg;
         held[i] = 0;
         standing_full[i] = 0;
         standing_full_late[i] = 0;
+        standing_at[i] = 0;
         last_pass[i] = -1000000;
         answer_due[i] = 0;
         last_sent_edge[i] = '0;
@@ -224,6 +232,7 @@ package lfa_egrant_ref_pkg;
             off_cycle[n] = cycle;
           end
           pstate[n] = PS_OFF;
+          flush_again[n] = 0;
           restart_due[n] = 0;
           repeat_due[n] = 0;
           for (int c = 0; c < NUM_CLASSES; c++) answer_due[voq_of(node_t'(n), class_t'(c))] = 0;
@@ -321,6 +330,7 @@ package lfa_egrant_ref_pkg;
       // A pick made just before the peer was disabled still lands
       bit just_off = (pstate[n] == PS_OFF && cycle - off_cycle[n] <= 4);
       n_alloc++;
+      if (held[ctx] == 0) standing_at[ctx] = standing;
       if (!enabled(n) && !just_off) error($sformatf("alloc to disabled peer %0d", n));
       if (out[a.pchunk]) error($sformatf("pchunk %0d placed twice", a.pchunk));
       if (a.chunk_no != gedge[ctx]) begin
@@ -384,7 +394,7 @@ package lfa_egrant_ref_pkg;
             error($sformatf("non-owners of class %0d hold %0d chunks", c, others + 1));
           end
         end
-      end else if (!is_restart && held[ctx] >= standing) begin
+      end else if (!is_restart && held[ctx] >= standing_at[ctx]) begin
         int owner = stable_owner(3, 2, 6);
         if (top_extra() + 1 > int'(cfg.class_pool[3])) begin
           error($sformatf("class 3 holds %0d chunks beyond standing credit", top_extra() + 1));
@@ -410,7 +420,7 @@ package lfa_egrant_ref_pkg;
         end
       end
 
-      if (c == 3 && held[ctx] >= standing) top_extra_count++;
+      if (c == 3 && held[ctx] >= standing_at[ctx]) top_extra_count++;
       class_count[c]++;
       out[a.pchunk] = 1;
       outstanding++;
@@ -514,7 +524,7 @@ package lfa_egrant_ref_pkg;
         error($sformatf("pass of ctx %0d, which holds no chunk", ctx));
         return;
       end
-      if (voq_class(ctx) == 2'd3 && held[ctx] > int'(cfg.standing_credit)) top_extra_count--;
+      if (voq_class(ctx) == 2'd3 && held[ctx] > standing_at[ctx]) top_extra_count--;
       class_count[voq_class(ctx)]--;
       held[ctx]--;
       last_pass[ctx] = cycle;
@@ -529,14 +539,24 @@ package lfa_egrant_ref_pkg;
       refund_now = 16 * (longint'(CHUNK_BYTES) - longint'(f.used_bytes));
     endfunction
 
+    // The flush of a restart also discards what a disable left to flush. A disable flush still
+    // queued when the peer is enabled again may run before or after its VOQ_STATE RESTART, or
+    // be the restart's flush when the two meet in the sequencer.
     function void on_flush(node_t n);
-      if (pstate[n] == PS_OFF && drop_due[n]) begin
+      if (pstate[n] == PS_REQ) begin
+        pstate[n] = PS_FLUSHED;
+        if (drop_due[n]) begin
+          drop_due[n] = 0;
+          flush_again[n] = 1;
+          n_drops++;
+        end
+      end else if (pstate[n] == PS_FLUSHED && flush_again[n]) begin
+        flush_again[n] = 0;
+      end else if (pstate[n] != PS_SYNC && drop_due[n]) begin
         drop_due[n] = 0;
         n_drops++;
-      end else if (pstate[n] != PS_REQ) begin
-        error($sformatf("flush of peer %0d in state %s", n, pstate[n].name()));
       end else begin
-        pstate[n] = PS_FLUSHED;
+        error($sformatf("flush of peer %0d in state %s", n, pstate[n].name()));
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         ctx_t ctx = voq_of(n, class_t'(c));
@@ -554,8 +574,6 @@ package lfa_egrant_ref_pkg;
     function void on_grant(grant_msg_t g, logic sync, epoch_t out_epoch);
       node_t n = g.peer;
       ctx_t  ctx = voq_of(g.peer, g.cls);
-      // A GRANT already in the output register leaves after its peer was disabled
-      if (pstate[n] == PS_OFF && cycle - off_cycle[n] < 200) return;
       if (!enabled(n)) error($sformatf("GRANT to disabled peer %0d", n));
       if (cycle < holdoff_end && (g.restart || g.restart_ack)) begin
         error($sformatf("restart GRANT to %0d inside the hold-off", n));
@@ -600,6 +618,7 @@ package lfa_egrant_ref_pkg;
           if (!sync || out_epoch != next) error($sformatf("peer %0d sync outputs wrong", n));
           epoch[n] = next;
           pstate[n] = PS_SYNC;
+          flush_again[n] = 0;
           ack_cycle[n] = cycle;
           first_ack_cycle[n] = cycle;
           exp_done++;
