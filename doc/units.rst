@@ -281,12 +281,15 @@ to 2 cells still in the lower output queue stay there until the enable is
 set again, and are then released at commit, because no peer is
 synchronised. Nothing of the old epoch leaves icred after the enable.
 
-A cell that ltx committed to a link before the enable fell already holds
-link credit, so it leaves during the disable, behind at most the cells
-queued ahead of it on that link. The software rule keeps the block disabled
-for at least ``GUARD_TIME`` cycles, which is far longer. The dispatcher
-forgets a passed lower cell (see `Dispatcher`_) while the enable is clear,
-because that cell may be withdrawn.
+ltx also takes nothing for a peer whose bit in ``PEER_MASK`` is clear. The
+peer is the destination of a data cell or VOQ_STATE and the source named in
+a GRANT. ltx reads the enable and the peer mask directly, so it takes nothing
+from the first cycle in which the register holds the write, and icred and
+egrant may withdraw such an offer a cycle or two later. A cell that ltx took
+earlier and that has not started on its link is discarded there (see
+`Parking, link-down, block disable and peer clear`_). The dispatcher forgets
+a passed lower cell (see `Dispatcher`_) while the enable or the bit of its
+peer is clear, because that cell may be withdrawn.
 
 Link transmit and link receive
 ------------------------------
@@ -1860,7 +1863,7 @@ flags module keeps the per-VOQ flag bitmaps. ``lfa_icred_fifo`` and
        hold-off, park state, owed park cell, retry timer
      - credit counts and limits, the allocation seen, advertised limit,
        class 3 and lower queues, queued words and row counts, word
-       sequencer, transmit buffer, CRC, output queue
+       sequencer, pending cells, transmit buffer, CRC, output queue
    * - lrx link
      - wake counter
      - framing, hunt and CRC check, receive buffer, main and class 3
@@ -1890,10 +1893,16 @@ park request that returns while ``UNPARK`` waits for its answer, an
 unpark that must reach the far end within 40 cycles, a ``LINK_INIT`` from
 the far end on a parked link (its first ``LINK_CREDIT`` must carry exactly
 the allocation), and link-up loss while draining, waiting and parked. In
-the phase ``class 3 behind class 0`` the far ends send 256-byte class 0
-cells whenever their credit allows and a short class 3 cell now and then,
-and each class 3 cell must reach a write stream within 12 cycles of its last
-link word.
+the phases ``disable with ready low`` and ``peer cleared with ready low``
+the PCS model holds ready low on every link while the block is disabled or
+one of two peers is cleared. Afterwards only a cell that had started may
+leave, one per link. Every other cell taken for that peer must be counted
+as dropped, the cell events must match the first words that moved, and once
+the links are idle the granules counted as sent must equal those the far
+ends received. In the phase ``class 3 behind class 0`` the far ends send
+256-byte class 0 cells whenever their credit allows and a short class 3 cell
+now and then, and each class 3 cell must reach a write stream within 12
+cycles of its last link word.
 
 Link transmit
 -------------
@@ -2068,8 +2077,8 @@ beats of four links each, and a read that waits behind the seg write would
 leave an idle word inside a cell. Two streams carry 2 beats per cycle,
 exactly the rate of 8 busy links, so there is no slack to catch up.
 
-Parking, link-down and clear
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Parking, link-down, block disable and peer clear
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each ltx link keeps a park state next to its link state. It follows
 ``park_req[l]`` and the rules of the link parking section of the interface
@@ -2084,6 +2093,38 @@ once its read stream has written them, class 3 queue first, so every slot
 read finishes and ibuf frees the slot. The destination recovers the cell as
 it would a cell lost in the fabric. A cell in transmission is abandoned when
 ``link_up`` falls and finished on a clear.
+
+While ``CTRL.enable`` is clear, every cell in both queues is killed in the
+same way, and so is every queued cell whose peer has its bit clear in
+``PEER_MASK``. Each queue entry looks up its peer in the mask every cycle
+(a 64-to-1 multiplexer in the large build) into a register, so the kill
+shows one cycle after the register changes and the mask stays off the
+start decision. A cell in the commit register is looked up in the cycle of
+its commit. Killed cells are drained whether or not the PCS takes words. A
+cell killed this way gives back the link credit it took at commit, and a
+data cell counts in ``TX_RESTART_DROP``.
+
+A cell taken from a queue stays pending until its first word has been on
+offer on ``link_tx_valid_o``. While the PCS holds ready low, two cells can
+be pending on a link: the cell in transmission and one complete control
+cell before it, both behind the word on offer in the output queue. Each
+pending cell has a slot with its peer, class and cost, and its words carry
+the slot number. A pending cell of a disabled peer is purged: the sequencer
+stops it, its words in the output queue turn dead and are skipped at the
+head without being offered, its rows are freed, and its cost comes off both
+the sent count and the started count that ``LINK_SYNC`` reports. A cell
+whose first word has been on offer is finished, because a word on offer
+stays until it moves. So a cell still leaves after the disable only if its
+first word was first offered within two cycles after the access cycle of
+the write, and that is at most one cell per link.
+
+For example, link 2 has the last word of a class 0 cell on offer while the
+PCS holds ready low. Behind it in the output queue wait both words of a
+VOQ_STATE for peer 5, and a class 3 data cell for peer 5 sits in the class 3
+queue. Software clears peer 5. One cycle later the queue entry is killed and
+the VOQ_STATE is purged. The data cell is drained once its rows are
+written, without waiting for ready. When ready returns, the class 0 cell
+ends and the dead words of the VOQ_STATE are skipped.
 
 Order per VOQ
 ~~~~~~~~~~~~~

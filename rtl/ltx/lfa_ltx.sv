@@ -19,7 +19,8 @@ module lfa_ltx
     // verilator lint_off SYNCASYNCNET
     input  logic                                                      rst_ni,
     // verilator lint_on SYNCASYNCNET
-    // ltx reads only enable, node_id and the two link timers of the shared config
+    // ltx reads only enable, node_id, the peer mask and the two link timers of
+    // the shared config
     // verilator lint_off UNUSEDSIGNAL
     input  cfg_t                                                      cfg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -80,6 +81,7 @@ module lfa_ltx
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] any_credit;
   logic [NUM_LINKS-1:0] commit;
   commit_t commit_entry;
+  logic commit_off;
 
   logic [RD_STREAMS-1:0][LOAD_W-1:0] stream_load;
   logic [RD_STREAMS-1:0] job_done;
@@ -120,6 +122,7 @@ module lfa_ltx
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (cfg_i.enable),
+      .peer_mask_i    (cfg_i.peer_mask),
       .node_id_i      (cfg_i.node_id),
       .class_ok_o     (class_ok_o),
       .cell_valid_i   (cell_valid_i),
@@ -143,6 +146,7 @@ module lfa_ltx
       .any_credit_i   (any_credit),
       .commit_o       (commit),
       .commit_entry_o (commit_entry),
+      .commit_off_o   (commit_off),
       .stream_load_i  (stream_load),
       .job_done_i     (job_done),
       .job_done_link_i(job_done_link),
@@ -196,6 +200,8 @@ module lfa_ltx
     ) u_link (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
+        .enable_i        (cfg_i.enable),
+        .peer_mask_i     (cfg_i.peer_mask),
         .link_up_i       (link_up_i[link]),
         .tx_valid_o      (tx_valid_o[link]),
         .tx_ready_i      (tx_ready_i[link]),
@@ -215,8 +221,10 @@ module lfa_ltx
         .cell_out_o      (evt_o.cell_out[link]),
         .pkt_out_o       (evt_o.pkt_out[link]),
         .cell_cls_o      (evt_o.cell_cls[link]),
+        .restart_drop_o  (evt_o.restart_drop[link]),
         .commit_i        (commit[link]),
         .commit_entry_i  (commit_entry),
+        .commit_off_i    (commit_off),
         .usable_o        (usable[link]),
         .backlog_o       (backlog[link]),
         .queue_room_o    (queue_room[link]),
@@ -230,7 +238,6 @@ module lfa_ltx
     );
   end
 
-  assign evt_o.restart_drop = '0;
 
   // Assertions
   `LFA_ASSERT(a_sync_tick_due, sync_count_q < timer_t'(cfg_i.link_sync_period) || sync_tick, clk_i,

@@ -1,5 +1,8 @@
 // Cell dispatch: commits data and end-to-end control cells to links.
 //
+// Nothing is taken while the block is disabled or for a peer whose bit in
+// the peer mask is clear, and the commit register tells the link whether the
+// peer of its cell is still enabled.
 // Each cycle we take at most one cell, class 3 (GRANT, VOQ_STATE or data)
 // ahead of classes 0 to 2, and commit it to the usable link with the least
 // backlog among those that have credit for its class, room in the queue of its
@@ -16,6 +19,7 @@ module lfa_ltx_dispatch
     input  logic                                                         clk_i,
     input  logic                                                         rst_ni,
     input  logic                                                         enable_i,
+    input  logic       [  NUM_NODES-1:0]                                 peer_mask_i,
     input  node_t                                                        node_id_i,
     // cells from icred and egrant
     output logic       [NUM_CLASSES-1:0]                                 class_ok_o,
@@ -42,6 +46,7 @@ module lfa_ltx_dispatch
     // commits
     output logic       [  NUM_LINKS-1:0]                                 commit_o,
     output commit_t                                                      commit_entry_o,
+    output logic                                                         commit_off_o,
     // read streams
     input  logic       [ RD_STREAMS-1:0][     LOAD_W-1:0]                stream_load_i,
     input  logic       [ RD_STREAMS-1:0]                                 job_done_i,
@@ -80,6 +85,10 @@ module lfa_ltx_dispatch
   logic c3_wants;
   logic lower_wants;
   logic passed_q;
+  logic cell_peer_ok;
+  logic c3_peer_ok;
+  logic vs_peer_ok;
+  logic grant_peer_ok;
   logic take_grant;
   logic take_vs;
   logic take_c3;
@@ -211,11 +220,17 @@ module lfa_ltx_dispatch
   localparam logic [1:0] TURN_VS = 2'd1;
   localparam logic [1:0] TURN_C3 = 2'd2;
 
-  assign ctrl_wants = ctrl_cand != '0 && (grant_valid_i || vs_valid_i);
-  assign c3_wants = c3_cand != '0 && c3_valid_i;
-  assign lower_wants = data_cand != '0 && cell_valid_i;
-  assign upper_wants[TURN_GRANT] = ctrl_cand != '0 && grant_valid_i;
-  assign upper_wants[TURN_VS] = ctrl_cand != '0 && vs_valid_i;
+  assign cell_peer_ok = enable_i && peer_mask_i[cell_i.dst];
+  assign c3_peer_ok = enable_i && peer_mask_i[c3_i.dst];
+  assign vs_peer_ok = enable_i && peer_mask_i[vs_i.peer];
+  assign grant_peer_ok = enable_i && peer_mask_i[grant_i.peer];
+
+  assign ctrl_wants = ctrl_cand != '0 &&
+      ((grant_valid_i && grant_peer_ok) || (vs_valid_i && vs_peer_ok));
+  assign c3_wants = c3_cand != '0 && c3_valid_i && c3_peer_ok;
+  assign lower_wants = data_cand != '0 && cell_valid_i && cell_peer_ok;
+  assign upper_wants[TURN_GRANT] = ctrl_cand != '0 && grant_valid_i && grant_peer_ok;
+  assign upper_wants[TURN_VS] = ctrl_cand != '0 && vs_valid_i && vs_peer_ok;
   assign upper_wants[TURN_C3] = c3_wants;
 
   always_comb begin
@@ -394,8 +409,8 @@ module lfa_ltx_dispatch
       end
       recent2_q <= recent1_q;
       turn_q <= turn_next;
-      // icred withdraws its offers while the block is disabled
-      if (take_cell || !enable_i) begin
+      // icred withdraws its offers while the block is disabled or their peer cleared
+      if (take_cell || !cell_peer_ok) begin
         passed_q <= 1'b0;
       end else if (take_c3 && lower_wants) begin
         passed_q <= 1'b1;
@@ -447,6 +462,9 @@ module lfa_ltx_dispatch
   assign commit_o = commit_valid_q ? NUM_LINKS'(1) << commit_link_q : '0;
   assign commit_entry_o = commit_entry_q;
 
+  // Peer of the committed cell, looked up again in the commit cycle
+  assign commit_off_o = !enable_i || !peer_mask_i[hdr_peer(commit_entry_q.hdr)];
+
   always_comb begin
     for (int stream = 0; stream < RD_STREAMS; stream++) begin
       job_push_o[stream] = commit_valid_q && commit_entry_q.data &&
@@ -460,18 +478,25 @@ module lfa_ltx_dispatch
   end
 
   // Assertions
-  // An offer of icred may be withdrawn after a cycle with the enable clear
-  `LFA_ASSERT_NEXT(a_cell_in_hold, cell_valid_i && !cell_ready_o && enable_i, cell_valid_i, clk_i,
-                   rst_ni)
+  // An offer may be withdrawn after a cycle with the enable or its peer's bit clear
+  `LFA_ASSERT_NEXT(a_cell_in_hold, cell_valid_i && !cell_ready_o && cell_peer_ok, cell_valid_i,
+                   clk_i, rst_ni)
   `LFA_ASSERT_NEXT(a_cell_in_same, cell_valid_i && !cell_ready_o, !cell_valid_i || $stable(cell_i),
                    clk_i, rst_ni)
-  `LFA_ASSERT_NEXT(a_c3_in_hold, c3_valid_i && !c3_ready_o && enable_i, c3_valid_i, clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(a_c3_in_hold, c3_valid_i && !c3_ready_o && c3_peer_ok, c3_valid_i, clk_i, rst_ni)
   `LFA_ASSERT_NEXT(a_c3_in_same, c3_valid_i && !c3_ready_o, !c3_valid_i || $stable(c3_i), clk_i,
                    rst_ni)
-  `LFA_ASSERT_NEXT(a_vs_in_hold, vs_valid_i && !vs_ready_o && enable_i, vs_valid_i, clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(a_vs_in_hold, vs_valid_i && !vs_ready_o && vs_peer_ok, vs_valid_i, clk_i, rst_ni)
   `LFA_ASSERT_NEXT(a_vs_in_same, vs_valid_i && !vs_ready_o, !vs_valid_i || $stable(vs_i), clk_i,
                    rst_ni)
-  `LFA_ASSERT_HANDSHAKE(a_grant_in, grant_valid_i, grant_ready_o, grant_i, clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(a_grant_in_hold, grant_valid_i && !grant_ready_o && grant_peer_ok,
+                   grant_valid_i, clk_i, rst_ni)
+  `LFA_ASSERT_NEXT(a_grant_in_same, grant_valid_i && !grant_ready_o, !grant_valid_i || $stable
+                   (grant_i), clk_i, rst_ni)
+  `LFA_ASSERT(
+      a_peer_taken,
+      !(take_cell && !cell_peer_ok) && !(take_c3 && !c3_peer_ok) && !(take_vs && !vs_peer_ok) && !(take_grant && !grant_peer_ok),
+      clk_i, rst_ni)
   `LFA_ASSERT(a_c3_class, !c3_valid_i || c3_i.cls == class_t'(NUM_CLASSES - 1), clk_i, rst_ni)
   `LFA_ASSERT(a_cell_class, !cell_valid_i || cell_i.cls != class_t'(NUM_CLASSES - 1), clk_i, rst_ni)
   `LFA_ASSERT(a_one_take, $onehot0({take_grant, take_vs, take_c3, take_cell}), clk_i, rst_ni)

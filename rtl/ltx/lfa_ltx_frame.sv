@@ -4,6 +4,9 @@
 // payload word from the transmit buffer, shift it by the 4-byte header tail,
 // run the CRC and queue the word for the gasket. A request is only made while
 // the output queue has room for it, so the pipeline never stalls internally.
+// The words of a queue cell stay pending under its tag until its first word
+// is on offer, and a pending cell that the link kills is skipped at the head
+// of the queue without being offered.
 
 `include "lfa_assert.svh"
 
@@ -11,29 +14,33 @@ module lfa_ltx_frame
   import lfa_pkg::*;
   import lfa_ltx_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   free_clk_i,
-    input  logic                   clk_en_i,
-    input  logic                   rst_ni,
-    input  logic                   link_up_i,
+    input  logic                    clk_i,
+    input  logic                    free_clk_i,
+    input  logic                    clk_en_i,
+    input  logic                    rst_ni,
+    input  logic                    link_up_i,
     // word requests
-    input  logic                   req_valid_i,
-    input  word_req_t              req_i,
-    input  logic      [ ROW_W-1:0] req_row_i,
-    output logic                   space_o,
-    output logic                   busy_o,
+    input  logic                    req_valid_i,
+    input  word_req_t               req_i,
+    input  logic      [  ROW_W-1:0] req_row_i,
+    output logic                    space_o,
+    output logic                    busy_o,
     // transmit buffer write
-    input  logic                   wr_valid_i,
-    input  logic      [ ROW_W-1:0] wr_row_i,
-    input  logic      [HOST_W-1:0] wr_data_i,
+    input  logic                    wr_valid_i,
+    input  logic      [  ROW_W-1:0] wr_row_i,
+    input  logic      [ HOST_W-1:0] wr_data_i,
     // gasket
-    output logic                   tx_valid_o,
-    input  logic                   tx_ready_i,
-    output logic      [LINK_W-1:0] tx_data_o,
+    output logic                    tx_valid_o,
+    input  logic                    tx_ready_i,
+    output logic      [ LINK_W-1:0] tx_data_o,
+    // pending queue cells
+    input  logic      [PENDING-1:0] kill_i,
+    output logic                    started_o,
+    output logic                    started_tag_o,
     // first word of a data cell moved
-    output logic                   cell_out_o,
-    output logic                   pkt_out_o,
-    output class_t                 cell_cls_o
+    output logic                    cell_out_o,
+    output logic                    pkt_out_o,
+    output class_t                  cell_cls_o
 );
 
   logic [HOST_W-1:0] row_data;
@@ -52,6 +59,12 @@ module lfa_ltx_frame
   logic [31:0] crc32;
   logic [OUT_DEPTH-1:0][LINK_W-1:0] out_q;
   logic [OUT_DEPTH-1:0] out_first_q;
+  logic [OUT_DEPTH-1:0] out_lead_q;
+  logic [OUT_DEPTH-1:0] out_tag_q;
+  logic [OUT_DEPTH-1:0] out_pend_q;
+  logic [OUT_DEPTH-1:0] out_dead_q;
+  logic occupied;
+  logic skip;
   logic [OUT_PTR_W-1:0] out_head_q;
   logic [OUT_PTR_W-1:0] out_tail_q;
   logic [OUT_CNT_W-1:0] out_count_q;
@@ -145,7 +158,9 @@ module lfa_ltx_frame
 
   // Output queue
   assign push = s1_valid_q && link_up_i;
-  assign pop = tx_valid_o && tx_ready_i;
+  assign occupied = out_count_q != '0;
+  assign skip = occupied && out_dead_q[out_head_q];
+  assign pop = (tx_valid_o && tx_ready_i) || skip;
   assign space_o = (out_count_q + OUT_CNT_W'(s1_valid_q)) < OUT_CNT_W'(OUT_DEPTH);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -171,13 +186,19 @@ module lfa_ltx_frame
   // Output words share the word path clock, as push implies s1_valid_q
   logic [OUT_DEPTH-1:0][LINK_W-1:0] out_d;
   logic [OUT_DEPTH-1:0] out_first_d;
+  logic [OUT_DEPTH-1:0] out_lead_d;
+  logic [OUT_DEPTH-1:0] out_tag_d;
 
   always_comb begin
     out_d = out_q;
     out_first_d = out_first_q;
+    out_lead_d = out_lead_q;
+    out_tag_d = out_tag_q;
     if (push) begin
       out_d[out_tail_q] = word;
       out_first_d[out_tail_q] = s1_req_q.data_first;
+      out_lead_d[out_tail_q] = s1_req_q.lead;
+      out_tag_d[out_tail_q] = s1_req_q.tag;
     end
   end
 
@@ -188,12 +209,74 @@ module lfa_ltx_frame
   always_ff @(posedge word_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       out_first_q <= '0;
+      out_lead_q  <= '0;
+      out_tag_q   <= '0;
     end else begin
       out_first_q <= out_first_d;
+      out_lead_q  <= out_lead_d;
+      out_tag_q   <= out_tag_d;
     end
   end
 
-  assign tx_valid_o = out_count_q != '0;
+  // Pending words. A cell starts when its first word is at the head, and
+  // every word of a killed cell turns dead, also the one entering the queue.
+  logic started;
+  logic started_tag;
+  logic [OUT_DEPTH-1:0] out_pend_d;
+  logic [OUT_DEPTH-1:0] out_dead_d;
+  logic mark_en;
+  logic mark_clk;
+
+  assign started = occupied && out_lead_q[out_head_q] && out_pend_q[out_head_q];
+  assign started_tag = out_tag_q[out_head_q];
+
+  always_comb begin
+    out_pend_d = out_pend_q;
+    out_dead_d = out_dead_q;
+    if (!link_up_i) begin
+      out_pend_d = '0;
+      out_dead_d = '0;
+    end else begin
+      for (int entry = 0; entry < OUT_DEPTH; entry++) begin
+        if (out_pend_q[entry] && kill_i[out_tag_q[entry]]) begin
+          out_pend_d[entry] = 1'b0;
+          out_dead_d[entry] = 1'b1;
+        end
+        if (started && out_tag_q[entry] == started_tag) begin
+          out_pend_d[entry] = 1'b0;
+        end
+      end
+      if (push) begin
+        out_pend_d[out_tail_q] = s1_req_q.pend && !kill_i[s1_req_q.tag] &&
+            !(started && s1_req_q.tag == started_tag);
+        out_dead_d[out_tail_q] = s1_req_q.pend && kill_i[s1_req_q.tag];
+      end
+    end
+  end
+
+  assign mark_en = (clk_en_i && (out_pend_d != out_pend_q || out_dead_d != out_dead_q)) || !rst_ni;
+
+  lfa_clk_gate u_mark_gate (
+      .clk_i    (free_clk_i),
+      .en_i     (mark_en),
+      .test_en_i(1'b0),
+      .gclk_o   (mark_clk)
+  );
+
+  always_ff @(posedge mark_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_pend_q <= '0;
+      out_dead_q <= '0;
+    end else begin
+      out_pend_q <= out_pend_d;
+      out_dead_q <= out_dead_d;
+    end
+  end
+
+  assign started_o = started;
+  assign started_tag_o = started_tag;
+
+  assign tx_valid_o = occupied && !out_dead_q[out_head_q];
   assign busy_o = s1_valid_q || tx_valid_o;
   assign tx_data_o = out_q[out_head_q];
 
@@ -210,7 +293,7 @@ module lfa_ltx_frame
   class_t cell_cls_q;
 
   assign moved_hdr  = hdr_data_t'({32'd0, tx_data_o});
-  assign cell_moved = pop && out_first_q[out_head_q];
+  assign cell_moved = tx_valid_o && tx_ready_i && out_first_q[out_head_q];
   assign event_en   = cell_moved || cell_out_q || !rst_ni;
 
   lfa_clk_gate u_event_gate (
@@ -243,10 +326,16 @@ module lfa_ltx_frame
   `LFA_ASSERT(a_req_has_space, !req_valid_i || space_o, clk_i, rst_ni)
   `LFA_ASSERT(
       a_word_gate,
-      !word_en |-> (s1_req_d == s1_req_q) && (carry_d == carry_q) && (crc_d == crc_q) && (out_d == out_q) && (out_first_d == out_first_q),
+      !word_en |-> (s1_req_d == s1_req_q) && (carry_d == carry_q) && (crc_d == crc_q) && (out_d == out_q) && (out_first_d == out_first_q) && (out_lead_d == out_lead_q) && (out_tag_d == out_tag_q),
       clk_i, rst_ni)
   `LFA_ASSERT_KNOWN(a_tx_valid_known, tx_valid_o, clk_i, rst_ni)
   `LFA_ASSERT(a_tx_data_known, !tx_valid_o || !$isunknown(tx_data_o), clk_i, rst_ni)
+  `LFA_ASSERT(a_mark_gate,
+              (clk_en_i && !mark_en) |-> (out_pend_d == out_pend_q) && (out_dead_d == out_dead_q),
+              clk_i, rst_ni)
+  `LFA_ASSERT(a_started_not_killed, !(started && kill_i[started_tag]), clk_i, rst_ni)
+  `LFA_ASSERT(a_dead_not_pending, (out_dead_q & out_pend_q) == '0, clk_i, rst_ni)
+  `LFA_COVER(c_dead_skipped, skip, clk_i, rst_ni)
   `LFA_ASSERT(a_first_is_data,
               !(tx_valid_o && out_first_q[out_head_q]) || moved_hdr.ctype == CT_DATA, clk_i, rst_ni)
 

@@ -7,7 +7,10 @@
 // per cycle through lfa_ltx_frame. While the class 3 head waits for its first
 // row, no lower cell starts. Cells killed by link-down or a received LINK_INIT
 // are not sent, but we still drain their buffer rows once the read streams
-// have written them, so every slot read finishes.
+// have written them, so every slot read finishes. A cell taken from a queue
+// stays pending until its first word is on offer. While the block is
+// disabled or its peer cleared, a queued or pending cell is killed the same
+// way and gives back its link credit.
 //
 // The park handshake runs on the free clock. While the link is parked
 // everything else here stops on a gated clock.
@@ -22,6 +25,8 @@ module lfa_ltx_link
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
+    input  logic                                       enable_i,
+    input  logic      [  NUM_NODES-1:0]                peer_mask_i,
     // gasket
     input  logic                                       link_up_i,
     output logic                                       tx_valid_o,
@@ -46,9 +51,12 @@ module lfa_ltx_link
     output logic                                       cell_out_o,
     output logic                                       pkt_out_o,
     output class_t                                     cell_cls_o,
+    // data cells discarded for the disable or a peer clear
+    output logic      [            1:0]                restart_drop_o,
     // commit from the dispatcher
     input  logic                                       commit_i,
     input  commit_t                                    commit_entry_i,
+    input  logic                                       commit_off_i,
     // state for the dispatcher
     output logic                                       usable_o,
     output logic      [      KINDS-1:0][BACKLOG_W-1:0] backlog_o,
@@ -90,6 +98,9 @@ module lfa_ltx_link
   logic [KINDS-1:0] kind_valid;
   logic [KINDS-1:0] kind_kill;
   logic [KINDS-1:0] kind_live;
+  logic [KINDS-1:0] kind_off;
+  logic [KINDS-1:0] kind_drop;
+  logic [KINDS-1:0] kind_refund;
   logic [KINDS-1:0][BACKLOG_W-1:0] kind_words;
   logic [KINDS-1:0][REGION_W-1:0] kind_row;
   logic [KINDS-1:0][ROW_CNT_W-1:0] kind_filled;
@@ -103,6 +114,9 @@ module lfa_ltx_link
   logic head_valid;
   logic head_kill;
   logic head_live;
+  logic head_off;
+  logic head_drop;
+  logic head_refund;
   logic [ROW_CNT_W-1:0] head_filled;
   logic head_written;
   logic cur_upper_q;
@@ -115,6 +129,7 @@ module lfa_ltx_link
   logic cur_local_q;
   logic cur_data_q;
   logic cur_kill_q;
+  logic cur_tag_q;
   logic [WORD_W-1:0] cur_word_q;
   logic [WORD_W-1:0] cur_last_q;
   logic [31:0] cur_hdr_hi_q;
@@ -135,6 +150,18 @@ module lfa_ltx_link
   logic emit;
   logic frame_space;
   logic pop;
+
+  logic frame_started;
+  logic frame_started_tag;
+  logic [PENDING-1:0] started_now;
+  logic [PENDING-1:0] slot_kill;
+  logic [PENDING-1:0] slot_free;
+  logic new_tag;
+  logic cur_purge;
+  logic [2:0] refund;
+  class_t [2:0] refund_cls;
+  logic [2:0][COST_W-1:0] refund_cost;
+  logic [2:0] refund_started;
 
   word_req_t req;
   logic [ROW_W-1:0] req_row;
@@ -172,6 +199,10 @@ module lfa_ltx_link
       .commit_i        (commit_i),
       .commit_cls_i    (commit_entry_i.cls),
       .commit_cost_i   (commit_entry_i.cost),
+      .refund_i        (refund),
+      .refund_cls_i    (refund_cls),
+      .refund_cost_i   (refund_cost),
+      .refund_started_i(refund_started),
       .start_i         (start),
       .head_cls_i      (head.cls),
       .head_cost_i     (head.cost),
@@ -229,8 +260,11 @@ module lfa_ltx_link
         .rst_ni        (rst_ni),
         .link_up_i     (link_up_i),
         .clear_i       (clear),
+        .enable_i      (enable_i),
+        .peer_mask_i   (peer_mask_i),
         .commit_i      (kind_commit[kind]),
         .commit_entry_i(commit_entry_i),
+        .commit_off_i  (commit_off_i),
         .queue_room_o  (queue_room_o[kind]),
         .words_o       (kind_words[kind]),
         .rows_free_o   (rows_free_o[kind]),
@@ -239,6 +273,9 @@ module lfa_ltx_link
         .head_valid_o  (kind_valid[kind]),
         .head_kill_o   (kind_kill[kind]),
         .head_live_o   (kind_live[kind]),
+        .head_off_o    (kind_off[kind]),
+        .head_drop_o   (kind_drop[kind]),
+        .head_refund_o (kind_refund[kind]),
         .pop_i         (kind_pop[kind]),
         .release_rows_i(kind_release[kind]),
         .head_row_o    (kind_row[kind]),
@@ -270,6 +307,9 @@ module lfa_ltx_link
   assign head_valid = |kind_valid;
   assign head_kill = kind_kill[head_upper];
   assign head_live = |kind_live;
+  assign head_off = kind_off[head_upper];
+  assign head_drop = kind_drop[head_upper];
+  assign head_refund = kind_refund[head_upper];
   assign head_filled = kind_filled[head_upper];
   assign head_written = kind_wr[head_upper];
   assign cur_filled = kind_filled[cur_upper_q];
@@ -303,8 +343,100 @@ module lfa_ltx_link
 
   assign start_hdr = (start == START_QUEUE) ? head.hdr : local_hdr;
 
+  // Pending queue cells, at most the cell in transmission and the one before
+  // it. A slot is killed while the block is disabled or its peer cleared,
+  // unless its first word goes on offer in that cycle.
+  logic [PENDING-1:0] pend_valid_q;
+  logic [PENDING-1:0] pend_off_q;
+  logic [PENDING-1:0] pend_refund_q;
+  logic [PENDING-1:0] pend_data_q;
+  node_t [PENDING-1:0] pend_peer_q;
+  class_t [PENDING-1:0] pend_cls_q;
+  logic [PENDING-1:0][COST_W-1:0] pend_cost_q;
+  logic [PENDING-1:0] pend_off_now;
+  logic alloc;
+  logic pend_en;
+  logic pend_clk;
+
+  assign alloc = start == START_QUEUE;
+
+  always_comb begin
+    for (int slot = 0; slot < PENDING; slot++) begin
+      started_now[slot] = frame_started && frame_started_tag == 1'(slot);
+      pend_off_now[slot] = !enable_i || !peer_mask_i[pend_peer_q[slot]];
+      slot_kill[slot] = pend_valid_q[slot] && pend_off_q[slot] && !started_now[slot] && link_up_i;
+      slot_free[slot] = !pend_valid_q[slot] || started_now[slot] || slot_kill[slot];
+    end
+  end
+
+  assign new_tag = !slot_free[0];
+  assign pend_en = (gate_en && (alloc || pend_valid_q != '0)) || !rst_ni;
+
+  lfa_clk_gate u_pend_gate (
+      .clk_i    (clk_i),
+      .en_i     (pend_en),
+      .test_en_i(1'b0),
+      .gclk_o   (pend_clk)
+  );
+
+  always_ff @(posedge pend_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q  <= '0;
+      pend_off_q    <= '0;
+      pend_refund_q <= '0;
+      pend_data_q   <= '0;
+      pend_peer_q   <= '0;
+      pend_cls_q    <= '0;
+      pend_cost_q   <= '0;
+    end else begin
+      for (int slot = 0; slot < PENDING; slot++) begin
+        if (!link_up_i) begin
+          pend_valid_q[slot] <= 1'b0;
+        end else if (alloc && new_tag == 1'(slot)) begin
+          pend_valid_q[slot]  <= 1'b1;
+          pend_off_q[slot]    <= head_off;
+          pend_refund_q[slot] <= 1'b1;
+          pend_data_q[slot]   <= head.data;
+          pend_peer_q[slot]   <= hdr_peer(head.hdr);
+          pend_cls_q[slot]    <= head.cls;
+          pend_cost_q[slot]   <= head.cost;
+        end else if (started_now[slot] || slot_kill[slot]) begin
+          pend_valid_q[slot] <= 1'b0;
+        end else begin
+          pend_off_q[slot] <= pend_off_q[slot] || pend_off_now[slot];
+          if (clear) begin
+            pend_refund_q[slot] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Link credit back for killed cells: a drained queue entry, and each killed
+  // pending slot, whose cell was also counted as started
+  always_comb begin
+    refund[0] = start == START_DRAIN && head_refund;
+    refund_cls[0] = head.cls;
+    refund_cost[0] = head.cost;
+    refund_started[0] = 1'b0;
+    for (int slot = 0; slot < PENDING; slot++) begin
+      refund[slot+1] = slot_kill[slot] && pend_refund_q[slot];
+      refund_cls[slot+1] = pend_cls_q[slot];
+      refund_cost[slot+1] = pend_cost_q[slot];
+      refund_started[slot+1] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    restart_drop_o = 2'(start == START_DRAIN && head_drop && head.data);
+    for (int slot = 0; slot < PENDING; slot++) begin
+      restart_drop_o = restart_drop_o + 2'(slot_kill[slot] && pend_data_q[slot]);
+    end
+  end
+
   // Word sequencing
-  assign cur_kill_now = cur_kill_q || !link_up_i;
+  assign cur_purge = cur_active_q && !cur_local_q && slot_kill[cur_tag_q];
+  assign cur_kill_now = cur_kill_q || !link_up_i || cur_purge;
   assign cur_payload = cur_data_q && cur_word_q != cur_last_q;
   assign payload_idx = cur_word_q - WORD_W'(1);
   assign row_offset = ROW_CNT_W'(payload_idx >> LANE_W);
@@ -342,8 +474,13 @@ module lfa_ltx_link
     if (!cur_active_q) begin
       req.word0 = 1'b1;
       req.data_first = start == START_QUEUE && head.data;
+      req.lead = start == START_QUEUE;
+      req.pend = start == START_QUEUE;
+      req.tag = new_tag;
       req.hdr = fill ? FILL_WORD : start_hdr[63:0];
     end else begin
+      req.pend  = !cur_local_q && pend_valid_q[cur_tag_q] && !started_now[cur_tag_q];
+      req.tag   = cur_tag_q;
       req.word1 = cur_word_q == WORD_W'(1);
       req.last  = cur_word_q == cur_last_q;
       req.read  = cur_payload;
@@ -376,6 +513,7 @@ module lfa_ltx_link
       cur_local_q  <= 1'b0;
       cur_data_q   <= 1'b0;
       cur_kill_q   <= 1'b0;
+      cur_tag_q    <= 1'b0;
       cur_word_q   <= '0;
       cur_last_q   <= '0;
       cur_hdr_hi_q <= '0;
@@ -389,6 +527,7 @@ module lfa_ltx_link
         cur_local_q  <= start != START_QUEUE;
         cur_data_q   <= start == START_QUEUE && head.data;
         cur_kill_q   <= 1'b0;
+        cur_tag_q    <= new_tag;
         cur_word_q   <= WORD_W'(1);
         cur_last_q   <= start == START_QUEUE ? head.words - WORD_W'(1) : WORD_W'(1);
         cur_hdr_hi_q <= start_hdr[95:64];
@@ -398,7 +537,7 @@ module lfa_ltx_link
         cur_left_q   <= start == START_QUEUE ? BACKLOG_W'(head.words) - BACKLOG_W'(1) : '0;
       end
     end else begin
-      if (!link_up_i) begin
+      if (!link_up_i || cur_purge) begin
         cur_kill_q <= 1'b1;
       end
       if (step) begin
@@ -419,25 +558,28 @@ module lfa_ltx_link
   end
 
   lfa_ltx_frame u_frame (
-      .clk_i      (gclk),
-      .free_clk_i (clk_i),
-      .clk_en_i   (gate_en),
-      .rst_ni     (rst_ni),
-      .link_up_i  (link_up_i),
-      .req_valid_i(emit),
-      .req_i      (req),
-      .req_row_i  (req_row),
-      .space_o    (frame_space),
-      .busy_o     (frame_busy),
-      .wr_valid_i (wr_valid_i),
-      .wr_row_i   (wr_row_i),
-      .wr_data_i  (wr_data_i),
-      .tx_valid_o (tx_valid_o),
-      .tx_ready_i (tx_ready_i),
-      .tx_data_o  (tx_data_o),
-      .cell_out_o (cell_out_o),
-      .pkt_out_o  (pkt_out_o),
-      .cell_cls_o (cell_cls_o)
+      .clk_i        (gclk),
+      .free_clk_i   (clk_i),
+      .clk_en_i     (gate_en),
+      .rst_ni       (rst_ni),
+      .link_up_i    (link_up_i),
+      .req_valid_i  (emit),
+      .req_i        (req),
+      .req_row_i    (req_row),
+      .space_o      (frame_space),
+      .busy_o       (frame_busy),
+      .wr_valid_i   (wr_valid_i),
+      .wr_row_i     (wr_row_i),
+      .wr_data_i    (wr_data_i),
+      .tx_valid_o   (tx_valid_o),
+      .tx_ready_i   (tx_ready_i),
+      .tx_data_o    (tx_data_o),
+      .kill_i       (slot_kill),
+      .started_o    (frame_started),
+      .started_tag_o(frame_started_tag),
+      .cell_out_o   (cell_out_o),
+      .pkt_out_o    (pkt_out_o),
+      .cell_cls_o   (cell_cls_o)
   );
 
   // Assertions
@@ -459,6 +601,22 @@ module lfa_ltx_link
               !(finish && !cur_kill_now && !cur_local_q) || cur_left_q == BACKLOG_W'(1), clk_i,
               rst_ni)
   `LFA_COVER(c_kill_in_flight, cur_active_q && cur_data_q && !link_up_i, clk_i, rst_ni)
+  `LFA_ASSERT(a_pending_slot_free, !alloc || slot_free != '0, clk_i, rst_ni)
+  `LFA_ASSERT(a_start_not_killed, !alloc || !head_kill, clk_i, rst_ni)
+  `LFA_ASSERT(a_started_pending, !frame_started || pend_valid_q[frame_started_tag], clk_i, rst_ni)
+  `LFA_ASSERT(a_drop_bound, !(refund[0] && refund[1] && refund[2]), clk_i, rst_ni)
+  // A pending cell of a peer found off is gone by the next cycle, never started
+  for (genvar slot = 0; slot < PENDING; slot++) begin : g_pend_check
+    `LFA_ASSERT_NEXT(a_off_pending_gone,
+                     pend_valid_q[slot] && pend_off_q[slot] && !started_now[slot] && !(alloc && new_tag == 1'(slot)),
+                     !pend_valid_q[slot], clk_i, rst_ni)
+  end
+  `LFA_COVER(c_kill_ready_low, start == START_DRAIN && head_drop && tx_valid_o && !tx_ready_i,
+             clk_i, rst_ni)
+  `LFA_COVER(c_purge_current, cur_purge && !tx_ready_i, clk_i, rst_ni)
+  `LFA_COVER(c_purge_previous, slot_kill != '0 && !cur_purge, clk_i, rst_ni)
+  `LFA_COVER(c_peer_kill, enable_i && (slot_kill != '0 || (start == START_DRAIN && head_drop)),
+             clk_i, rst_ni)
   `LFA_ASSERT(
       a_overtake_once,
       !(start == START_QUEUE && head_upper && head.data && overtaken_q && kind_valid[LOWER]),

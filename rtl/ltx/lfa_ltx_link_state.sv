@@ -49,6 +49,11 @@ module lfa_ltx_link_state
     input  logic                                    commit_i,
     input  class_t                                  commit_cls_i,
     input  logic      [     COST_W-1:0]             commit_cost_i,
+    // credit of killed cells, also taken off the started count for a pending cell
+    input  logic      [            2:0]             refund_i,
+    input  class_t    [            2:0]             refund_cls_i,
+    input  logic      [            2:0][COST_W-1:0] refund_cost_i,
+    input  logic      [            2:0]             refund_started_i,
     input  start_e                                  start_i,
     input  class_t                                  head_cls_i,
     input  logic      [     COST_W-1:0]             head_cost_i,
@@ -331,6 +336,14 @@ module lfa_ltx_link_state
         if (start_i == START_QUEUE && head_cls_i == class_t'(cls)) begin
           started_d[cls] = started_q[cls] + LCNT_W'(head_cost_i);
         end
+        for (int source = 0; source < 3; source++) begin
+          if (refund_i[source] && refund_cls_i[source] == class_t'(cls)) begin
+            sent_d[cls] = sent_d[cls] - LCNT_W'(refund_cost_i[source]);
+            if (refund_started_i[source]) begin
+              started_d[cls] = started_d[cls] - LCNT_W'(refund_cost_i[source]);
+            end
+          end
+        end
         if (msg_credit) begin
           limit_d[cls] = link_msg_i.count[cls];
         end
@@ -342,7 +355,8 @@ module lfa_ltx_link_state
   end
 
   // The root clock feeds this gate, so it also waits for the parked link clock
-  assign credit_en = (gate_en_i && (clear || msg_credit || commit_i || start_i == START_QUEUE ||
+  assign credit_en = (gate_en_i && (clear || msg_credit || commit_i || refund_i != '0 ||
+                                    start_i == START_QUEUE ||
                                     start_i == START_CREDIT || room_next != room_q ||
                                     any_credit_next != any_credit_q)) || !rst_ni;
 
@@ -401,6 +415,13 @@ module lfa_ltx_link_state
                 !balance[cls][LCNT_W-1] && balance[cls] >= LCNT_W'(commit_cost_i) ||
                 kill_now || limit_dropped_q,
                 clk_i, rst_ni)
+  end
+  // A killed cell gives back no more than it took
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_alloc_check
+    `LFA_ASSERT(
+        a_credit_within_alloc,
+        !alloc_valid_q || balance[cls][LCNT_W-1] || balance[cls] <= alloc_q[cls] || limit_dropped_q,
+        clk_i, rst_ni)
   end
   `LFA_ASSERT(a_fill_before_cells,
               fill_left_q == '0 || start_i == START_NONE || start_i == START_DRAIN, clk_i, rst_ni)

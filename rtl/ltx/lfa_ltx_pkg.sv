@@ -37,8 +37,10 @@ package lfa_ltx_pkg;
   localparam int unsigned COST_W = 5;
   localparam int unsigned ROOM_W = $clog2(CELL_GRANULES + 1);
 
-  // Words between the sequencer and the gasket
+  // Words between the sequencer and the gasket, and the queue cells among
+  // them whose first word has not been on offer
   localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned PENDING = 2;
   localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int unsigned OUT_CNT_W = OUT_PTR_W + 1;
 
@@ -128,10 +130,24 @@ package lfa_ltx_pkg;
     logic [REGION_W-1:0]   row;
   } job_t;
 
-  // One link word asked of the framer
+  // Peer of a committed cell: the destination of a data cell or VOQ_STATE and
+  // the source named in a GRANT all sit in the dst field of the header
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic node_t hdr_peer(logic [HDR_W-1:0] sealed);
+    hdr_data_t hdr;
+    hdr = hdr_data_t'(sealed);
+    return node_t'(hdr.dst);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // One link word asked of the framer. A cell taken from a transmit queue
+  // stays pending, under its tag, until its first word is on offer.
   typedef struct packed {
     logic              word0;
     logic              data_first;
+    logic              lead;
+    logic              pend;
+    logic              tag;
     logic              word1;
     logic              last;
     logic              read;

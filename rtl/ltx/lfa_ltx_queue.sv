@@ -1,7 +1,9 @@
 // One transmit queue of a fabric link, class 3 or classes 0 to 2: the cells
 // that the dispatcher committed and the link has not started, their words,
 // and the region of transmit buffer rows that the read streams fill in
-// commit order.
+// commit order. An entry is killed at link-down or a clear, and also once
+// the block is disabled or its peer cleared, which we look up per entry one
+// cycle late to keep the peer mask off the start decision.
 
 `include "lfa_assert.svh"
 
@@ -19,9 +21,12 @@ module lfa_ltx_queue
     input  logic                     rst_ni,
     input  logic                     link_up_i,
     input  logic                     clear_i,
+    input  logic                     enable_i,
+    input  logic    [ NUM_NODES-1:0] peer_mask_i,
     // commit from the dispatcher
     input  logic                     commit_i,
     input  commit_t                  commit_entry_i,
+    input  logic                     commit_off_i,
     output logic                     queue_room_o,
     output logic    [ BACKLOG_W-1:0] words_o,
     output logic    [ ROW_CNT_W-1:0] rows_free_o,
@@ -31,6 +36,9 @@ module lfa_ltx_queue
     output logic                     head_valid_o,
     output logic                     head_kill_o,
     output logic                     head_live_o,
+    output logic                     head_off_o,
+    output logic                     head_drop_o,
+    output logic                     head_refund_o,
     input  logic                     pop_i,
     input  logic    [BEAT_CNT_W-1:0] release_rows_i,
     output logic    [  REGION_W-1:0] head_row_o,
@@ -48,6 +56,9 @@ module lfa_ltx_queue
   logic head_valid;
   logic head_kill;
   logic kill_now;
+  logic [DEPTH-1:0] off_now;
+  logic [DEPTH-1:0] drop_q;
+  logic [DEPTH-1:0] refund_q;
 
   logic [BACKLOG_W-1:0] words_q;
   logic [REGION_W-1:0] head_row_q;
@@ -60,6 +71,13 @@ module lfa_ltx_queue
   endfunction
 
   assign kill_now = clear_i || !link_up_i;
+
+  // Peer lookup per entry
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      off_now[entry] = !enable_i || !peer_mask_i[hdr_peer(queue_q[entry].hdr)];
+    end
+  end
 
   // Commit queue
   assign head = queue_q[queue_head_q];
@@ -75,15 +93,69 @@ module lfa_ltx_queue
     end else begin
       if (kill_now) begin
         kill_q <= '1;
+      end else begin
+        kill_q <= kill_q | off_now;
       end
       if (commit_i) begin
-        kill_q[queue_tail_q] <= kill_now;
+        kill_q[queue_tail_q] <= kill_now || commit_off_i;
         queue_tail_q <= bump(queue_tail_q);
       end
       if (pop_i) begin
         queue_head_q <= bump(queue_head_q);
       end
       queue_count_q <= queue_count_q + CNT_W'(commit_i) - CNT_W'(pop_i);
+    end
+  end
+
+  // Entries killed by the disable or a peer clear. They count as dropped and
+  // give back their link credit when drained, unless a clear has already
+  // zeroed the credit counters.
+  logic [DEPTH-1:0] drop_d;
+  logic [DEPTH-1:0] refund_d;
+  logic [DEPTH-1:0] off_kill;
+  logic [DEPTH-1:0] held;
+  logic drop_en;
+  logic drop_clk;
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (PTR_W'(entry) >= queue_head_q) begin
+        held[entry] = CNT_W'(PTR_W'(entry) - queue_head_q) < queue_count_q;
+      end else begin
+        held[entry] = CNT_W'(entry + DEPTH) - CNT_W'(queue_head_q) < queue_count_q;
+      end
+    end
+    off_kill = off_now & ~kill_q & held;
+    drop_d   = drop_q;
+    refund_d = refund_q;
+    if (!kill_now) begin
+      drop_d   = drop_q | off_kill;
+      refund_d = refund_q | off_kill;
+    end else begin
+      refund_d = refund_q & ~held;
+    end
+    if (commit_i) begin
+      drop_d[queue_tail_q]   = !kill_now && commit_off_i;
+      refund_d[queue_tail_q] = !kill_now && commit_off_i;
+    end
+  end
+
+  assign drop_en = (gate_en_i && (head_valid || commit_i)) || !rst_ni;
+
+  lfa_clk_gate u_drop_gate (
+      .clk_i    (clk_i),
+      .en_i     (drop_en),
+      .test_en_i(1'b0),
+      .gclk_o   (drop_clk)
+  );
+
+  always_ff @(posedge drop_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q   <= '0;
+      refund_q <= '0;
+    end else begin
+      drop_q   <= drop_d;
+      refund_q <= refund_d;
     end
   end
 
@@ -118,6 +190,9 @@ module lfa_ltx_queue
   assign head_valid_o = head_valid;
   assign head_kill_o = head_kill;
   assign head_live_o = head_valid && !kill_q[queue_head_q];
+  assign head_off_o = off_now[queue_head_q];
+  assign head_drop_o = drop_q[queue_head_q];
+  assign head_refund_o = refund_q[queue_head_q];
 
   // Queued words and buffer rows. The gate runs from the root clock and also
   // waits for the parked link clock.
@@ -189,5 +264,8 @@ module lfa_ltx_queue
       clk_i, rst_ni)
   `LFA_ASSERT(a_queue_gate, !queue_en |-> queue_d == queue_q, clk_i, rst_ni)
   `LFA_COVER(c_clear_with_queue, clear_i && head_valid, clk_i, rst_ni)
+  `LFA_ASSERT(a_drop_killed, (drop_q & ~kill_q) == '0, clk_i, rst_ni)
+  `LFA_ASSERT(a_drop_gate, (gate_en_i && !drop_en) |-> (drop_d == drop_q) && (refund_d == refund_q),
+              clk_i, rst_ni)
 
 endmodule

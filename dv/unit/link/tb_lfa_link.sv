@@ -5,6 +5,9 @@ module tb_lfa_link;
 
   localparam int ADAPTER_NODE = 1;
   localparam int FAR_NODE = 2;
+  // A second peer behind the same far ends, cleared alone in the peer phase
+  localparam int OTHER_NODE = 3;
+  localparam int DISABLE_WAIT = 200;
   localparam int ALLOC = 32;
   localparam int INIT_TIMEOUT = 64;
   localparam int SYNC_PERIOD = 100;
@@ -41,6 +44,9 @@ module tb_lfa_link;
   tx_cell_t lower_cell;
   logic c3_valid;
   logic c3_ready;
+  logic vs_offer_valid;
+  logic vs_offer_ready;
+  vs_msg_t vs_offer;
   // A second lower offer, next to a class 3 offer of the stand-in
   logic extra_valid;
   tx_cell_t extra_cell;
@@ -92,9 +98,9 @@ module tb_lfa_link;
       .c3_valid_i      (c3_valid),
       .c3_ready_o      (c3_ready),
       .c3_i            (offer_cell),
-      .vs_valid_i      (1'b0),
-      .vs_ready_o      (),
-      .vs_i            ('0),
+      .vs_valid_i      (vs_offer_valid),
+      .vs_ready_o      (vs_offer_ready),
+      .vs_i            (vs_offer),
       .grant_valid_i   (1'b0),
       .grant_ready_o   (),
       .grant_i         ('0),
@@ -160,8 +166,12 @@ module tb_lfa_link;
   // Cells committed to a link and not yet started
   logic [NUM_LINKS-1:0] link_queued;
 
+  // Granules the adapter counts as sent on each link
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0][LCNT_W-1:0] link_sent;
+
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_probe
     assign link_queued[link] = u_ltx.g_link[link].u_link.head_valid;
+    assign link_sent[link]   = u_ltx.g_link[link].u_link.u_state.sent_q;
   end
 
   initial clk = 1'b0;
@@ -259,15 +269,30 @@ module tb_lfa_link;
     int len;
     bit received;
     int link;
+    int dst;
+    bit taken;
   } offered_t;
 
   offered_t offered[NUM_CLASSES][int];
+  // VOQ_STATEs offered by the stand-in, by the number carried in their sent field
+  offered_t vs_offered[int];
+  int vs_next;
+  bit vs_on;
   int next_seq[NUM_CLASSES];
   int offered_count;
   int received_count;
   int next_slot;
   bit traffic_on;
   int class_mix;
+  bit two_peers;
+  bit tx_hold;
+  // First words of data cells that moved, as the far ends frame them, and
+  // the cell events of ltx, per class
+  int first_moved[NUM_CLASSES];
+  int last_moved[NUM_CLASSES];
+  int cell_events[NUM_CLASSES];
+  int pkt_events[NUM_CLASSES];
+  int drop_events;
 
   // Far-end cells towards the adapter
   int far_next_seq;
@@ -599,6 +624,26 @@ module tb_lfa_link;
             local_queue.push_back(CT_UNPARK_ACK);
           end
         end
+        CT_VOQ_STATE: begin
+          hdr_vs_t vhdr;
+          int id;
+          vhdr = raw;
+          id   = int'(vhdr.sent);
+          if (parked) begin
+            fail($sformatf("link %0d: VOQ_STATE after PARK", link));
+          end
+          if (!vs_offered.exists(
+                  id
+              ) || vs_offered[id].received || vs_offered[id].dst != int'(vhdr.dst)) begin
+            fail($sformatf(
+                 "link %0d: VOQ_STATE %0d to node %0d not offered once", link, id, vhdr.dst));
+          end else begin
+            vs_offered[id].received = 1'b1;
+            vs_offered[id].link = link;
+          end
+          rcvd[3] = m16(rcvd[3] + 1);
+          ret[3]  = m16(ret[3] + 1);
+        end
         default: fail($sformatf("link %0d: unexpected cell type %0d", link, hdr.ctype));
       endcase
     endfunction
@@ -611,7 +656,7 @@ module tb_lfa_link;
       if (parked) begin
         fail($sformatf("link %0d: data cell after PARK", link));
       end
-      if (int'(hdr.dst) != FAR_NODE || int'(hdr.src) != ADAPTER_NODE) begin
+      if (!(int'(hdr.dst) inside {FAR_NODE, OTHER_NODE}) || int'(hdr.src) != ADAPTER_NODE) begin
         fail($sformatf("link %0d: data cell with dst %0d src %0d", link, hdr.dst, hdr.src));
       end
       if (!offered[cls].exists(seq)) begin
@@ -642,6 +687,16 @@ module tb_lfa_link;
           fail($sformatf("link %0d: class %0d cell %0d payload byte %0d", link, cls, seq, k));
           break;
         end
+      end
+      if (offered[cls][seq].dst != int'(hdr.dst)) begin
+        fail($sformatf(
+             "link %0d: class %0d cell %0d to node %0d, offered to %0d",
+             link,
+             cls,
+             seq,
+             hdr.dst,
+             offered[cls][seq].dst
+             ));
       end
       offered[cls][seq].received = 1'b1;
       offered[cls][seq].link = link;
@@ -825,6 +880,7 @@ module tb_lfa_link;
       pick = !cell_valid || cell_ready;
       if (cell_valid && cell_ready) begin
         offered_count++;
+        offered[offer_cell.cls][int'(offer_cell.seq)].taken = 1'b1;
       end
       if (pick) begin
         int cls;
@@ -835,13 +891,20 @@ module tb_lfa_link;
           len = ($urandom_range(3) == 0) ? 256 : $urandom_range(1, 200);
           next = '0;
           next.slot = islot_t'(next_slot);
-          next.dst = node_t'(FAR_NODE);
+          next.dst = node_t'((two_peers && $urandom_range(1)) ? OTHER_NODE : FAR_NODE);
           next.cls = class_t'(cls);
           next.seq = seq_t'(next_seq[cls]);
           next.len_m1 = 8'(len - 1);
           next.first = 1'b1;
           next.last = 1'b1;
-          offered[cls][next_seq[cls]] = '{slot: next_slot, len: len, received: 1'b0, link: -1};
+          offered[cls][next_seq[cls]] = '{
+              slot: next_slot,
+              len: len,
+              received: 1'b0,
+              link: -1,
+              dst: int'(next.dst),
+              taken: 1'b0
+          };
           next_seq[cls]++;
           next_slot = (next_slot + 1) % IBUF_SLOTS;
           cell_valid <= 1'b1;
@@ -901,10 +964,20 @@ module tb_lfa_link;
         end
 
         // Adapter to far end
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          cell_events[cls] += int'(ltx_evt.cell_out[link] && ltx_evt.cell_cls[link] == 2'(cls));
+          pkt_events[cls] += int'(ltx_evt.pkt_out[link] && ltx_evt.cell_cls[link] == 2'(cls));
+        end
+        drop_events += int'(ltx_evt.restart_drop[link]);
         if (tx_valid[link] && tx_ready[link]) begin
+          if (far[link].rx_words.size() == 0 && far[link].fill_seen >= FILL_WORDS &&
+              tx_data[link][3:0] == 4'(CT_DATA)) begin
+            first_moved[int'(tx_data[link][5:4])]++;
+            last_moved[int'(tx_data[link][5:4])] += int'(tx_data[link][49]);
+          end
           far[link].take_word(tx_data[link]);
         end
-        tx_ready[link] <= $urandom_range(99) < tx_ready_pct;
+        tx_ready[link] <= !tx_hold && $urandom_range(99) < tx_ready_pct;
 
         // Far end to adapter
         if (rx_valid[link] && rx_ready[link]) begin
@@ -949,6 +1022,40 @@ module tb_lfa_link;
       end
       if (grant_valid || vs_valid) begin
         fail("end-to-end control cell out of lrx, none was sent");
+      end
+    end
+  end
+
+  // VOQ_STATE stand-in: short bursts towards the peers of the data cells
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vs_offer_valid <= 1'b0;
+      vs_offer <= '0;
+    end else begin
+      if (vs_offer_valid && vs_offer_ready) begin
+        vs_offered[int'(vs_offer.sent)].taken = 1'b1;
+      end
+      if (!vs_offer_valid || vs_offer_ready) begin
+        if (vs_on && traffic_on && $urandom_range(99) < 30) begin
+          vs_msg_t next;
+          next = '0;
+          next.peer = node_t'((two_peers && $urandom_range(1)) ? OTHER_NODE : FAR_NODE);
+          next.cls = 2'($urandom_range(3));
+          next.sent = seq_t'(vs_next);
+          vs_offered[vs_next] = '{
+              slot: 0,
+              len: 0,
+              received: 1'b0,
+              link: -1,
+              dst: int'(next.peer),
+              taken: 1'b0
+          };
+          vs_next++;
+          vs_offer_valid <= 1'b1;
+          vs_offer <= next;
+        end else begin
+          vs_offer_valid <= 1'b0;
+        end
       end
     end
   end
@@ -1033,7 +1140,14 @@ module tb_lfa_link;
       extra_cell.len_m1 = 8'd99;
       extra_cell.first = 1'b1;
       extra_cell.last = 1'b1;
-      offered[0][seq] = '{slot: next_slot, len: 100, received: 1'b0, link: -1};
+      offered[0][seq] = '{
+          slot: next_slot,
+          len: 100,
+          received: 1'b0,
+          link: -1,
+          dst: FAR_NODE,
+          taken: 1'b0
+      };
       next_seq[0]++;
       next_slot = (next_slot + 1) % IBUF_SLOTS;
       @(negedge clk);
@@ -1043,6 +1157,7 @@ module tb_lfa_link;
         @(negedge clk);
         if (extra_taken) begin
           offered_count++;
+          offered[0][seq].taken = 1'b1;
           extra_valid = 1'b0;
           break;
         end
@@ -1059,16 +1174,195 @@ module tb_lfa_link;
       return;
     end
 
-    // Disabled from this cycle, withdrawn after two edges, enabled again later
+    // Disabled from this cycle, withdrawn after two edges, enabled again later.
+    // Cells already taken and not started are discarded.
     cfg.enable = 1'b0;
-    repeat (2) @(negedge clk);
+    disable_snapshot(-1);
+    @(negedge clk);
     extra_valid = 1'b0;
     offered[0].delete(seq);
     repeat (20) @(negedge clk);
     cfg.enable = 1'b1;
     class_mix  = 50;
     wait_cycles(300);
+    disable_settle(what);
     drain_and_check(what, 0);
+  endtask
+
+  // The PCS holds ready low on every link while the block is disabled, or one
+  // peer cleared, and for a few cycles after. Only a cell that had started, its
+  // first word on offer when the write took effect or in the cycle after, may
+  // still leave, one per link at most. Every other cell taken for that peer is
+  // discarded, counted and gives its link credit back.
+  // Cells taken for a peer when the block is disabled or the peer cleared,
+  // and the links that had a cell started in the cycle of the write or the
+  // one after. Called at the edge where the write takes effect, it returns
+  // one cycle later.
+  bit snap_old[NUM_CLASSES][int];
+  bit snap_vs[int];
+  bit snap_started[NUM_LINKS];
+  int snap_drops;
+
+  task automatic disable_snapshot(int off_node);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      snap_old[cls].delete();
+      foreach (offered[cls][seq]) begin
+        if (offered[cls][seq].taken && !offered[cls][seq].received &&
+            (off_node < 0 || offered[cls][seq].dst == off_node)) begin
+          snap_old[cls][seq] = 1'b1;
+        end
+      end
+    end
+    snap_vs.delete();
+    foreach (vs_offered[id]) begin
+      if (vs_offered[id].taken && !vs_offered[id].received &&
+          (off_node < 0 || vs_offered[id].dst == off_node)) begin
+        snap_vs[id] = 1'b1;
+      end
+    end
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      snap_started[link] = far[link].rx_words.size() != 0 || tx_valid[link];
+    end
+    snap_drops = drop_events;
+    @(negedge clk);
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      snap_started[link] |= tx_valid[link];
+    end
+  endtask
+
+  // After the enable: only a started cell per link may have left, and every
+  // other cell of the snapshot was discarded and counted
+  task automatic disable_settle(string what);
+    int late[NUM_LINKS];
+    int discarded;
+    int late_total;
+    discarded  = 0;
+    late_total = 0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      late[link] = 0;
+    end
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      foreach (snap_old[cls][seq]) begin
+        if (!offered[cls].exists(seq)) begin
+          continue;
+        end
+        if (offered[cls][seq].received) begin
+          late[offered[cls][seq].link]++;
+          late_total++;
+        end else begin
+          discarded++;
+          offered[cls][seq].received = 1'b1;
+          received_count++;
+        end
+      end
+    end
+    foreach (snap_vs[id]) begin
+      if (vs_offered[id].received) begin
+        late[vs_offered[id].link]++;
+        late_total++;
+      end
+    end
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (late[link] > int'(snap_started[link])) begin
+        fail($sformatf(
+             "%s: link %0d sent %0d cells taken before the write, %0d had started",
+             what,
+             link,
+             late[link],
+             int'(snap_started[link])
+             ));
+      end
+    end
+    if (drop_events - snap_drops != discarded) begin
+      fail($sformatf(
+           "%s: %0d cells discarded, %0d counted", what, discarded, drop_events - snap_drops));
+    end
+    $display("%s: %0d cells discarded, %0d started cells left after the write", what, discarded,
+             late_total);
+  endtask
+
+  // The PCS holds ready low on every link while the block is disabled, or one
+  // peer cleared, and for a few cycles after
+  task automatic disable_ready_low(string what, bit peer_only);
+    int cells_before [NUM_CLASSES];
+    int events_before[NUM_CLASSES];
+    int waited;
+
+    // Cells queued on some links and words on offer
+    waited = 0;
+    while (!($countones(
+        link_queued & tx_valid
+    ) >= 2) && waited < PHASE_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= PHASE_TIMEOUT) begin
+      fail($sformatf("%s: never two links with cells queued", what));
+    end
+
+    // Ready falls at the next edge, and the write takes effect there too
+    @(negedge clk);
+    tx_hold = 1'b1;
+    traffic_on = 1'b0;
+    if (peer_only) begin
+      cfg.peer_mask[OTHER_NODE] = 1'b0;
+    end else begin
+      cfg.enable = 1'b0;
+    end
+    disable_snapshot(peer_only ? OTHER_NODE : -1);
+
+    // No word moves from here on, and the cell event of the last one is in
+    @(negedge clk);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      cells_before[cls]  = first_moved[cls];
+      events_before[cls] = cell_events[cls];
+    end
+    wait_cycles(DISABLE_WAIT);
+
+    // Enabled again, ready back a few cycles later
+    @(negedge clk);
+    if (peer_only) begin
+      cfg.peer_mask[OTHER_NODE] = 1'b1;
+    end else begin
+      cfg.enable = 1'b1;
+    end
+    wait_cycles($urandom_range(2, 20));
+    @(negedge clk);
+    tx_hold = 1'b0;
+    wait_cycles(400);
+    disable_settle(what);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (cell_events[cls] - events_before[cls] != first_moved[cls] - cells_before[cls]) begin
+        fail($sformatf(
+             "%s: %0d class %0d cells moved, %0d counted",
+             what,
+             first_moved[cls] - cells_before[cls],
+             cls,
+             cell_events[cls] - events_before[cls]
+             ));
+      end
+    end
+    drain_and_check(what, 0);
+
+    // Idle links: every granule the adapter counts as sent arrived at the far
+    // end, so the credit of the discarded cells came back
+    traffic_on = 1'b0;
+    wait_cycles(2 * SYNC_PERIOD);
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (int'(link_sent[link][cls]) != far[link].rcvd[cls]) begin
+          fail($sformatf(
+               "%s: link %0d class %0d: adapter sent %0d granules, far end took %0d",
+               what,
+               link,
+               cls,
+               link_sent[link][cls],
+               far[link].rcvd[cls]
+               ));
+        end
+      end
+    end
+    traffic_on = 1'b1;
   endtask
 
   task automatic link_bounce(int link, int low_cycles);
@@ -1115,6 +1409,17 @@ module tb_lfa_link;
       far_last_word_cycle[link] = 0;
     end
     class_mix = 50;
+    two_peers = 1'b0;
+    vs_on = 1'b0;
+    vs_next = 0;
+    tx_hold = 1'b0;
+    drop_events = 0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      first_moved[cls] = 0;
+      last_moved[cls]  = 0;
+      cell_events[cls] = 0;
+      pkt_events[cls]  = 0;
+    end
     rd_ready_pct = 80;
     tx_ready_pct = 90;
     next_slot = 0;
@@ -1126,6 +1431,7 @@ module tb_lfa_link;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.node_id = node_t'(ADAPTER_NODE);
+    cfg.peer_mask[FAR_NODE] = 1'b1;
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       cfg.link_alloc[cls] = 8'(ALLOC);
     end
@@ -1146,6 +1452,14 @@ module tb_lfa_link;
     traffic_on = 1'b1;
     wait_cycles(300);
     withdraw_passed("passed lower cell withdrawn at a disable");
+    vs_on = 1'b1;
+    disable_ready_low("disable with ready low", 1'b0);
+    cfg.peer_mask[OTHER_NODE] = 1'b1;
+    two_peers = 1'b1;
+    wait_cycles(300);
+    disable_ready_low("peer cleared with ready low", 1'b1);
+    two_peers = 1'b0;
+    vs_on = 1'b0;
 
     // Park link 1 with class 3 cells in flight on it
     class_mix = 90;
