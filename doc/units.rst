@@ -2155,7 +2155,8 @@ Submodules
    * - ``lfa_ltx_stream``
      - the two job queues of one read stream, beat reads, buffer writes
    * - ``lfa_ltx_link``
-     - cell boundary choice, word sequencer, cell in transmission
+     - cell boundary choice, word sequencer, cell in transmission, pending
+       cells
    * - ``lfa_ltx_link_state``
      - link state, ``LINK_INIT`` numbers, link-local cell requests, credit
        counters
@@ -2164,4 +2165,5 @@ Submodules
    * - ``lfa_ltx_queue``
      - class 3 and lower queues, backlogs, row counts of both regions
    * - ``lfa_ltx_frame``
-     - transmit buffer, word assembly, CRC, output queue
+     - transmit buffer, word assembly, CRC, output queue and its pending
+       and dead words, cell events
