@@ -198,6 +198,8 @@ typedef struct {
   int misrouted;
   int fill_seen;
   uint64_t buffer[2 + 2 * 16];
+  // Cycle in which each of the first two words was first offered on the transmit port
+  long offer[2];
 } framer_t;
 
 typedef struct {
@@ -296,13 +298,10 @@ static long holdoff_breaches[MAX_PORTS];
 static long max_rob_chunks_seen;
 // Arrivals at a destination ahead of an earlier cell of their flow, and the widest spread seen
 static long reorder_arrivals;
-// Cells a source abandoned on a link that went down. CELL_OUT may or may not count them.
-static long abandoned_cells[MAX_PORTS][NUM_CLASSES];
-// A clear of an UP link discards the cells committed to it and not yet started, and the adapter
-// may have counted them as sent. The specification bounds neither, so when a test allows it an
-// adapter that cleared an UP link is held only to the lower bound of CELL_OUT and PKT_OUT.
-static int clear_slack;
+// An adapter that cleared an UP link, which discards the cells committed to it uncounted
 static int cleared_up[MAX_PORTS];
+// Counters software cleared since the last reset, which the conservation of cells cannot use
+static int counter_cleared[MAX_PORTS][NUM_COUNTERS];
 static long max_reorder_spread;
 static long insertions;
 static char error_text[1024];
@@ -313,6 +312,27 @@ static int fate_checks;
 // Send and arrival cycles of a cell that waited in the stash, for its fate record
 static long stash_tx_cycle = -1;
 static long stash_rx_cycle = -1;
+
+// Cycle in which the transmit word now moving was first offered, and the same for the first word
+// of the cell now handled
+static long word_offer_cycle;
+static long cell_offer_cycle;
+
+// A block disable or peer clear, by adapter and peer. From quiet_from on, no data cell, VOQ_STATE
+// or GRANT built before it may be offered to the peer. The source side stays quiet until it adopts
+// a new epoch from the peer, the destination side until it answers a restart of the peer with a
+// new epoch. After that, each side still sends nothing of the old epoch until its next restart.
+typedef struct {
+  long from;
+  long write_cycle;
+  int source;
+  int source_after;
+  int source_epoch;
+  int dest;
+  int dest_after;
+  int dest_epoch;
+} quiet_t;
+static quiet_t quiet[MAX_PORTS][MAX_NODES];
 
 // A ghost node is enabled as a peer but never answers, so its packets only fill the ingress buffer and
 // admission, ceilings and cell counts for it follow from the host beats alone.
@@ -422,9 +442,11 @@ void m_init(int small, int strict, int port_count) {
     for (int node = 0; node < MAX_NODES; node++) learned_standing[port][node] = -1;
   }
   reorder_arrivals = 0;
-  memset(abandoned_cells, 0, sizeof(abandoned_cells));
-  clear_slack = 0;
   memset(cleared_up, 0, sizeof(cleared_up));
+  memset(counter_cleared, 0, sizeof(counter_cleared));
+  memset(quiet, 0, sizeof(quiet));
+  word_offer_cycle = 0;
+  cell_offer_cycle = 0;
   max_reorder_spread = 0;
   memset(holdoff_armed, 0, sizeof(holdoff_armed));
   memset(holdoff_until, 0, sizeof(holdoff_until));
@@ -607,6 +629,8 @@ void m_adapter_reset(int port) {
   }
   self->last_egress_class = -1;
   memset(self->predicted, 0, sizeof(self->predicted));
+  memset(counter_cleared[port], 0, sizeof(counter_cleared[port]));
+  memset(quiet[port], 0, sizeof(quiet[port]));
   self->inferred_admit_drop = 0;
   self->inferred_optional = 0;
   self->inferred_ceiling_abort = 0;
@@ -959,6 +983,12 @@ static long add_fate(flow_t *flow, const header_t *header) {
   return flow->fate_count++;
 }
 
+// A cell first offered before a quiet began had started, so it may leave whenever its link takes it
+static int started_before_quiet(int port, const header_t *header) {
+  const quiet_t *state = &quiet[port][header->dst & (MAX_NODES - 1)];
+  return state->from && cell_offer_cycle < state->from && header->epoch == state->source_epoch;
+}
+
 static int source_data_cell_ordered(int port, const header_t *header, const uint64_t *words) {
   port_t *self = &ports[port];
   if (header->src != self->node) return fail("data cell from node %d carries src %d", self->node, header->src);
@@ -968,7 +998,10 @@ static int source_data_cell_ordered(int port, const header_t *header, const uint
   // A cell handed to the link transmitter before the restart may still leave after it, behind a full
   // cell and the link-local cells of its link. The destination drops it by its old epoch.
   int in_pipeline = flow->ever_synced && model_cycle - flow->restart_cycle < 256;
-  if (!flow->synced && !in_pipeline)
+  int started = started_before_quiet(port, header);
+  // The source has already adopted a new epoch, and the packet of this old cell was dropped then
+  if (started && header->epoch != flow->epoch) return 0;
+  if (!flow->synced && !in_pipeline && !started)
     return fail("data cell to node %d class %d seq %u epoch %d before restart was answered (%ld cycles after the restart began)",
                 header->dst, header->cls, header->seq, header->epoch, model_cycle - flow->restart_cycle);
   if (header->epoch != flow->epoch)
@@ -988,9 +1021,7 @@ static int source_data_cell_ordered(int port, const header_t *header, const uint
   if (flow->orphans) {
     flow->next_seq++;
     flow->cells_sent++;
-    self->predicted[CNT_CELL_OUT0 + header->cls]++;
     self->predicted[CNT_CELL_IN0 + header->cls]++;
-    if (header->last) self->predicted[CNT_PKT_OUT0 + header->cls]++;
     return 0;
   }
 
@@ -1085,9 +1116,7 @@ static int source_data_cell_ordered(int port, const header_t *header, const uint
   flow->cells_tail = cell;
   flow->next_seq++;
   flow->cells_sent++;
-  self->predicted[CNT_CELL_OUT0 + header->cls]++;
   self->predicted[CNT_CELL_IN0 + header->cls]++;
-  if (header->last) self->predicted[CNT_PKT_OUT0 + header->cls]++;
   return check_credit(flow, port, header->dst, header->cls);
 }
 
@@ -1204,9 +1233,6 @@ static int resolve_gap(int port, flow_t *flow) {
   // longest link stall. A cell the adapter abandoned leaves one for good.
   if (model_cycle - waited < 1000) return 0;
   uint16_t gap = (uint16_t)(oldest->seq - flow->next_seq);
-  header_t sample;
-  decode_header(oldest->words, &sample);
-  abandoned_cells[port][sample.cls] += gap;
   flow->cells_sent += gap;
   flow->next_seq = oldest->seq;
   if (flow->tx_packet) {
@@ -1230,7 +1256,9 @@ static int source_data_cell(int port, const header_t *header, const uint64_t *wo
     flow_t *flow = &flows[port][header->dst][header->cls];
     skip_ranges(flow);
     uint16_t ahead = (uint16_t)(header->seq - flow->next_seq);
-    if (ahead != 0 && ahead < 1024 && flow->synced && header->epoch == flow->epoch) {
+    // Cells that had started at a disable may leave out of order and past cells that were discarded
+    int may_wait = flow->synced || started_before_quiet(port, header);
+    if (ahead != 0 && ahead < 1024 && may_wait && header->epoch == flow->epoch) {
       uint16_t chunk = (header->seq >> 2) & 0x3FFF;
       if (!chunk_lt(chunk, flow->grant_at_source))
         return fail("data cell to node %d class %d seq %u outside grant edge %u", header->dst, header->cls,
@@ -1268,6 +1296,42 @@ static void source_restart(int port, int dest_node, int epoch, uint16_t edge) {
     flow_reset_source(flow);
     flow->grant_at_source = cls == 3 ? edge : 0;
   }
+}
+
+static void describe_cell(const header_t *header, char *text, size_t size) {
+  if (header->type == CT_DATA)
+    snprintf(text, size, "DATA class %d epoch %d seq %04x", header->cls, header->epoch, header->seq);
+  else if (header->type == CT_VOQ_STATE)
+    snprintf(text, size, "VOQ_STATE class %d epoch %d sent %04x demand %04x", header->cls, header->epoch,
+             header->sent, header->demand);
+  else
+    snprintf(text, size, "GRANT class %d epoch %d grant_edge %04x%s", header->cls, header->epoch,
+             header->grant_edge, header->restart_ack ? " restart_ack" : "");
+}
+
+// After a block disable or peer clear, nothing built before it is offered to the peer from the
+// fifth cycle after the access cycle of the write on, and nothing of the old epoch after that
+static int quiet_check(int port, int link, const header_t *header) {
+  if (header->dst >= MAX_NODES) return 0;
+  const quiet_t *state = &quiet[port][header->dst];
+  if (!state->from || cell_offer_cycle < state->from) return 0;
+  const char *what = NULL;
+  if (header->type == CT_DATA || (header->type == CT_VOQ_STATE && !header->restart)) {
+    if (state->source) what = "before the source adopted a new epoch";
+    else if (state->source_after && header->epoch == state->source_epoch) what = "in the epoch before the disable";
+  } else if (header->type == CT_GRANT && header->restart_ack) {
+    if ((state->dest || state->dest_after) && header->epoch == state->dest_epoch)
+      what = "answering with the epoch before the disable";
+  } else if (header->type == CT_GRANT && !header->restart) {
+    if (state->dest) what = "before the destination answered a restart with a new epoch";
+    else if (state->dest_after && header->epoch == state->dest_epoch) what = "in the epoch before the disable";
+  }
+  if (!what) return 0;
+  char text[128];
+  describe_cell(header, text, sizeof(text));
+  return fail("node %d link %d: %s to node %d first offered %ld cycles after the access cycle of the write that "
+              "disabled that peer, %s",
+              ports[port].node, link, text, header->dst, cell_offer_cycle - state->write_cycle, what);
 }
 
 static int handle_cell(int port, int link, int direction, const uint64_t *words, int count) {
@@ -1337,6 +1401,7 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
       if (!count_le(state->adapter_sent[cls], state->adapter_limit[cls]))
         return fail("node %d link %d class %d sent %u granules against limit %u", self->node, link, cls,
                     state->adapter_sent[cls], state->adapter_limit[cls]);
+      if (quiet_check(port, link, &header)) return 1;
     }
     switch (header.type) {
       case CT_LINK_SYNC:
@@ -1444,6 +1509,11 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
                         self->node, header.dst, header.grant_edge, standing_chunks[port]);
           // A repeat is answered with the epoch of the last answer, a new restart never is
           self->predicted[header.epoch == previous ? CNT_RESTART_REPEAT : CNT_RESTART_DONE]++;
+          if (header.epoch != previous) {
+            quiet_t *after = &quiet[port][header.dst];
+            after->dest_after = after->dest;
+            after->dest = 0;
+          }
           self->answered_epoch[header.dst] = header.epoch;
           for (int index = 0; index < NUM_CLASSES; index++) {
             flow_t *flow = &flows[source_port][self->node][index];
@@ -1527,8 +1597,11 @@ static int handle_cell(int port, int link, int direction, const uint64_t *words,
       if (header.restart_ack) {
         flow_t *flow = &flows[port][header.src][3];
         if (!flow->synced || flow->epoch != header.epoch) {
+          quiet_t *after = &quiet[port][header.src];
           source_restart(port, header.src, header.epoch, header.grant_edge);
           learned_standing[port][header.src] = header.sent_edge;
+          after->source_after = after->source;
+          after->source = 0;
         }
         return 0;
       }
@@ -1565,11 +1638,20 @@ int m_link_word(int port, int link, int direction, long long word) {
     framer->fill_seen++;
     return 0;
   }
+  if (framer->words < 2) framer->offer[framer->words] = word_offer_cycle;
   framer->buffer[framer->words++] = (uint64_t)word;
+  // CELL_OUT and PKT_OUT count a data cell once its first word has moved, also when the link then
+  // drops it. The first word holds ctype, class and last.
+  if (!direction && framer->words == 1 && !framer->hunting && ((uint64_t)word & 0xF) == CT_DATA) {
+    int cls = (int)(((uint64_t)word >> 4) & 3);
+    ports[port].predicted[CNT_CELL_OUT0 + cls]++;
+    if (((uint64_t)word >> 49) & 1) ports[port].predicted[CNT_PKT_OUT0 + cls]++;
+  }
   // A receiver drops a failed header that starts with a fill word without counting it. Every such
   // header fails, because its ctype is 15.
   if (direction && framer->words == 2 && framer->buffer[0] == FILL_WORD) {
     framer->buffer[0] = framer->buffer[1];
+    framer->offer[0] = framer->offer[1];
     framer->words = 1;
     return 0;
   }
@@ -1581,6 +1663,7 @@ int m_link_word(int port, int link, int direction, long long word) {
         if (direction) ports[port].rx_hunt_words++;
         framer->hunting = 1;
         framer->buffer[0] = framer->buffer[1];
+        framer->offer[0] = framer->offer[1];
         framer->words = 1;
         return 0;
       }
@@ -1596,6 +1679,7 @@ int m_link_word(int port, int link, int direction, long long word) {
       if (direction) ports[port].rx_hunt_words++;
       framer->hunting = 1;
       framer->buffer[0] = framer->buffer[1];
+      framer->offer[0] = framer->offer[1];
       framer->words = 1;
       return 0;
     }
@@ -1606,6 +1690,7 @@ int m_link_word(int port, int link, int direction, long long word) {
   }
   if (framer->words >= 2 && framer->words == framer->total) {
     framer->words = 0;
+    cell_offer_cycle = framer->offer[0];
     return handle_cell(port, link, direction, framer->buffer, framer->total);
   }
   return 0;
@@ -1791,19 +1876,27 @@ static int check_event_counters(int port, const long *counter) {
     return fail("node %d released and dropped %ld data cells, %ld arrived (%ld cells naming another node)",
                 self->node, accounted, self->rx_data_cells, self->rx_misrouted);
 
-  // Every cell queued at the source was sent or dropped there, unless a ghost peer holds some
-  int any_ghost = 0;
-  for (int node = 0; node < MAX_NODES; node++) any_ghost |= ghost[node];
-  if (!any_ghost) {
-    long queued = 0;
-    long left = counter[CNT_TX_RESTART_DROP];
-    for (int cls = 0; cls < NUM_CLASSES; cls++) {
-      queued += counter[CNT_CELL_IN0 + cls];
-      left += counter[CNT_CELL_OUT0 + cls];
-    }
-    if (queued != left)
-      return fail("node %d queued %ld cells, sent or dropped %ld", self->node, queued, left);
+  return 0;
+}
+
+// At the end of a run every cell queued has moved on a link, as the model saw the links, or was
+// dropped at the source. A ghost peer keeps its cells until it is disabled, and a link that goes
+// down or is cleared discards the cells committed to it without a count.
+static int check_conservation(int port, const long *counter) {
+  port_t *self = &ports[port];
+  for (int cls = 0; cls < NUM_CLASSES; cls++)
+    if (ghost_occupancy[port][cls]) return 0;
+  if (self->link_clears || cleared_up[port] || counter_cleared[port][CNT_TX_RESTART_DROP]) return 0;
+  long queued = 0;
+  long moved = 0;
+  for (int cls = 0; cls < NUM_CLASSES; cls++) {
+    if (counter_cleared[port][CNT_CELL_IN0 + cls] || counter_cleared[port][CNT_CELL_OUT0 + cls]) return 0;
+    queued += counter[CNT_CELL_IN0 + cls];
+    moved += self->predicted[CNT_CELL_OUT0 + cls];
   }
+  if (queued != moved + counter[CNT_TX_RESTART_DROP])
+    return fail("node %d queued %ld cells (CELL_IN), %ld data cells moved on its links and TX_RESTART_DROP is %ld",
+                self->node, queued, moved, counter[CNT_TX_RESTART_DROP]);
   return 0;
 }
 
@@ -1853,15 +1946,13 @@ int m_check_counters(int port, const svOpenArrayHandle values, int final) {
                                       CNT_CELL_IN0};
       for (int kind = 0; kind < (strict_mode ? 6 : 3); kind++) {
         int id = per_class[kind] + cls;
-        long slack = per_class[kind] == CNT_CELL_OUT0 || per_class[kind] == CNT_PKT_OUT0 ? abandoned_cells[port][cls] : 0;
-        if (clear_slack && cleared_up[port] &&
-            (per_class[kind] == CNT_CELL_OUT0 || per_class[kind] == CNT_PKT_OUT0))
-          slack = counter[id];
-        if (counter[id] < self->predicted[id] || counter[id] > self->predicted[id] + slack)
+        if (counter[id] != self->predicted[id])
           return fail("node %d counter %d (class %d) is %ld, model %ld", self->node, id, cls, counter[id], self->predicted[id]);
       }
     }
-    int status = event_checks ? check_event_counters(port, counter) : 0;
+    int status = check_conservation(port, counter);
+    if (status) return status;
+    status = event_checks ? check_event_counters(port, counter) : 0;
     if (status) return status;
   }
   return 0;
@@ -1911,9 +2002,27 @@ void m_dump(void) {
   fflush(stdout);
 }
 
-// Software cleared a peer's bit in PEER_MASK. Cells queued for a ghost peer are all known, so they
-// add exactly to TX_RESTART_DROP. For a real peer the cells queued are not known here, so its
-// packets become optional, and both directions of the pair are unsynchronised.
+// A write cleared CTRL.enable or a peer's bit in PEER_MASK in its access cycle
+void m_quiet(int port, int node, long long cycle) {
+  quiet_t *state = &quiet[port][node & (MAX_NODES - 1)];
+  state->write_cycle = (long)cycle;
+  state->from = (long)cycle + 5;
+  state->source = 1;
+  state->source_after = 0;
+  state->source_epoch = flows[port][node & (MAX_NODES - 1)][0].epoch;
+  state->dest = 1;
+  state->dest_after = 0;
+  state->dest_epoch = ports[port].answered_epoch[node & (MAX_NODES - 1)];
+}
+
+// Cycle in which the transmit word about to be passed to m_link_word was first offered
+void m_tx_offer(long long cycle) { word_offer_cycle = (long)cycle; }
+
+// Software cleared a peer's bit in PEER_MASK, or CTRL.enable. Cells queued for a ghost peer are all
+// known, so they add exactly to TX_RESTART_DROP. For a real peer the cells queued are not known
+// here, so its packets become optional, and both directions of the pair are unsynchronised. The
+// packet in transmission stays open until the source restarts, because the cells that had started
+// at the disable still leave and continue it.
 void m_peer_disabled(int port, int node) {
   port_t *self = &ports[port];
   if (ghost[node & (MAX_NODES - 1)]) {
@@ -1931,10 +2040,6 @@ void m_peer_disabled(int port, int node) {
   for (int cls = 0; cls < NUM_CLASSES; cls++) {
     flow_t *out = &flows[port][node][cls];
     for (packet_t *packet = out->head; packet; packet = packet->next) packet->optional = 1;
-    if (out->tx_packet) {
-      out->tx_packet->status = PKT_DROPPED;
-      out->tx_packet = NULL;
-    }
     if (out->synced) {
       out->synced = 0;
       out->restart_cycle = model_cycle;
@@ -1953,8 +2058,6 @@ int m_flow_grant(int source_port, int dest_port, int cls) {
 }
 
 void m_set_fate_checks(int on) { fate_checks = on; }
-
-void m_set_clear_slack(int on) { clear_slack = on; }
 
 // Loss counters of a destination in a run with fabric loss and no restart. Every cell sent that never
 // arrived whole is lost, and every cell that arrived after a lost cell of its packet, or in a packet
@@ -2015,7 +2118,10 @@ int m_check_fates(int port, const svOpenArrayHandle values, int loss_timeout) {
 }
 
 // Software cleared a counter
-void m_clear_counter(int port, int index) { ports[port].predicted[index] = 0; }
+void m_clear_counter(int port, int index) {
+  ports[port].predicted[index] = 0;
+  counter_cleared[port][index] = 1;
+}
 
 // End of test: everything accepted is delivered or accounted for
 int m_final(int port) {

@@ -17,6 +17,11 @@ class lfa_env;
   // First sampled cycle with rst_ni high, and the rst_ni value of the last sample
   longint release_cycle[PORTS];
   logic last_rst_n[PORTS];
+  // CTRL.enable and PEER_MASK as the writes seen on each APB port leave them
+  bit enable_register[PORTS];
+  longint unsigned mask_register[PORTS];
+  // Access cycle of the last APB write on each port
+  longint write_cycle[PORTS];
   longint cycle;
   longint last_progress;
   longint progress_mark;
@@ -131,6 +136,7 @@ class lfa_env;
             apb_vif[port].pready && apb_vif[port].pwrite && apb_vif[port].pstrb[0] &&
             apb_vif[port].paddr == REG_NODE_ID)
           m_node_written(port, apb_vif[port].pwdata);
+        watch_disable(port);
         last_rst_n[port] = apb_vif[port].rst_n;
         ingress_monitor[port].sample(in_reset[port]);
         ingress[port].sample(cycle);
@@ -162,6 +168,38 @@ class lfa_env;
       if (cycle > max_cycles) $fatal(1, "cycle limit %0d reached", max_cycles);
     end
   endtask
+
+  // A write that clears CTRL.enable, or a PEER_MASK bit while the block is enabled, starts the
+  // model's quiet for the peers it disables in its access cycle
+  function void watch_disable(int port);
+    longint unsigned mask = mask_register[port];
+    longint unsigned peers = NUM_NODES >= 64 ? '1 : (longint'(1) << NUM_NODES) - 1;
+    if (apb_vif[port].rst_n !== 1'b1) begin
+      enable_register[port] = 1'b0;
+      mask_register[port]   = '0;
+      return;
+    end
+    if (!(apb_vif[port].psel && apb_vif[port].penable && apb_vif[port].pready &&
+          apb_vif[port].pwrite))
+      return;
+    write_cycle[port] = cycle;
+    if (apb_vif[port].paddr == REG_PEER_MASK_LO || apb_vif[port].paddr == REG_PEER_MASK_HI) begin
+      int shift = apb_vif[port].paddr == REG_PEER_MASK_HI ? 32 : 0;
+      for (int lane = 0; lane < 4; lane++)
+      if (apb_vif[port].pstrb[lane]) mask[shift+8*lane+:8] = apb_vif[port].pwdata[8*lane+:8];
+      mask &= peers;
+      if (enable_register[port])
+        for (int peer = 0; peer < NUM_NODES; peer++)
+        if (mask_register[port][peer] && !mask[peer]) m_quiet(port, peer, cycle);
+      mask_register[port] = mask;
+    end
+    if (apb_vif[port].paddr == REG_CTRL && apb_vif[port].pstrb[0]) begin
+      if (enable_register[port] && !apb_vif[port].pwdata[0])
+        for (int peer = 0; peer < NUM_NODES; peer++)
+        if (mask_register[port][peer]) m_quiet(port, peer, cycle);
+      enable_register[port] = apb_vif[port].pwdata[0];
+    end
+  endfunction
 
   // The block stays in reset for two edges after rst_ni rises, and no port moves a transfer then
   function bit held_in_reset(int port);

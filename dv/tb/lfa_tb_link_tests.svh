@@ -86,7 +86,6 @@ task automatic link_reset_cell();
   env.fabric.direct = 1'b1;
   all_links();
   env.start();
-  m_set_clear_slack(1);
 
   // Both adapters left reset together, so the far end took every fill between cells
   for (int port = 0; port < PORTS; port++) begin

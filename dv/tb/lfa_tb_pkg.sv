@@ -143,6 +143,12 @@ package lfa_tb_pkg;
     int port,
     int node
   );
+  import "DPI-C" function void m_quiet(
+    int port,
+    int node,
+    longint cycle
+  );
+  import "DPI-C" function void m_tx_offer(longint cycle);
   import "DPI-C" function longint m_predicted(
     int port,
     int index
@@ -153,7 +159,6 @@ package lfa_tb_pkg;
     int cls
   );
   import "DPI-C" function void m_set_fate_checks(int on);
-  import "DPI-C" function void m_set_clear_slack(int on);
   import "DPI-C" function int m_check_fates(
     int port,
     input int values[],

@@ -54,6 +54,8 @@ class lfa_switch;
   bit credit_sent[PORTS][NUM_LINKS];
   bit tx_held[PORTS][NUM_LINKS];
   longint unsigned tx_held_word[PORTS][NUM_LINKS];
+  // Cycle in which the transmit word on offer was first offered
+  longint tx_offer_cycle[PORTS][NUM_LINKS];
   longint tx_words[PORTS][NUM_LINKS];
 
   // Data cells as they leave each adapter, for the throughput reports
@@ -732,6 +734,7 @@ class lfa_switch;
           $fatal(1, "link %0d.%0d: unknown valid or ready", port, link);
 
         // Adapter transmit, valid held and data stable until taken
+        if (vif[port].tx_valid[link] && !tx_held[port][link]) tx_offer_cycle[port][link] = cycle;
         if (tx_held[port][link] && (!vif[port].tx_valid[link] || vif[port].tx_data[link] !== tx_held_word[port][link]))
           $fatal(1, "link %0d.%0d: transmit word dropped or changed while stalled", port, link);
         tx_held[port][link] = vif[port].tx_valid[link] && !vif[port].tx_ready[link];
@@ -742,6 +745,7 @@ class lfa_switch;
             $fatal(1, "link %0d.%0d: unknown transmit word", port, link);
           if (trace) $display("%0d link %0d.%0d tx %016x", cycle, port, link, word);
           tx_words[port][link]++;
+          m_tx_offer(tx_offer_cycle[port][link]);
           model_check(m_link_word(port, link, 0, longint'(word)));
           take_word(port, link, word, cycle);
         end
@@ -841,6 +845,7 @@ class lfa_switch;
           $fatal(1, "link %0d.%0d: unknown transmit word", port, link);
         if (trace) $display("%0d link %0d.%0d tx %016x", cycle, port, link, word);
         tx_words[port][link]++;
+        m_tx_offer(cycle);
         model_check(m_link_word(port, link, 0, longint'(word)));
         cost = frame_tx(port, link, word);
         if (link_enable[far][link]) begin

@@ -10,17 +10,17 @@ task automatic set_peer(int port, int peer, bit on);
   if (!on) m_peer_disabled(port, env.node[peer]);
 endtask
 
-// CTRL.enable of one adapter. The model takes both directions with every peer as unsynchronised
-// from 300 cycles after the clear on, because cells already handed to a link transmitter still
-// leave and would otherwise continue a packet the model has dropped.
+// CTRL.enable of one adapter. A clear makes both directions with every peer unsynchronised at
+// once, and is followed by 300 idle cycles, so that the register writes callers make next come
+// after the flushes of the disable.
 task automatic set_enable(int port, bit on);
   if (!on) env.enabled[port] = 1'b0;
   env.apb[port].write(REG_CTRL, int'(on));
   m_config(port, env.node[port], longint'(env.peer_mask(port)), int'(on));
   if (on) env.enabled[port] = 1'b1;
   if (on) return;
-  wait_cycles(300);
   for (int peer = 0; peer < PORTS; peer++) if (peer != port) m_peer_disabled(port, env.node[peer]);
+  wait_cycles(300);
 endtask
 
 function automatic string describe(logic [HDR_W-1:0] header);
