@@ -231,6 +231,7 @@ class lfa_test;
   `include "lfa_tb_sync_tests.svh"
   `include "lfa_tb_link_tests.svh"
   `include "lfa_tb_standing_tests.svh"
+  `include "lfa_tb_disable_tests.svh"
 
   task run();
     case (name)
@@ -1558,6 +1559,8 @@ class lfa_test;
         read_counter(0, CntParkDone + 1, unparks);
         if (unparks == 0) $fatal(1, "%s: UNPARK_DONE did not count the unpark", name);
       end
+
+      "disable_ready_low", "peer_disable_ready_low": run_disable();
 
       default: run_extra();
     endcase
