@@ -385,8 +385,9 @@ Each line names the issue and its reason.
 - A peer cleared in `PEER_MASK` while the PCS holds `link_tx_ready_i` low
   through the clear gets the same cells of the old epoch after its bit is
   set again as after a block disable (the `CTRL.enable` item), and icred and egrant
-  do not withdraw their offers to ltx for a cleared peer at all. No test of
-  the suite holds ready low through a peer clear.
+  do not withdraw their offers to ltx for a cleared peer at all.
+  `disable_ready_low` and `peer_disable_ready_low` hold ready low through a
+  block disable and a peer clear.
 - The lrx picker compares sequence numbers, sources and classes of every
   link head ahead of its round robin, and the class 3 descriptor queue adds
   flops (53,499 flop bits in the large build by the flop step of
@@ -401,10 +402,7 @@ Each line names the issue and its reason.
   own epoch while the source is restarting, and keeps a source's old epoch
   after its reset, where the interface specification ignores such an answer
   and starts from epoch 0. The restart tests check delivery, `RESTART_DONE`
-  and the epochs of the messages directly instead. In `link_reset_cell` the
-  model holds an adapter that cleared an `UP` link to the lower bound of its
-  `CELL_OUT` and `PKT_OUT` counts, because a run was one `CELL_OUT` off at
-  its end, which is not traced.
+  and the epochs of the messages directly instead.
 - Throughput with four large adapters misses the 97% target.
   `throughput4_long` (`make perf`, seed 113, 400 packets a host, a window of
   401,731 cycles) gave these figures on an earlier tree, at the reset
