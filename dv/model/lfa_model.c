@@ -125,6 +125,7 @@ typedef struct cell {
 typedef struct stash {
   uint16_t seq;
   long cycle;
+  long offer;
   long arrive_cycle;
   int count;
   int arrived;
@@ -1207,8 +1208,11 @@ static int drain_stash(int port, flow_t *flow) {
     *link = entry->next;
     header_t header;
     decode_header(entry->words, &header);
+    long offer = cell_offer_cycle;
     stash_tx_cycle = entry->cycle;
+    cell_offer_cycle = entry->offer;
     int status = source_data_cell_ordered(port, &header, entry->words);
+    cell_offer_cycle = offer;
     stash_tx_cycle = -1;
     stash_rx_cycle = entry->arrive_cycle;
     if (!status && entry->arrived) status = dest_data_cell(entry->dest_port, &header, entry->words);
@@ -1266,6 +1270,7 @@ static int source_data_cell(int port, const header_t *header, const uint64_t *wo
       stash_t *entry = (stash_t *)calloc(1, sizeof(stash_t));
       entry->seq = header->seq;
       entry->cycle = model_cycle;
+      entry->offer = cell_offer_cycle;
       entry->count = count;
       memcpy(entry->words, words, sizeof(uint64_t) * count);
       entry->next = flow->stash;
