@@ -1946,6 +1946,8 @@ int m_check_counters(int port, const svOpenArrayHandle values, int final) {
     if (strict_mode && counter[CNT_LINK_INIT] != self->predicted[CNT_LINK_INIT])
       return fail("node %d LINK_INITS counter %ld, LINK_INIT cells delivered %ld", self->node, counter[CNT_LINK_INIT],
                   self->predicted[CNT_LINK_INIT]);
+    int status = check_conservation(port, counter);
+    if (status) return status;
     for (int cls = 0; cls < NUM_CLASSES; cls++) {
       static const int per_class[] = {CNT_CELL_OUT0, CNT_PKT_OUT0, CNT_PKT_DELIVERED0, CNT_CELL_DELIVERED0, CNT_PKT_IN0,
                                       CNT_CELL_IN0};
@@ -1955,8 +1957,6 @@ int m_check_counters(int port, const svOpenArrayHandle values, int final) {
           return fail("node %d counter %d (class %d) is %ld, model %ld", self->node, id, cls, counter[id], self->predicted[id]);
       }
     }
-    int status = check_conservation(port, counter);
-    if (status) return status;
     status = event_checks ? check_event_counters(port, counter) : 0;
     if (status) return status;
   }

@@ -77,11 +77,10 @@ task automatic run_disable();
   int epoch_before;
   longint access;
   longint enabled;
-  // Traffic both ways in the first epoch on every link, the adapter's host done before the write
-  // so that no packet of it is open at ingress. Peer b of the peer clear is a node that never
-  // answers.
+  // Traffic both ways in the first epoch, the adapter's host done before the write so that no
+  // packet of it is open at ingress. One link is up, so the host backs up behind it and the link
+  // queues are full at the write. Peer b of the peer clear is a node that never answers.
   env.strict = 1'b0;
-  all_links();
   if (name == "peer_disable_ready_low") begin
     env.ghost_node = 7;
     env.extra_peers[port] = longint'(1) << env.ghost_node;
