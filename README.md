@@ -364,16 +364,6 @@ Each line names the issue and its reason.
   these tests and `long_backpressure` program 32,768. A loss timeout that
   counts only while cells of the flow's own class arrive would remove the
   dependence, and has not been reviewed.
-- When `CTRL.enable` is cleared, icred withdraws its offers to ltx and
-  egrant drops its GRANTs, but a cell already in a link queue of ltx leaves
-  during the disable only if the PCS takes words. If the PCS holds
-  `link_tx_ready_i` low through all of it, the cell leaves after the enable
-  with the old epoch.
-- A peer cleared in `PEER_MASK` while the PCS holds `link_tx_ready_i` low
-  through the clear gets the same cells of the old epoch after its bit is
-  set again as after a block disable (the `CTRL.enable` item), and icred
-  does not withdraw its offers to ltx for a cleared peer at all. No test of
-  the suite holds ready low through a peer clear.
 - The lrx picker compares sequence numbers, sources and classes of every
   link head ahead of its round robin, and the class 3 descriptor queue adds
   flops (53,499 flop bits in the large build by the flop step of
@@ -388,10 +378,7 @@ Each line names the issue and its reason.
   own epoch while the source is restarting, and keeps a source's old epoch
   after its reset, where the interface specification ignores such an answer
   and starts from epoch 0. The restart tests check delivery, `RESTART_DONE`
-  and the epochs of the messages directly instead. In `link_reset_cell` the
-  model holds an adapter that cleared an `UP` link to the lower bound of its
-  `CELL_OUT` and `PKT_OUT` counts, because a run was one `CELL_OUT` off at
-  its end, which is not traced.
+  and the epochs of the messages directly instead.
 - Throughput with four large adapters misses the 97% target.
   `throughput4_long` (`make perf`, seed 113, 400 packets a host, a window of
   401,731 cycles) gave these figures on an earlier tree, at the reset
