@@ -231,6 +231,7 @@ class lfa_test;
   `include "lfa_tb_sync_tests.svh"
   `include "lfa_tb_link_tests.svh"
   `include "lfa_tb_standing_tests.svh"
+  `include "lfa_tb_restart_tests.svh"
 
   task run();
     case (name)
@@ -1208,6 +1209,7 @@ class lfa_test;
       run_admit();
 
       "link_reset_cell", "link_timer_zero", "egress_c3_wait", "egress_small_cells": run_link();
+      "restart_meets_flush", "standing_write_disabled", "peer_clear_open_packet":   run_restart();
 
       "park_class3": begin
         // Software parks one link while class-3 cells are on it in both directions
