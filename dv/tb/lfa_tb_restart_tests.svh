@@ -36,15 +36,19 @@ task automatic wait_pair_synced(int port, int peer, longint from, int limit, str
   end
 endtask
 
-// Nodes enabled as peers that no adapter answers for, by number, avoiding the adapters
-function automatic longint unsigned ghost_mask(int count);
+// Peers of one adapter that no adapter answers for, by number, avoiding the adapters. The model
+// takes the GRANTs and VOQ_STATEs to them without a flow.
+function automatic longint unsigned add_ghosts(int port, int count);
   longint unsigned mask = 0;
   int found = 0;
   for (int node_id = 0; node_id < NUM_NODES && found < count; node_id++) begin
     if (env.port_of(node_id) >= 0) continue;
     mask |= longint'(1) << node_id;
+    if (found == 0) env.ghost_node = node_id;
+    else env.more_ghosts.push_back(node_id);
     found++;
   end
+  env.extra_peers[port] = mask;
   return mask;
 endfunction
 
@@ -113,8 +117,7 @@ task automatic run_restart();
       env.guard_time = 400;
       env.resync_period = 120;
       env.drain_time = 500;
-      ghost = ghost_mask(1);
-      env.extra_peers[0] = ghost;
+      ghost = add_ghosts(0, 1);
       env.start();
       full = env.peer_mask(0);
       peer_bit = longint'(1) << env.node[dest];
@@ -128,6 +131,7 @@ task automatic run_restart();
         lfa_packet packets[$];
         cleared = env.cycle;
         write_mask(0, full & ~ghost);
+        m_peer_disabled(0, env.ghost_node);
         wait_cycles($urandom_range(1));
         write_mask(0, full & ~ghost & ~peer_bit);
         m_peer_disabled(0, env.node[dest]);
@@ -157,7 +161,7 @@ task automatic run_restart();
       // standing credit fill the reorder buffer to 124 of 128 chunks (31 of 32). The one real
       // peer sends class 3 packets of 6 to 16 cells while the egress takes one beat in five.
       // CTRL.enable is cleared with class 3 held beyond the standing credit, and STANDING is
-      // written 1 up to 6 cycles later.
+      // written 1 from 3 to 6 cycles later, as close as one APB port allows.
       int dest = 0;
       int source = 1;
       int old_standing = 3;
@@ -166,7 +170,7 @@ task automatic run_restart();
       longint disabled;
       longint start;
       env.strict = 1'b0;
-      env.extra_peers[dest] = ghost_mask(NUM_LINKS == 4 ? 4 : 19);
+      void'(add_ghosts(dest, NUM_LINKS == 4 ? 4 : 19));
       env.port_addr[dest] = '{REG_STANDING};
       env.port_data[dest] = '{old_standing};
       all_links();
@@ -197,7 +201,7 @@ task automatic run_restart();
       env.enabled[dest] = 1'b0;
       env.apb[dest].write(REG_CTRL, 0);
       m_config(dest, env.node[dest], longint'(env.peer_mask(dest)), 0);
-      wait_cycles($urandom_range(6));
+      wait_cycles($urandom_range(3));
       env.apb[dest].write(REG_STANDING, new_standing);
       m_set_standing(dest, new_standing);
       $display("%s: CTRL.enable cleared with %0d chunks held, STANDING written %0d cycles later",
@@ -222,11 +226,12 @@ task automatic run_restart();
       // bit is set again, GUARD_TIME + 50 cycles later.
       int dest = 1;
       int open_class = $urandom_range(2);
+      longint unsigned full;
       longint cleared;
       lfa_packet open_packet;
       lfa_packet packets[$];
       env.strict = 1'b0;
-      env.extra_peers[0] = ghost_mask(1);
+      void'(add_ghosts(0, 1));
       all_links();
       env.start();
       for (int count = 0; count < 12; count++) begin
@@ -240,17 +245,19 @@ task automatic run_restart();
       env.ingress[0].push(open_packet);
       wait_beat(0, open_class, pick_length(2, 8) * BEATS_PER_CELL + pick_length(0, 3));
 
+      full = env.peer_mask(0);
       for (int link = 0; link < NUM_LINKS; link++) env.fabric.tx_hold[0][link] = 1'b1;
-      wait_cycles(pick_length(1, 3));
+      wait_cycles($urandom_range(2));
       if (env.ingress[0].beat_index[open_class] == 0)
         $fatal(1, "%s: the packet to node %0d closed before the clear", name, env.node[dest]);
       cleared = env.cycle;
-      set_peer(0, dest, 1'b0);
+      write_mask(0, full & ~(longint'(1) << env.node[dest]));
+      m_peer_disabled(0, env.node[dest]);
       $display("%s: node %0d cleared in PEER_MASK with its class %0d packet open at beat %0d",
                name, env.node[dest], open_class, env.ingress[0].beat_index[open_class]);
       while (env.cycle - cleared < env.guard_time + 50) @(negedge env.apb_vif[0].clk);
-      set_peer(0, dest, 1'b1);
-      wait_cycles(pick_length(2, 20));
+      write_mask(0, full);
+      wait_cycles(pick_length(1, 19));
       for (int link = 0; link < NUM_LINKS; link++) env.fabric.tx_hold[0][link] = 1'b0;
 
       env.wait_synced();
@@ -258,7 +265,10 @@ task automatic run_restart();
         packets.push_back(env.packet_to(0, $urandom_range(3), pick_length(64, 3000)));
         packets.push_back(env.packet_to(dest, $urandom_range(3), pick_length(64, 3000)));
       end
-      foreach (packets[index]) env.ingress[index%2==0?0 : dest].push(packets[index]);
+      foreach (packets[index]) begin
+        int port = index % 2 == 0 ? 0 : dest;
+        env.ingress[port].push(packets[index]);
+      end
       wait_whole(packets, env.cycle, 40_000, "sent after the peer was enabled again");
     end
 
