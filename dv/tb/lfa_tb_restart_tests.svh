@@ -104,28 +104,34 @@ task automatic run_restart();
     "restart_meets_flush": begin
       // Node 3 clears a ghost peer n, then node 12 (m) a few cycles later, and sets m again
       // near the end of n's flush. m's restart request then reaches the destination about when
-      // the sequencer takes up m's flush. The offset is swept one cycle at a time from a
-      // synchronised pair, and every attempt must synchronise m again.
+      // the sequencer takes up m's flush. The offset of the set from the first clear is swept
+      // one cycle at a time, from the middle of the range outwards, so that the likeliest
+      // offsets come first. Every attempt starts from a synchronised pair and must synchronise
+      // m again. +offset_center moves the range.
       int dest = 1;
-      int first = 465;
-      int last = 495;
+      int center = NUM_LINKS == 4 ? 477 : 478;
+      int span = 15;
+      int answer;
       int bound;
       longint unsigned full;
       longint unsigned ghost;
       longint unsigned peer_bit;
+      void'($value$plusargs("offset_center=%d", center));
       env.strict = 1'b0;
       env.guard_time = 400;
       env.resync_period = 120;
       env.drain_time = 500;
       ghost = add_ghosts(0, 1);
       env.start();
+      env.fabric.log_messages = 1'b1;
       full = env.peer_mask(0);
       peer_bit = longint'(1) << env.node[dest];
 
       // Two flushes back to back, a restart request that waits for a resync visit on either
       // side, and a guard time of slack
       bound = 2 * env.drain_time + 2 * (env.resync_period + 4 * NUM_VOQ) + env.guard_time;
-      for (int offset = first; offset <= last; offset++) begin
+      for (int attempt = 0; attempt <= 2 * span; attempt++) begin
+        int offset = center + (attempt % 2 == 0 ? attempt / 2 : -(attempt + 1) / 2);
         longint cleared;
         longint restored;
         lfa_packet packets[$];
@@ -141,8 +147,12 @@ task automatic run_restart();
 
         wait_pair_synced(0, dest, restored, bound, $sformatf(
                          "PEER_MASK set again %0d cycles after the first clear", offset));
-        $display("%s: offset %0d, node %0d synchronised again %0d cycles after the write", name,
-                 offset, env.node[dest], env.cycle - restored);
+        answer = find_message(0, dest, CT_GRANT, restored, 1'b1);
+        $display(
+            "%s: offset %0d, node %0d answered %0d and synchronised %0d cycles after the first clear, epochs %0d and %0d",
+            name, offset, env.node[dest],
+            answer < 0 ? -1 : env.fabric.message_cycle[0][answer] - cleared, env.cycle - cleared,
+            m_flow_epoch(0, dest), m_flow_epoch(dest, 0));
         packets.push_back(env.packet_to(0, $urandom_range(3), pick_length(64, 1200)));
         packets.push_back(env.packet_to(dest, $urandom_range(3), pick_length(64, 1200)));
         env.ingress[0].push(packets[0]);
