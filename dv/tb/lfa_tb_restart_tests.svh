@@ -231,45 +231,57 @@ task automatic run_restart();
 
     "peer_clear_open_packet": begin
       // Node 3 has node 12 (a) and a ghost (b) as peers, and traffic runs both ways with a.
-      // A host packet to a is open at ingress when a's bit is cleared, and the PCS holds ready
-      // low on every link from 1 to 3 cycles before the clear until 2 to 20 cycles after the
-      // bit is set again, GUARD_TIME + 50 cycles later.
+      // Host packets to a of classes 0 to 2 are open at ingress when a's bit is cleared, and
+      // the PCS holds ready low on every link from 1 to 3 cycles before the clear until 2 to 20
+      // cycles after the bit is set again, GUARD_TIME + 50 cycles later. No packet to a starts
+      // meanwhile, because its first beat would be dropped as a bad destination.
       int dest = 1;
       int open_class = $urandom_range(2);
       longint unsigned full;
       longint cleared;
-      lfa_packet open_packet;
       lfa_packet packets[$];
       env.strict = 1'b0;
       void'(add_ghosts(0, 1));
       all_links();
       env.start();
       for (int count = 0; count < 12; count++) begin
-        int cls;
-        do cls = $urandom_range(3); while (cls == open_class);
-        env.send(0, cls, pick_length(300, 3000));
+        env.send(0, $urandom_range(3), pick_length(300, 3000));
         env.send(dest, $urandom_range(3), pick_length(300, 3000));
       end
-      wait_cycles(400);
-      open_packet = env.packet_to(0, open_class, 24 * CELL_BYTES);
-      env.ingress[0].push(open_packet);
-      wait_beat(0, open_class, pick_length(2, 8) * BEATS_PER_CELL + pick_length(0, 3));
+      wait_idle(0);
+      for (int count = 0; count < 12; count++)
+      env.send(dest, $urandom_range(3), pick_length(300, 3000));
+
+      // Beats of the open packets interleave, so all three are open at the clear
+      env.knobs.class_switch_pct = 50;
+      for (int cls = 0; cls < 3; cls++) env.send(0, cls, 24 * CELL_BYTES);
+      for (int cls = 0; cls < 3; cls++) wait_beat(0, cls, 1);
+      wait_beat(0, open_class, pick_length(2, 6) * BEATS_PER_CELL + pick_length(0, 3));
 
       full = env.peer_mask(0);
       for (int link = 0; link < NUM_LINKS; link++) env.fabric.tx_hold[0][link] = 1'b1;
       wait_cycles($urandom_range(2));
-      if (env.ingress[0].beat_index[open_class] == 0)
-        $fatal(1, "%s: the packet to node %0d closed before the clear", name, env.node[dest]);
+      for (int cls = 0; cls < 3; cls++)
+      if (env.ingress[0].beat_index[cls] == 0)
+        $fatal(
+            1,
+            "%s: the class %0d packet to node %0d is not open at the clear",
+            name,
+            cls,
+            env.node[dest]
+        );
       cleared = env.cycle;
       write_mask(0, full & ~(longint'(1) << env.node[dest]));
       m_peer_disabled(0, env.node[dest]);
-      $display("%s: node %0d cleared in PEER_MASK with its class %0d packet open at beat %0d",
-               name, env.node[dest], open_class, env.ingress[0].beat_index[open_class]);
+      $display("%s: node %0d cleared in PEER_MASK with packets open at beats %0d, %0d and %0d",
+               name, env.node[dest], env.ingress[0].beat_index[0], env.ingress[0].beat_index[1],
+               env.ingress[0].beat_index[2]);
       while (env.cycle - cleared < env.guard_time + 50) @(negedge env.apb_vif[0].clk);
       write_mask(0, full);
       wait_cycles(pick_length(1, 19));
       for (int link = 0; link < NUM_LINKS; link++) env.fabric.tx_hold[0][link] = 1'b0;
 
+      env.knobs.class_switch_pct = 0;
       env.wait_synced();
       for (int count = 0; count < 8; count++) begin
         packets.push_back(env.packet_to(0, $urandom_range(3), pick_length(64, 3000)));
