@@ -104,12 +104,13 @@ task automatic run_restart();
     "restart_meets_flush": begin
       // Node 3 clears a ghost peer n, then node 12 (m) a few cycles later, and sets m again
       // near the end of n's flush. m's restart request then reaches the destination about when
-      // the sequencer takes up m's flush. The offset of the set from the first clear is swept
-      // one cycle at a time, from the middle of the range outwards, so that the likeliest
-      // offsets come first. Every attempt starts from a synchronised pair and must synchronise
-      // m again. +offset_center moves the range.
+      // the sequencer takes up m's flush, which is at an offset of 460 or 461 cycles in the
+      // small build. The offset of the set from the first clear is swept one cycle at a time
+      // over 445 to 475, from the middle outwards, so that the likeliest offsets come first.
+      // Every attempt starts from a synchronised pair and must synchronise m again.
+      // +offset_center moves the range.
       int dest = 1;
-      int center = NUM_LINKS == 4 ? 477 : 478;
+      int center = 460;
       int span = 15;
       int answer;
       int bound;
