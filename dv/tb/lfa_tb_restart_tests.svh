@@ -104,9 +104,10 @@ task automatic run_restart();
     "restart_meets_flush": begin
       // Node 3 clears a ghost peer n, then node 12 (m) a few cycles later, and sets m again
       // near the end of n's flush. m's restart request then reaches the destination about when
-      // the sequencer takes up m's flush, which is at an offset of 460 or 461 cycles in the
-      // small build. The offset of the set from the first clear is swept one cycle at a time
-      // over 445 to 475, from the middle outwards, so that the likeliest offsets come first.
+      // the sequencer takes up m's flush, which is at an offset of 458 to 461 cycles in both
+      // builds, depending on the seed. The offset of the set from the first clear is swept one
+      // cycle at a time over 445 to 475, from the middle outwards, so that the likeliest offsets
+      // come first.
       // Every attempt starts from a synchronised pair and must synchronise m again.
       // +offset_center moves the range.
       int dest = 1;
