@@ -161,7 +161,7 @@ module lfa_seg
     short_beat = !field_change && keep_contiguous && !(&s_axis_tkeep_i) && !s_axis_tlast_i;
     too_long = !field_change && !bad_keep && !short_beat && ctx_open &&
         (ctx_pkt_beats == pkt_beats_t'(PKT_BEATS_MAX));
-    bad_dest = !field_change && !bad_keep && !short_beat && !too_long &&
+    bad_dest = !field_change && !bad_keep && !short_beat && !too_long && !ctx_open &&
         !cfg_i.peer_mask[s_axis_tdest_i];
     malformed = field_change || bad_keep || short_beat || too_long || bad_dest;
   end
