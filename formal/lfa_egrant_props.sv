@@ -211,6 +211,7 @@ module lfa_egrant_props
         for (int c = 0; c < NUM_CLASSES; c++) begin
           next_q[voq_of(clear_node, class_t'(c))]   <= '0;
           demand_q[voq_of(clear_node, class_t'(c))] <= '0;
+          sent_q[voq_of(clear_node, class_t'(c))]   <= 1'b0;
         end
       end
 
