@@ -235,9 +235,16 @@ each link or stream.
    * - group
      - bits
      - gate open when
-   * - request stage, carry, CRC and output words of the frame
-     - 398 per link
+   * - request stage, carry, CRC and output words of the frame, with the
+       first-word marks and tags of the output words
+     - 410 per link
      - a word is requested or the request stage is valid
+   * - pending and dead marks of the output words
+     - 8 per link
+     - a mark changes
+   * - cell events of the frame
+     - 4 per link
+     - a data cell's first word moves, or the last event is cleared
    * - commit queue entries
      - 244 per link
      - a cell is committed to the link
@@ -246,8 +253,14 @@ each link or stream.
      - a LINK_CREDIT arrives, a cell is committed or started, LINK_CREDIT is
        sent, the room changes, or the link is cleared
    * - cell in transmission
-     - 61 per link
+     - 62 per link
      - a cell starts or is in transmission
+   * - pending cells (peer, class, cost and flags of two slots)
+     - 34 per link
+     - a cell starts from a queue or one is pending
+   * - drop and credit flags of the queue entries
+     - 6 per link
+     - a queue holds a cell or one is committed
    * - backlog and buffer rows
      - 25 per link
      - a cell is committed, a word is sent or dropped, rows are written or
