@@ -276,7 +276,9 @@ module lfa_ltx_frame
   assign started_o = started;
   assign started_tag_o = started_tag;
 
-  assign tx_valid_o = occupied && !out_dead_q[out_head_q];
+  // Valid is held low in reset, because the output count is on the link clock
+  // and keeps its power-up value until that clock first runs
+  assign tx_valid_o = rst_ni && occupied && !out_dead_q[out_head_q];
   assign busy_o = s1_valid_q || tx_valid_o;
   assign tx_data_o = out_q[out_head_q];
 
