@@ -497,11 +497,15 @@ module tb_lfa_regs;
       5: seg_evt.too_long = 1'b1;
       6: seg_evt.bad_dest = 1'b1;
       7: begin
-        // A dequeue drop and a VOQ flush of three cells in the same cycle
+        // A dequeue drop, a VOQ flush of three cells and two discarded cells on
+        // each chosen link in the same cycle
         icred_evt.restart_drop = 1'b1;
         flush_done = 1'b1;
         flush_count = IBUF_CNT_W'(3);
-        adds = 4;
+        for (int link = 0; link < NL; link++) begin
+          ltx_evt.restart_drop[link] = links[link] ? 2'd2 : 2'd0;
+        end
+        adds = 4 + 2 * $countones(links);
       end
       8: icred_evt.credit_return = 1'b1;
       9: icred_evt.restart_sent = 1'b1;
@@ -526,17 +530,24 @@ module tb_lfa_regs;
       28: egrant_evt.stale_vs = 1'b1;
       29, 30, 31, 32: seg_evt.pkt_in[id-29] = 1'b1;
       33, 34, 35, 36: seg_evt.cell_in[id-33] = 1'b1;
-      37, 38, 39, 40: icred_evt.cell_out[id-37] = 1'b1;
+      37, 38, 39, 40: begin
+        ltx_evt.cell_out = links;
+        for (int link = 0; link < NL; link++) ltx_evt.cell_cls[link] = class_t'(id - 37);
+      end
       41, 42, 43, 44: rob_evt.pkt_out[id-41] = 1'b1;
       45, 46, 47, 48: rob_evt.cell_out[id-45] = 1'b1;
       49: ltx_evt.park_done = links;
       50: ltx_evt.unpark_done = links;
       51: ltx_evt.park_retry = links;
       52: rob_evt.restart_cut = 1'b1;
-      53, 54, 55, 56: icred_evt.pkt_out[id-53] = 1'b1;
+      53, 54, 55, 56: begin
+        ltx_evt.cell_out = links;
+        ltx_evt.pkt_out  = links;
+        for (int link = 0; link < NL; link++) ltx_evt.cell_cls[link] = class_t'(id - 53);
+      end
       default: fail($sformatf("no event %0d", id));
     endcase
-    if (id inside {[10 : 14], [49 : 51]}) adds = $countones(links);
+    if (id inside {[10 : 14], [37 : 40], [49 : 51], [53 : 56]}) adds = $countones(links);
     @(negedge clk);
     clear_events();
   endtask
@@ -666,6 +677,7 @@ module tb_lfa_regs;
   // Each event source reaches exactly its own counter and interrupt cause
   task automatic test_counters();
     int idx;
+    int also;
     int adds;
     int cause;
     logic [31:0] rdata;
@@ -679,18 +691,21 @@ module tb_lfa_regs;
       end
       wr(REG_INT_STATUS, 32'hFFFF_FFFF);
       links = NL'($urandom) | NL'(1);
+      // A data cell with last raises its CELL_OUT counter too
+      also  = (id inside {[53 : 56]}) ? lfa_cnt_by_name(event_name(id - 16)) : -1;
       pulse_event(id, links, adds);
       pulse_event(id, links, adds);
       for (int other = 0; other < NUM_COUNTERS; other++) begin
         if (other inside {29, 30, 31}) continue;
         rd(REG_COUNTER0 + 4 * other, rdata);
-        if (rdata !== ((other == idx) ? 2 * adds : 0)) begin
+        if (rdata !== ((other == idx || other == also) ? 2 * adds : 0)) begin
           fail($sformatf("%s: counter %0d read %0d", event_name(id), other, rdata));
         end
       end
       cause = lfa_int_by_name(event_cause(event_name(id)));
       expect_rd(REG_INT_STATUS, cause, {"interrupt cause of ", event_name(id)});
       wr(REG_COUNTER0 + 4 * idx, 32'h0);
+      if (also >= 0) wr(REG_COUNTER0 + 4 * also, 32'h0);
     end
     wr(REG_INT_STATUS, 32'hFFFF_FFFF);
 
