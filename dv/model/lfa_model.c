@@ -1260,8 +1260,11 @@ static int source_data_cell(int port, const header_t *header, const uint64_t *wo
     flow_t *flow = &flows[port][header->dst][header->cls];
     skip_ranges(flow);
     uint16_t ahead = (uint16_t)(header->seq - flow->next_seq);
-    // Cells that had started at a disable may leave out of order and past cells that were discarded
-    int may_wait = flow->synced || started_before_quiet(port, header);
+    // Cells that had started at a disable may leave out of order and past cells that were discarded.
+    // So may the old cells still in the link transmitter just after a restart, of which two can end
+    // in one cycle on two links.
+    int in_pipeline = flow->ever_synced && model_cycle - flow->restart_cycle < 256;
+    int may_wait = flow->synced || in_pipeline || started_before_quiet(port, header);
     if (ahead != 0 && ahead < 1024 && may_wait && header->epoch == flow->epoch) {
       uint16_t chunk = (header->seq >> 2) & 0x3FFF;
       if (!chunk_lt(chunk, flow->grant_at_source))
