@@ -35,7 +35,8 @@ was changed. Rows R52 to R54 come from the review of the plans of R48, R50
 and R51. Row R55 comes from a top-level case, a reset of one adapter in the
 middle of a cell, and is kept here because the fault lies in the link rules
 of the plan. Rows R56 and R57 come from the review of the R55 fix. Row R58
-comes from a top-level test of the spare rule for restarts.
+comes from a top-level test of the spare rule for restarts. Row R59 comes
+from a fault report against the block disable rule of the plan.
 
 The last column names the test or run that shows each case. Top-level tests
 run in ``make test-top`` (``dv/tests.list``) or ``make test-long``
@@ -732,6 +733,24 @@ same properties in simulation.
      - ``spare_restart_standing`` small4 (``make test-top``) runs at the
        largest ``STANDING`` the rule allows and checks that the third
        peer's class 3 edge reaches it
+   * - R59
+     - The PCS holds ``link_tx_ready_i`` low on every link while the block
+       is disabled. The plan let a cell already committed to a link leave
+       early in the disable, because it held link credit, and withdrew only
+       icred's offers. With ready low nothing leaves, so data cells,
+       VOQ_STATEs and GRANTs of the old epoch wait in the link queues and
+       in egrant's output and go after the enable, ahead of the restart.
+       A peer cleared in ``PEER_MASK`` had the same fault.
+     - high
+     - Every data cell, VOQ_STATE and GRANT that has not started on a link
+       is discarded at the disable of the block or of its peer, and its
+       link credit is given back. ltx takes nothing for a disabled peer,
+       icred and egrant withdraw their offers, and a cell whose first word
+       is on offer is finished, because an offered word stays until it
+       moves.
+     - ``disable_ready_low`` and ``peer_disable_ready_low`` on both builds
+       (``make test-top``), and the phases with ready low of the link unit
+       testbench
 
 Design decision
 ---------------
