@@ -364,6 +364,19 @@ Each line names the issue and its reason.
   these tests and `long_backpressure` program 32,768. A loss timeout that
   counts only while cells of the flow's own class arrive would remove the
   dependence, and has not been reviewed.
+- The discard at a block disable or peer clear adds logic that has not been
+  through `make synth`: ltx looks up the peer of each of its four inputs in
+  `PEER_MASK` (a 64-to-1 select in the large build) in front of its ready
+  outputs, and each link queue entry looks up its peer every cycle. egrant
+  keeps a 3-bit `STANDING` copy per node, and ltx a pending tag per word
+  of its output queues. None of these flops is in the flop counts below.
+- `disable_ready_low` and `peer_disable_ready_low` run on one link with the
+  host backed up at the write. On the RTL before the discard they failed at
+  every listed seed, but `disable_ready_low` at large seed 291 sent nothing
+  late there, so a seed can miss the fault. `peer_clear_open_packet` has
+  never made icred's `a_apply_quiet_p2` fire, in 18 seeds on the RTL before
+  the change, so the flush meeting a peer's disable in P2 is shown by the
+  icred unit case "flush meeting the disable of its peer" alone.
 - The lrx picker compares sequence numbers, sources and classes of every
   link head ahead of its round robin, and the class 3 descriptor queue adds
   flops (53,499 flop bits in the large build by the flop step of
