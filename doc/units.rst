@@ -512,129 +512,13 @@ enqueue total of each VOQ, the dequeue side owns the head and the dequeue
 total, and the cell count is the difference of the two totals. Flops hold the
 non-empty bitmap, a second bitmap that tells one cell from more, the flushed
 chains, and the pipeline registers.
-Egress grant table pipeline
----------------------------
-
-egrant keeps four values per context: the grant edge ``G`` (14 bits, in
-chunks), the chunks it holds ``H`` (``PCHUNK_CNT_W`` bits), the demand edge
-``D`` and the sent edge (16 bits each). All four live in ``lfa_ram_1r1w``
-register files. Flops keep only what the grant scheduler reads for every
-context or node at once, a few bits per node, the class totals and the
-pipeline registers. We group the tables by the stage that writes them, so that
-every table has exactly one writer, and give each reader its own copy.
-
-Two stages write context tables:
-
-* The account stage (``lfa_egrant_account``) is the old commit stage. In one
-  cycle it applies one event to the record ``{G, H}`` of one context: a grant
-  commit (``G + 1``, ``H + 1``) or a chunk pass (``H - 1``). ``H`` is thus ``G
-  - (E >> 2)``, the held chunks of the interface specification. It also keeps
-  the ``grant_known`` bitmap and the per-node ``held3`` counts, and hands the
-  old ``H`` to the class totals in ``lfa_egrant``.
-* The VOQ_STATE stage (``lfa_egrant_vs``, the second stage of the VOQ_STATE
-  pipeline) writes the record ``{sent, D}`` of one context when it accepts a
-  report.
-The restart sequencer (``lfa_egrant_restart``) keeps its per-node state in
-flops: the enable, ``sync``, ``busy`` (from the flush to the answer), the
-epoch, the epoch the source reported, and the time of the last answer. It
-classifies a VOQ_STATE ``restart`` in the second VOQ_STATE stage from these
-alone. The message is a repeat when the node is synchronised and not busy,
-its epoch is not ours, and less time than the smaller of ``GUARD_TIME`` and
-the guard time in the message's ``demand`` and ``skip`` has passed since the
-last answer. A VOQ_STATE without ``restart`` from an unsynchronised node
-gets a GRANT ``restart`` only while the node is not busy. The GRANT queue
-sends GRANT ``restart`` with epoch 0 and our ``GUARD_TIME`` in ``sent_edge``
-and ``grant_edge``, and the answer (GRANT ``restart_ack``) with the current
-class 3 edge and our ``STANDING`` in ``sent_edge``.
-
-Restarts and the flushes of disabled peers wait in one round-robin queue
-(``req`` and ``drop`` bits per node), and the sequencer runs one at a time. A
-node is busy from its VOQ_STATE ``restart`` until the answer, and a busy node
-always has its restart queued or running, because no later VOQ_STATE
-``restart`` can start one for it. So when a VOQ_STATE ``restart`` reaches the
-second stage in the cycle in which the idle sequencer picks the same node's
-queued flush, the pick becomes a full restart. The flush of a restart also
-does what the disable flush would have done. After a block disable every
-enabled peer's flush is queued, and the flushes can last longer than
-``GUARD_TIME``, so this meeting is common there.
-
-Reorder buffer table pipeline
------------------------------
-
-lfa_rob keeps its per-context and per-chunk tables in ``lfa_ram_1r1w``
-register files. Flops hold only what the arbiter, the sweep or the header
-check reads in parallel: the chunk table (a content match), the slot states,
-and bitmaps of one bit per context, chunk or slot. Every table has exactly one
-write port, driven by one pipeline stage, and a second reader gets its own
-copy that the same stage writes.
-
-The per-context head and tail pointers and the chunk links of the earlier
-design are gone rather than moved. egrant grants the chunks of a context in
-chunk-number order and rob frees them only after ``E`` has passed them, so the
-head chunk of context ``x`` is the chunk-table entry that matches
-``(x, E >> 2)``, and the chunk after it matches ``(x, (E >> 2) + 1)``. A
-bitmap with one bit per slot marks the slot that holds ``E`` of its context
-(the expected-slot map, ``exp``). With it the release finds the head chunk and
-``E`` itself from the chunk table, so only the header check reads ``E`` from a
-table.
-
-The flop tables (chunk table, slot states, expected slots, missing heads and
-ready bits) sit in ``lfa_rob_table``. It collects the writes of the header
-check, the write streams, the sweep, the returned slots, the release, the
-grant, the free and the restart flush, and gives each table its own clock gate.
-
-Ingress credit table pipeline
------------------------------
-
-lfa_icred keeps every per-VOQ counter and edge in ``lfa_ram_1r1w`` register
-files. Each table has one owning stage, which is its only writer. A stage that
-reads another stage's table gets its own copy, written by the owner through the
-same write port, so every macro sees one read and one write a cycle at most.
-The scheduler never reads a RAM. It works from per-VOQ bitmaps in flops that
-the owning stages keep exact.
-
-Sequence numbers are assigned when a pick reaches the pick stage (P2 below),
-not when the cell is handed to ltx. The number waits in a two-entry queue and
-joins the descriptor when ibuf answers, which is one cycle after P2 as long as
-``IBUF_DEQ_LAT`` is at least 2. The sent edge of a VOQ_STATE therefore counts
-cells already picked, of which at most four per output queue can be waiting
-for ltx. A cell dropped after its pick (its destination lost sync or was
-disabled) leaves a hole in the numbers, but only in a flow whose counters are
-zeroed by the restart or disable that follows before anything else is sent.
-  pipeline) writes the record ``{sent, D}`` of one context when it takes a
-  report of the current epoch.
-``IBUF_DEQ_LAT`` is at least 2. A cell dropped after its pick (its destination
-lost sync or was disabled) leaves a hole in the numbers, but only in a flow
-whose counters are zeroed by the restart or disable that follows before
-anything else is sent.
-
-The sent edge of a VOQ_STATE still counts only cells handed to ltx, because
-the destination takes a sent edge above ``E`` as evidence for its loss timeout,
-and a lower-class cell can wait in icred's output queue for as long as higher
-classes keep ltx busy. When R builds a report it asks the commit stage for the
-oldest numbered cell of the VOQ that is still inside icred. The cells of one
-VOQ sit in one output queue and, younger, in the number queue, both in pick
-order, so the first match in those six entries is the oldest. Its number is
-the sent edge. With no such cell the sent edge is the cell P2 numbers in that
-cycle, or else ``dseq``.
 
 Tables
 ~~~~~~
 
 Sizes are for the large build (256 VOQs, 1,024 slots). The small build has 64
 VOQs and 256 slots and maps the VOQ tables onto one fakeregfile_64x64 each.
-Depths are ``NUM_CTX``: 256 in the large build, 64 in the small build. The
-wrapper places a 256-entry table on two ``fakeregfile_128x64`` macros and a
-64-entry table on one ``fakeregfile_64x64``. The formal build (8 contexts)
-keeps them in flops.
-Sizes are for the large build (256 contexts, 128 chunks, 512 slots). The
-wrapper puts every table of 32 entries or more on register-file macros, so
-the small build maps the same tables onto 64x64 and 32x46 macros, and the
-formal build (8 contexts, 4 chunks) keeps them in flops behind the wrapper.
-``NUM_VOQ`` is 256 in the large build and 64 in the small one. The wrapper
-puts each 256-entry copy on two ``fakeregfile_128x64`` macros and each
-64-entry copy on one ``fakeregfile_64x64``. The eight-entry tables of the
-formal build stay in flops.
+
 .. list-table::
    :header-rows: 1
 
@@ -836,6 +720,121 @@ cycle, the unit testbench measures 100 reads per 100 cycles on both builds
 
 Hazards and their checks
 ~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - hazard
+     - resolution
+     - assertion
+   * - back-to-back dequeue of one VOQ, head read missed the D2 write
+     - forward from D2 (link RAM output) and from the last ``HR`` write
+     - ``deq_has_cell`` (count at D1 is at least 1)
+   * - enqueue and dequeue of one VOQ in one cycle, one cell queued
+     - dequeue counts first, E1 takes ``dt`` from D1
+     - ``enq_sees_deq``: same VOQ in E1 and D1 with ``c`` 1 at D1 gives
+       ``c`` 0 at E1
+   * - link of the tail written while D1 reads a link
+     - D1 reads a link only with ``c`` of at least 2, never the tail
+     - ``link_read_not_written``
+   * - dequeue and walker on the link read port
+     - walker waits for a cycle without a dequeue in D1
+     - ``one_link_reader``
+   * - ``nonempty`` ahead of the RAM count
+     - ``multi`` bitmap, corrected from D1
+     - ``nonempty_matches_deq``, ``nonempty_matches_enq``,
+       ``multi_matches_enq``
+   * - flush and dequeue in one cycle
+     - flush not accepted with ``deq_valid``
+     - ``flush_not_with_deq``
+   * - chain FIFO full
+     - ``flush_ready`` counts the flush in D1
+     - ``chain_no_overflow``
+   * - entry read before its first write since reset
+     - ``enq_known`` and ``deq_known`` bitmaps
+     - ``deq_has_cell``, ``multi_matches_enq`` (a stale count breaks them)
+   * - count overflow
+     - at most ``IBUF_SLOTS`` cells exist
+     - ``enq_no_overflow``
+
+Throughput
+~~~~~~~~~~
+
+Enqueue and dequeue each take one operation per cycle and never stall. A flush
+waits for a cycle without a dequeue request. The dequeue of a long VOQ reads
+the link RAM in every cycle, and the walker shares the port. The walker
+frees one slot a cycle, and a flush waits while four flushed chains are still
+queued for it.
+
+Flops
+~~~~~
+
+By a count from the RTL (not a synthesis result), the large build keeps about
+2,750 flop bits: 1,280 in the five bitmaps, about 180 in the two pipelines
+and their forwarding registers and the sweep pointer, 120 in the chain FIFO
+and walker, about 330 in the free list staging and prefetch, 540 in the read
+data path, 44 in the class occupancy and about 250 in the admission
+accounting (reserves in force, the two stages and the fields they last saw).
+
+Egress grant table pipeline
+---------------------------
+
+egrant keeps four values per context: the grant edge ``G`` (14 bits, in
+chunks), the chunks it holds ``H`` (``PCHUNK_CNT_W`` bits), the demand edge
+``D`` and the sent edge (16 bits each). All four live in ``lfa_ram_1r1w``
+register files. Flops keep only what the grant scheduler reads for every
+context or node at once, a few bits per node, the class totals and the
+pipeline registers. We group the tables by the stage that writes them, so that
+every table has exactly one writer, and give each reader its own copy.
+
+Two stages write context tables:
+
+* The account stage (``lfa_egrant_account``) is the old commit stage. In one
+  cycle it applies one event to the record ``{G, H}`` of one context: a grant
+  commit (``G + 1``, ``H + 1``) or a chunk pass (``H - 1``). ``H`` is thus ``G
+  - (E >> 2)``, the held chunks of the interface specification. It also keeps
+  the ``grant_known`` bitmap and the per-node ``held3`` counts, and hands the
+  old ``H`` to the class totals in ``lfa_egrant``.
+* The VOQ_STATE stage (``lfa_egrant_vs``, the second stage of the VOQ_STATE
+  pipeline) writes the record ``{sent, D}`` of one context when it takes a
+  report of the current epoch.
+
+The restart sequencer (``lfa_egrant_restart``) keeps its per-node state in
+flops: the enable, ``sync``, ``busy`` (from the flush to the answer), the
+epoch, the epoch the source reported, and the time of the last answer. It
+classifies a VOQ_STATE ``restart`` in the second VOQ_STATE stage from these
+alone. The message is a repeat when the node is synchronised and not busy,
+its epoch is not ours, and less time than the smaller of ``GUARD_TIME`` and
+the guard time in the message's ``demand`` and ``skip`` has passed since the
+last answer. A VOQ_STATE without ``restart`` from an unsynchronised node
+gets a GRANT ``restart`` only while the node is not busy. The GRANT queue
+sends GRANT ``restart`` with epoch 0 and our ``GUARD_TIME`` in ``sent_edge``
+and ``grant_edge``, and the answer (GRANT ``restart_ack``) with the current
+class 3 edge and our ``STANDING`` in ``sent_edge``.
+
+Restarts and the flushes of disabled peers wait in one round-robin queue
+(``req`` and ``drop`` bits per node), and the sequencer runs one at a time. A
+node is busy from its VOQ_STATE ``restart`` until the answer, and a busy node
+always has its restart queued or running, because no later VOQ_STATE
+``restart`` can start one for it. So when a VOQ_STATE ``restart`` reaches the
+second stage in the cycle in which the idle sequencer picks the same node's
+queued flush, the pick becomes a full restart. The flush of a restart also
+does what the disable flush would have done. After a block disable every
+enabled peer's flush is queued, and the flushes can last longer than
+``GUARD_TIME``, so this meeting is common there.
+
+Tables
+~~~~~~
+
+Depths are ``NUM_CTX``: 256 in the large build, 64 in the small build. The
+wrapper places a 256-entry table on two ``fakeregfile_128x64`` macros and a
+64-entry table on one ``fakeregfile_64x64``. The formal build (8 contexts)
+keeps them in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
      - contents, width
      - written by
      - read by, read address issued in
@@ -897,104 +896,10 @@ issued in cycle ``t`` sees, in cycle ``t + 1``:
 2. else the forwarding register, which holds the write of cycle ``t`` that
    the RAM does not yet return,
 3. else the RAM, or zero when the context's known bit is low.
-   * - ``E``
-     - 256 x 16
-     - 2 x fakeregfile_128x64
-     - commit stage B
-     - header pick stage P
-   * - arrival evidence ``EVA`` (two copies)
-     - 256 x 16
-     - 2 x 2 x fakeregfile_128x64
-     - header check stage H
-     - P (read-modify-write), sweep stage V0
-   * - sent-edge evidence ``EVS`` (two copies)
-     - 256 x 16
-     - 2 x 2 x fakeregfile_128x64
-     - edge stage E1
-     - edge arrival (read-modify-write), sweep stage V0
-   * - bytes used per chunk (two copies)
-     - 128 x 11
-     - 2 x fakeregfile_128x64
-     - header check stage H
-     - P (read-modify-write), chunk free
-   * - loss stamp per chunk
-     - 128 x 22
-     - 1 x fakeregfile_128x64
-     - sweep stage V1
-     - sweep stage V0
-   * - slot descriptor (length, first, last, aborted)
-     - 512 x 11
-     - 4 x fakeregfile_128x64
-     - header check stage H
-     - release stage A
 
-The evidence edge that the earlier design kept as one value per context is
-split into the arrival half (largest accepted ``seq + 1``) and the sent-edge
-half (largest sent edge from VOQ_STATE), so each half has one writer. A
-context waits on evidence when ``E`` is below either half.
-
-Reset and a restart flush must leave ``E`` and both evidence halves at zero,
-but their writers keep running for other contexts. Each of these three tables
-therefore has a cleared flag per entry, set by reset and by the flush, which
-makes the entry read as zero until its writer writes it. The tables need no
-initialisation sweep, and the flush needs no write port. Bytes used are
-handled the same way by a fresh flag per chunk that the grant sets.
-
-Flops that stay:
 .. list-table::
    :header-rows: 1
 
-   * - hazard
-     - resolution
-     - assertion
-   * - back-to-back dequeue of one VOQ, head read missed the D2 write
-     - forward from D2 (link RAM output) and from the last ``HR`` write
-     - ``deq_has_cell`` (count at D1 is at least 1)
-   * - enqueue and dequeue of one VOQ in one cycle, one cell queued
-     - dequeue counts first, E1 takes ``dt`` from D1
-     - ``enq_sees_deq``: same VOQ in E1 and D1 with ``c`` 1 at D1 gives
-       ``c`` 0 at E1
-   * - link of the tail written while D1 reads a link
-     - D1 reads a link only with ``c`` of at least 2, never the tail
-     - ``link_read_not_written``
-   * - dequeue and walker on the link read port
-     - walker waits for a cycle without a dequeue in D1
-     - ``one_link_reader``
-   * - ``nonempty`` ahead of the RAM count
-     - ``multi`` bitmap, corrected from D1
-     - ``nonempty_matches_deq``, ``nonempty_matches_enq``,
-       ``multi_matches_enq``
-   * - flush and dequeue in one cycle
-     - flush not accepted with ``deq_valid``
-     - ``flush_not_with_deq``
-   * - chain FIFO full
-     - ``flush_ready`` counts the flush in D1
-     - ``chain_no_overflow``
-   * - entry read before its first write since reset
-     - ``enq_known`` and ``deq_known`` bitmaps
-     - ``deq_has_cell``, ``multi_matches_enq`` (a stale count breaks them)
-   * - count overflow
-     - at most ``IBUF_SLOTS`` cells exist
-     - ``enq_no_overflow``
-
-Throughput
-~~~~~~~~~~
-
-Enqueue and dequeue each take one operation per cycle and never stall. A flush
-waits for a cycle without a dequeue request. The dequeue of a long VOQ reads
-the link RAM in every cycle, and the walker shares the port. The walker
-frees one slot a cycle, and a flush waits while four flushed chains are still
-queued for it.
-
-Flops
-~~~~~
-
-By a count from the RTL (not a synthesis result), the large build keeps about
-2,750 flop bits: 1,280 in the five bitmaps, about 180 in the two pipelines
-and their forwarding registers and the sweep pointer, 120 in the chain FIFO
-and walker, about 330 in the free list staging and prefetch, 540 in the read
-data path, 44 in the class occupancy and about 250 in the admission
-accounting (reserves in force, the two stages and the fields they last saw).
    * - reader
      - value
      - same-cycle write taken
@@ -1168,6 +1073,309 @@ register file refills the buffer one read ahead: whenever it holds chunks,
 the buffer and the read in flight hold two between them, so a take always
 finds a chunk in the buffer. Chunks are interchangeable, so the order in
 which they come back does not matter.
+
+Source cap
+~~~~~~~~~~
+
+A grant to a source sets its capped bit, which the pick reads for every
+node, and queues the node with the time its cap ends, ``SOURCE_CAP - 2``
+cycles later (the commit cycle itself is masked in the pick, as before). All
+grants hold for the same time and come at most one per cycle, so the caps
+end in queue order and only the head of the queue is compared with the
+clock. The queue sits in ``u_cap_ram`` (``NUM_NODES`` entries of node and
+end time) behind a two-entry head buffer refilled one read ahead, like the
+free chunk list, and a node has at most one entry because a capped node is
+not granted. The clock runs only while a cap is pending. If software lowers
+``SOURCE_CAP`` while caps are pending, a later cap can end behind an earlier
+one, which only delays that source.
+
+Hazards
+~~~~~~~
+
+The forwarding assertions compare each value a stage uses with a
+simulation-only copy of the last word written per context, so they check the
+RAM read and the forwarding together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - resolution
+     - assertion
+   * - a VOQ_STATE and a commit of one context in one cycle
+     - each stage takes the other's new value (rule 1)
+     - ``a_eg_vs_commit_agree``: both hungry bits are equal
+   * - a VOQ_STATE read in the cycle of a commit of its context
+     - ``acct_wr_q`` forwarded
+     - ``a_vs_edge_forward``: the ``G`` the stage uses equals the last one
+       written
+   * - a commit read in the cycle of a VOQ_STATE write of its context
+     - ``vs_wr_q`` forwarded
+     - ``a_acct_demand_forward``: the ``D`` the commit uses equals the last
+       one written
+   * - two VOQ_STATEs of one context in consecutive cycles
+     - ``vs_wr_q`` forwarded
+     - ``a_vs_forward``: the ``{sent, D}`` the stage uses equals the last one
+       written
+   * - a chunk freed and re-allocated to one context in consecutive cycles,
+       two frees of one context, a commit and then a free
+     - ``acct_wr_q`` forwarded
+     - ``a_acct_forward``: the record the stage starts from equals the last
+       one written
+   * - a free and a commit of one context in one cycle
+     - cannot happen: the free suppresses the pick of its cycle
+     - ``a_acct_single``: at most one event in the account stage
+   * - a clear meeting a commit, a free or a VOQ_STATE of the same peer
+     - the peer is not live from its flush to the end of its restart, so
+       nothing of it is picked or accepted, and rob has freed its chunks
+       before the drain time starts. No forwarding register can then hold
+       the peer at the clear.
+     - ``a_eg_clear_quiet`` (covers commits, frees and VOQ_STATE writes)
+   * - a lost grant whose resync races a new grant
+     - the answer and the commit both mark the context pending, and a
+       message built in the cycle of a commit takes the new ``G``. The queue
+       keeps its messages in order, so the source never sees ``G`` go back.
+     - ``a_queue_edge_forward``: the ``G`` of a message equals the last one
+       written
+   * - an owner change while its fetch is in flight
+     - the fetch is dropped and issued again
+     - ``a_owner_fresh_ctx``: a fresh entry equals the last count written
+       for the current owner
+   * - a cap ending while its entry is still in the register file
+     - the read ahead keeps the head in the buffer whenever the queue holds
+       entries
+     - ``a_cap_head_visible``
+   * - a take while the freed chunks are still in the register file
+     - the read ahead keeps two chunks in the buffer and in flight
+     - ``a_pool_read_ahead``, ``a_pool_buffer_ready``
+   * - read data used without a read in the cycle before
+     - each consumer's valid is its registered read enable
+     - ``a_acct_read`` (the stage's context is the one read). The queue and
+       owner fetch use the registered read enable as their valid.
+
+Submodules
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``lfa_egrant``
+     - input registers, commit register, source cap, class counters, hungry
+       and known bitmaps, wiring
+   * - ``lfa_egrant_pick``
+     - class pool flags, owner reserves, request bitmaps, the three round
+       robins and the pick
+   * - ``lfa_egrant_vs``
+     - VOQ_STATE stages, ``u_vs_ram``, ``u_vs_edge_ram``, rob edge output
+   * - ``lfa_egrant_account``
+     - account stage, ``u_record_ram``, ``u_demand_ram``, class totals,
+       ``held3``, ``grant_known``, alloc output
+   * - ``lfa_egrant_owner``
+     - owner cache and fetch for the four classes, ``u_owner_held_ram``
+   * - ``lfa_egrant_queue``
+     - GRANT queue, ``u_queue_edge_ram``, ``u_queue_sent_ram``, skid
+       register
+   * - ``lfa_egrant_pool``
+     - free chunk list and its spare flags, ``u_list_ram``
+   * - ``lfa_egrant_cap``
+     - source cap, ``u_cap_ram``
+   * - ``lfa_egrant_restart``, ``_pacer``, ``_rr``
+     - unchanged
+
+Flop bits
+~~~~~~~~~
+
+In the large build the per-context flop arrays held 9,728 bits (``G``
+3,584, ``D`` 4,096, ``H`` 2,048), the free chunk list another 896 and the
+per-node source cap timers 1,280. All of them now sit in register files. From
+the widths above we expect about 4,200 flop bits to stay in the unit: the
+hungry, ``sent_known`` and ``grant_known`` bitmaps (768), ``held3`` (192),
+the capped bits (64), the restart state (about 2,100, of which 1,280 are the
+per-node answer times), the GRANT queue's pending bits (384) and about 700
+bits of pipeline registers. The answer times of the restart guard are the one
+per-node table left in flops.
+
+Tests
+~~~~~
+
+The unit testbench runs directed phases after its random ones. Its rob model
+reports a pass when it releases a chunk and the free when a queue of six
+entries reads the chunk out, and the directed phases can stall that queue.
+Each is checked by the testbench's reference model (grant reasons, pools,
+chunk numbers, edges to rob, GRANT edges never going back and never beyond the
+placed edge) and by an end condition of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - stimulus
+     - end condition
+   * - ``vs_commit``
+     - a VOQ_STATE of one class 0 context in every cycle while it is granted
+       every other cycle, the demand moving a chunk per report and, in every
+       other round, repeating
+     - ``G`` equals the demand in chunks, no more and no less
+   * - ``free_realloc``
+     - class 3 beyond its standing credit, each chunk freed as soon as rob
+       holds it while new grants land
+     - once demand is met, exactly ``STANDING`` chunks are held
+   * - ``clear_race``
+     - a source restarts while its contexts are hungry and waiting for pool
+       room, with reports of the old epoch and frees in flight
+     - nothing of classes 0 to 2 is granted before a report of the new
+       epoch, and grants then start from chunk 0
+   * - ``grant_loss``
+     - 30% of GRANTs lost while resyncs race new grants and ltx takes a
+       GRANT in half of the cycles
+     - after one more resync per context every source holds the placed
+       ``G``
+   * - ``source_cap``
+     - one source with far more demand than its cap of 9 cycles allows, its
+       chunks freed at once
+     - grants at least 9 cycles apart (checked by the model), and 98 to 101
+       of them in 900 cycles
+   * - ``owner_reserve_zero``
+     - ``OWNER_RESERVE`` 0, ``CLASS_POOL[0]`` 2. The class 0 owner has
+       passed its chunks, another source asks for 8 cells, then the owner
+       asks for 40
+     - the other source holds 1 chunk, and the owner's ``G`` rises by one
+       after each pass
+   * - ``standing_zero``
+     - ``STANDING`` 0, ``CLASS_POOL[3]`` 2. The class 3 owner holds a
+       chunk, two other sources ask for 12 cells, the port stalls
+     - the other sources hold 1 chunk together, and the owner's ``G`` rises
+       by one after each pass
+   * - ``renew_stalled``
+     - ``STANDING`` 1, another source holds the whole ``CLASS_POOL[3]``. The
+       owner passes its chunks while the port stalls, so rob keeps them
+     - the owner's ``G`` rises by one after each pass, with its passed
+       chunks still in rob
+   * - ``spare_owner``
+     - ``CLASS_POOL[0]`` as large as the buffer. Another source asks for
+       more than the buffer, then the owner asks while the port stalls
+     - the other source stops with ``SPARE_CHUNKS`` chunks free, and the
+       owner's ``G`` rises by one after each pass
+   * - ``spare_restart``
+     - pools and ``STANDING`` 7 add up to the buffer with three peers. The
+       class 0 owner holds its last chunk, another source fills the pool up
+       to the spare, then the third peer is enabled, and the owner passes
+       six chunks while the port stalls
+     - the new peer adopts edge 0 and nothing enters the spare, the owner's
+       ``G`` rises by one after each pass, and once the other source's
+       chunks are freed the new peer holds edge 7 from later GRANTs
+   * - ``disable_held``, ``peer_clear_held``
+     - ltx holds the GRANT output with GRANTs of two classes of one peer at
+       the output, in the skid register and pending. The block, or that
+       peer, is disabled, and enabled again after ``GUARD_TIME`` + 50
+       cycles
+     - after the enable the peer gets only GRANT ``restart`` and the answer
+       until it is synchronised (checked by the model)
+   * - ``restart_at_pick``
+     - ``DRAIN_TIME`` 500. Peer n is cleared in ``PEER_MASK`` and peer m two
+       cycles later, and m is set again. Its VOQ_STATE ``restart`` reaches
+       the restart stage at offsets -3 to +3 from the pick of m's flush
+     - m is answered and synchronised at every offset, and offset 0 meets
+       the pick
+   * - ``standing_write``
+     - a class 3 context holds 2 chunks beyond ``STANDING``. The block is
+       disabled, ``STANDING`` is written 3 to 1 (and 1 to 3) a few cycles
+       later, and the flush passes the chunks
+     - after the restart the context is granted the whole
+       ``CLASS_POOL[3]`` beyond the new standing credit, and
+       ``a_eg_held_total`` holds
+
+Reorder buffer table pipeline
+-----------------------------
+
+lfa_rob keeps its per-context and per-chunk tables in ``lfa_ram_1r1w``
+register files. Flops hold only what the arbiter, the sweep or the header
+check reads in parallel: the chunk table (a content match), the slot states,
+and bitmaps of one bit per context, chunk or slot. Every table has exactly one
+write port, driven by one pipeline stage, and a second reader gets its own
+copy that the same stage writes.
+
+The per-context head and tail pointers and the chunk links of the earlier
+design are gone rather than moved. egrant grants the chunks of a context in
+chunk-number order and rob frees them only after ``E`` has passed them, so the
+head chunk of context ``x`` is the chunk-table entry that matches
+``(x, E >> 2)``, and the chunk after it matches ``(x, (E >> 2) + 1)``. A
+bitmap with one bit per slot marks the slot that holds ``E`` of its context
+(the expected-slot map, ``exp``). With it the release finds the head chunk and
+``E`` itself from the chunk table, so only the header check reads ``E`` from a
+table.
+
+The flop tables (chunk table, slot states, expected slots, missing heads and
+ready bits) sit in ``lfa_rob_table``. It collects the writes of the header
+check, the write streams, the sweep, the returned slots, the release, the
+grant, the free and the restart flush, and gives each table its own clock gate.
+
+Tables
+~~~~~~
+
+Sizes are for the large build (256 contexts, 128 chunks, 512 slots). The
+wrapper puts every table of 32 entries or more on register-file macros, so
+the small build maps the same tables onto 64x64 and 32x46 macros, and the
+formal build (8 contexts, 4 chunks) keeps them in flops behind the wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - entries x bits
+     - macros (large)
+     - written by
+     - read by
+   * - ``E``
+     - 256 x 16
+     - 2 x fakeregfile_128x64
+     - commit stage B
+     - header pick stage P
+   * - arrival evidence ``EVA`` (two copies)
+     - 256 x 16
+     - 2 x 2 x fakeregfile_128x64
+     - header check stage H
+     - P (read-modify-write), sweep stage V0
+   * - sent-edge evidence ``EVS`` (two copies)
+     - 256 x 16
+     - 2 x 2 x fakeregfile_128x64
+     - edge stage E1
+     - edge arrival (read-modify-write), sweep stage V0
+   * - bytes used per chunk (two copies)
+     - 128 x 11
+     - 2 x fakeregfile_128x64
+     - header check stage H
+     - P (read-modify-write), chunk free
+   * - loss stamp per chunk
+     - 128 x 22
+     - 1 x fakeregfile_128x64
+     - sweep stage V1
+     - sweep stage V0
+   * - slot descriptor (length, first, last, aborted)
+     - 512 x 11
+     - 4 x fakeregfile_128x64
+     - header check stage H
+     - release stage A
+
+The evidence edge that the earlier design kept as one value per context is
+split into the arrival half (largest accepted ``seq + 1``) and the sent-edge
+half (largest sent edge from VOQ_STATE), so each half has one writer. A
+context waits on evidence when ``E`` is below either half.
+
+Reset and a restart flush must leave ``E`` and both evidence halves at zero,
+but their writers keep running for other contexts. Each of these three tables
+therefore has a cleared flag per entry, set by reset and by the flush, which
+makes the entry read as zero until its writer writes it. The tables need no
+initialisation sweep, and the flush needs no write port. Bytes used are
+handled the same way by a fresh flag per chunk that the grant sets.
+
+Flops that stay:
+
+.. list-table::
+   :header-rows: 1
+
    * - state
      - bits (large)
      - read by
@@ -1214,55 +1422,6 @@ flush set ``hm`` and clear ``ready``.
 
 Release pipeline
 ~~~~~~~~~~~~~~~~
-   * - state
-     - event
-     - next state and action
-   * - ``PS_ACTIVE``
-     - ``park_req`` high and the link ``UP``
-     - ``PS_DRAIN``. The link is no longer usable.
-   * - ``PS_DRAIN``
-     - ``park_req`` low
-     - ``PS_ACTIVE``
-   * - ``PS_DRAIN``
-     - commit queue empty, no cell in the sequencer, no commit this cycle,
-       and ``limit[c] - sent[c]`` equal to the allocation of the first
-       ``LINK_CREDIT`` after the clear for every class
-     - ``PS_PARK_WAIT``, ``PARK`` owed
-   * - ``PS_PARK_WAIT``
-     - ``PARK_ACK``
-     - ``PS_PARKED``, ``park_done``
-   * - ``PS_PARK_WAIT``
-     - second tick of the ``LINK_INIT_TIMEOUT`` timer since ``PARK`` left
-     - ``PARK`` owed again, ``park_retry``
-   * - ``PS_PARKED``
-     - ``park_req`` low
-     - ``PS_UNPARK_WAIT``, ``UNPARK`` owed
-   * - ``PS_UNPARK_WAIT``
-     - ``UNPARK_ACK``
-     - ``PS_ACTIVE``, or ``PS_DRAIN`` when ``park_req`` is high again,
-       ``unpark_done``, ``LINK_CREDIT`` owed
-   * - ``PS_UNPARK_WAIT``
-     - second timer tick since ``UNPARK`` left
-     - ``UNPARK`` owed again, ``park_retry``
-   * - any
-     - ``link_up`` low, or the link cleared by initialisation
-     - ``PS_ACTIVE``
-
-An owed park cell goes at the next cell boundary after a pending
-``LINK_INIT_ACK`` or ``LINK_INIT`` and ahead of ``LINK_CREDIT``,
-``LINK_SYNC`` and data. In ``PS_PARK_WAIT``, ``PS_PARKED`` and
-``PS_UNPARK_WAIT`` the link sends no ``LINK_CREDIT`` or ``LINK_SYNC``.
-``link_parked[l]`` is high in ``PS_PARKED`` once the sequencer and the
-output queue are empty, because a repeated ``PARK`` can still be leaving
-when the first ``PARK_ACK`` comes. The commit from the dispatcher lags its
-choice by a cycle, so a cell chosen in the last ``PS_ACTIVE`` cycle still
-joins the queue and leaves ahead of ``PARK``.
-
-Clock gates
-~~~~~~~~~~~
-
-Each ltx link and each lrx link has one ``lfa_clk_gate``. The table lists
-what runs on which clock.
 
 .. list-table::
    :header-rows: 1
@@ -1413,6 +1572,92 @@ unreleased arrived slots of each (an arrived slot below the chunk's ``exp``
 bit has been released) and frees it. Its reset step takes one cycle per class
 and sets the cleared flags of ``E``, ``EVA`` and ``EVS``, sets ``hm`` and
 clears ``ready``.
+
+Hazards
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - resolution
+     - checked by
+   * - both write streams complete cells of one context while the commit
+       releases its head cell
+     - ``ready`` is set from ``exp`` of each completed slot; the commit
+       overrides with the next slot's state including this cycle's
+       completions
+     - ``a_ready_exact``; unit test of both streams with skews 0 to 7
+   * - the commit moves ``E`` out of its chunk in the cycle that egrant grants
+       the next chunk of that context
+     - the commit takes the grant as its next chunk and sets ``exp`` on its
+       slot 0
+     - ``a_next_in_order``, ``a_alloc_head_clash``; unit test of grant skews
+       0 to 39
+   * - a chunk freed and granted again to the same context in the next cycle
+     - the free cleared ``exp`` and the slot states; the grant clears the
+       stamped flag and sets the fresh flag
+     - ``a_alloc_unused``, ``a_alloc_in_order``; unit test with one chunk
+   * - ``E`` read in P while B writes it
+     - forward B's write of the cycle before into H
+     - ``a_e_current`` against a reference copy
+   * - the loss sweep and an arrival on one slot in one cycle
+     - the accept stage sees the sweep's mark
+     - unit test at offsets -4 to +4
+   * - the sweep's evidence read missing a write of the cycle before
+     - forward from the writer stages
+     - ``a_sweep_evidence``, ``a_sweep_sent``, ``a_loss_not_early``
+   * - a VOQ_STATE return and a commit of the same context in one cycle
+     - ``ready`` from the returned slot's ``exp`` bit; the commit overrides
+     - unit test of return skews 0 to 23
+   * - a chunk free and an accept into that chunk in one cycle
+     - cannot happen: every slot of a freed chunk is settled
+     - ``a_free_no_accept``
+   * - a restart flush and an arrival of that source
+     - the source is pending from the request on, and arrivals drop as
+       restart; a cell accepted before is discarded by the flush
+     - unit test at skews -4 to +4
+
+Ingress credit table pipeline
+-----------------------------
+
+lfa_icred keeps every per-VOQ counter and edge in ``lfa_ram_1r1w`` register
+files. Each table has one owning stage, which is its only writer. A stage that
+reads another stage's table gets its own copy, written by the owner through the
+same write port, so every macro sees one read and one write a cycle at most.
+The scheduler never reads a RAM. It works from per-VOQ bitmaps in flops that
+the owning stages keep exact.
+
+Sequence numbers are assigned when a pick reaches the pick stage (P2 below),
+not when the cell is handed to ltx. The number waits in a two-entry queue and
+joins the descriptor when ibuf answers, which is one cycle after P2 as long as
+``IBUF_DEQ_LAT`` is at least 2. A cell dropped after its pick (its destination
+lost sync or was disabled) leaves a hole in the numbers, but only in a flow
+whose counters are zeroed by the restart or disable that follows before
+anything else is sent.
+
+The sent edge of a VOQ_STATE still counts only cells handed to ltx, because
+the destination takes a sent edge above ``E`` as evidence for its loss timeout,
+and a lower-class cell can wait in icred's output queue for as long as higher
+classes keep ltx busy. When R builds a report it asks the commit stage for the
+oldest numbered cell of the VOQ that is still inside icred. The cells of one
+VOQ sit in one output queue and, younger, in the number queue, both in pick
+order, so the first match in those six entries is the oldest. Its number is
+the sent edge. With no such cell the sent edge is the cell P2 numbers in that
+cycle, or else ``dseq``.
+
+Tables
+~~~~~~
+
+``NUM_VOQ`` is 256 in the large build and 64 in the small one. The wrapper
+puts each 256-entry copy on two ``fakeregfile_128x64`` macros and each
+64-entry copy on one ``fakeregfile_64x64``. The eight-entry tables of the
+formal build stay in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
      - fields (bits)
      - owner
      - copies read by
@@ -1602,249 +1847,14 @@ When such a repeat is deferred, the lap sets ``repeat_pend``, and the report
 built later from ``vs_pend`` leaves the stamp alone as well if its demand is
 still the one reported.
 
-Source cap
-~~~~~~~~~~
-
-A grant to a source sets its capped bit, which the pick reads for every
-node, and queues the node with the time its cap ends, ``SOURCE_CAP - 2``
-cycles later (the commit cycle itself is masked in the pick, as before). All
-grants hold for the same time and come at most one per cycle, so the caps
-end in queue order and only the head of the queue is compared with the
-clock. The queue sits in ``u_cap_ram`` (``NUM_NODES`` entries of node and
-end time) behind a two-entry head buffer refilled one read ahead, like the
-free chunk list, and a node has at most one entry because a capped node is
-not granted. The clock runs only while a cap is pending. If software lowers
-``SOURCE_CAP`` while caps are pending, a later cap can end behind an earlier
-one, which only delays that source.
-
 Hazards
 ~~~~~~~
-
-The forwarding assertions compare each value a stage uses with a
-simulation-only copy of the last word written per context, so they check the
-RAM read and the forwarding together.
 
 .. list-table::
    :header-rows: 1
 
    * - case
      - resolution
-     - assertion
-   * - a VOQ_STATE and a commit of one context in one cycle
-     - each stage takes the other's new value (rule 1)
-     - ``a_eg_vs_commit_agree``: both hungry bits are equal
-   * - a VOQ_STATE read in the cycle of a commit of its context
-     - ``acct_wr_q`` forwarded
-     - ``a_vs_edge_forward``: the ``G`` the stage uses equals the last one
-       written
-   * - a commit read in the cycle of a VOQ_STATE write of its context
-     - ``vs_wr_q`` forwarded
-     - ``a_acct_demand_forward``: the ``D`` the commit uses equals the last
-       one written
-   * - two VOQ_STATEs of one context in consecutive cycles
-     - ``vs_wr_q`` forwarded
-     - ``a_vs_forward``: the ``{sent, D}`` the stage uses equals the last one
-       written
-   * - a chunk freed and re-allocated to one context in consecutive cycles,
-       two frees of one context, a commit and then a free
-     - ``acct_wr_q`` forwarded
-     - ``a_acct_forward``: the record the stage starts from equals the last
-       one written
-   * - a free and a commit of one context in one cycle
-     - cannot happen: the free suppresses the pick of its cycle
-     - ``a_acct_single``: at most one event in the account stage
-   * - a clear meeting a commit, a free or a VOQ_STATE of the same peer
-     - the peer is not live from its flush to the end of its restart, so
-       nothing of it is picked or accepted, and rob has freed its chunks
-       before the drain time starts. No forwarding register can then hold
-       the peer at the clear.
-     - ``a_eg_clear_quiet`` (covers commits, frees and VOQ_STATE writes)
-   * - a lost grant whose resync races a new grant
-     - the answer and the commit both mark the context pending, and a
-       message built in the cycle of a commit takes the new ``G``. The queue
-       keeps its messages in order, so the source never sees ``G`` go back.
-     - ``a_queue_edge_forward``: the ``G`` of a message equals the last one
-       written
-   * - an owner change while its fetch is in flight
-     - the fetch is dropped and issued again
-     - ``a_owner_fresh_ctx``: a fresh entry equals the last count written
-       for the current owner
-   * - a cap ending while its entry is still in the register file
-     - the read ahead keeps the head in the buffer whenever the queue holds
-       entries
-     - ``a_cap_head_visible``
-   * - a take while the freed chunks are still in the register file
-     - the read ahead keeps two chunks in the buffer and in flight
-     - ``a_pool_read_ahead``, ``a_pool_buffer_ready``
-   * - read data used without a read in the cycle before
-     - each consumer's valid is its registered read enable
-     - ``a_acct_read`` (the stage's context is the one read). The queue and
-       owner fetch use the registered read enable as their valid.
-
-Submodules
-~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - module
-     - contents
-   * - ``lfa_egrant``
-     - input registers, commit register, source cap, class counters, hungry
-       and known bitmaps, wiring
-   * - ``lfa_egrant_pick``
-     - class pool flags, owner reserves, request bitmaps, the three round
-       robins and the pick
-   * - ``lfa_egrant_vs``
-     - VOQ_STATE stages, ``u_vs_ram``, ``u_vs_edge_ram``, rob edge output
-   * - ``lfa_egrant_account``
-     - account stage, ``u_record_ram``, ``u_demand_ram``, class totals,
-       ``held3``, ``grant_known``, alloc output
-   * - ``lfa_egrant_owner``
-     - owner cache and fetch for the four classes, ``u_owner_held_ram``
-   * - ``lfa_egrant_queue``
-     - GRANT queue, ``u_queue_edge_ram``, ``u_queue_sent_ram``, skid
-       register
-   * - ``lfa_egrant_pool``
-     - free chunk list and its spare flags, ``u_list_ram``
-   * - ``lfa_egrant_cap``
-     - source cap, ``u_cap_ram``
-   * - ``lfa_egrant_restart``, ``_pacer``, ``_rr``
-     - unchanged
-
-Flop bits
-~~~~~~~~~
-
-In the large build the per-context flop arrays held 9,728 bits (``G``
-3,584, ``D`` 4,096, ``H`` 2,048), the free chunk list another 896 and the
-per-node source cap timers 1,280. All of them now sit in register files. From
-the widths above we expect about 4,200 flop bits to stay in the unit: the
-hungry, ``sent_known`` and ``grant_known`` bitmaps (768), ``held3`` (192),
-the capped bits (64), the restart state (about 2,100, of which 1,280 are the
-per-node answer times), the GRANT queue's pending bits (384) and about 700
-bits of pipeline registers. The answer times of the restart guard are the one
-per-node table left in flops.
-
-Tests
-~~~~~
-
-The unit testbench runs directed phases after its random ones. Its rob model
-reports a pass when it releases a chunk and the free when a queue of six
-entries reads the chunk out, and the directed phases can stall that queue.
-Each is checked by the testbench's reference model (grant reasons, pools,
-chunk numbers, edges to rob, GRANT edges never going back and never beyond the
-placed edge) and by an end condition of its own.
-
-.. list-table::
-   :header-rows: 1
-
-   * - phase
-     - stimulus
-     - end condition
-   * - ``vs_commit``
-     - a VOQ_STATE of one class 0 context in every cycle while it is granted
-       every other cycle, the demand moving a chunk per report and, in every
-       other round, repeating
-     - ``G`` equals the demand in chunks, no more and no less
-   * - ``free_realloc``
-     - class 3 beyond its standing credit, each chunk freed as soon as rob
-       holds it while new grants land
-     - once demand is met, exactly ``STANDING`` chunks are held
-   * - ``clear_race``
-     - a source restarts while its contexts are hungry and waiting for pool
-       room, with reports of the old epoch and frees in flight
-     - nothing of classes 0 to 2 is granted before a report of the new
-       epoch, and grants then start from chunk 0
-   * - ``grant_loss``
-     - 30% of GRANTs lost while resyncs race new grants and ltx takes a
-       GRANT in half of the cycles
-     - after one more resync per context every source holds the placed
-       ``G``
-   * - ``owner_reserve_zero``
-     - ``OWNER_RESERVE`` 0, ``CLASS_POOL[0]`` 2. The class 0 owner has
-       passed its chunks, another source asks for 8 cells, then the owner
-       asks for 40
-     - the other source holds 1 chunk, and the owner's ``G`` rises by one
-       after each pass
-   * - ``standing_zero``
-     - ``STANDING`` 0, ``CLASS_POOL[3]`` 2. The class 3 owner holds a
-       chunk, two other sources ask for 12 cells, the port stalls
-     - the other sources hold 1 chunk together, and the owner's ``G`` rises
-       by one after each pass
-   * - ``renew_stalled``
-     - ``STANDING`` 1, another source holds the whole ``CLASS_POOL[3]``. The
-       owner passes its chunks while the port stalls, so rob keeps them
-     - the owner's ``G`` rises by one after each pass, with its passed
-       chunks still in rob
-   * - ``spare_owner``
-     - ``CLASS_POOL[0]`` as large as the buffer. Another source asks for
-       more than the buffer, then the owner asks while the port stalls
-     - the other source stops with ``SPARE_CHUNKS`` chunks free, and the
-       owner's ``G`` rises by one after each pass
-   * - ``spare_restart``
-     - pools and ``STANDING`` 7 add up to the buffer with three peers. The
-       class 0 owner holds its last chunk, another source fills the pool up
-       to the spare, then the third peer is enabled, and the owner passes
-       six chunks while the port stalls
-     - the new peer adopts edge 0 and nothing enters the spare, the owner's
-       ``G`` rises by one after each pass, and once the other source's
-       chunks are freed the new peer holds edge 7 from later GRANTs
-   * - ``disable_held``, ``peer_clear_held``
-     - ltx holds the GRANT output with GRANTs of two classes of one peer at
-       the output, in the skid register and pending. The block, or that
-       peer, is disabled, and enabled again after ``GUARD_TIME`` + 50
-       cycles
-     - after the enable the peer gets only GRANT ``restart`` and the answer
-       until it is synchronised (checked by the model)
-   * - ``restart_at_pick``
-     - ``DRAIN_TIME`` 500. Peer n is cleared in ``PEER_MASK`` and peer m two
-       cycles later, and m is set again. Its VOQ_STATE ``restart`` reaches
-       the restart stage at offsets -3 to +3 from the pick of m's flush
-     - m is answered and synchronised at every offset, and offset 0 meets
-       the pick
-   * - ``standing_write``
-     - a class 3 context holds 2 chunks beyond ``STANDING``. The block is
-       disabled, ``STANDING`` is written 3 to 1 (and 1 to 3) a few cycles
-       later, and the flush passes the chunks
-     - after the restart the context is granted the whole
-       ``CLASS_POOL[3]`` beyond the new standing credit, and
-       ``a_eg_held_total`` holds
-     - checked by
-   * - both write streams complete cells of one context while the commit
-       releases its head cell
-     - ``ready`` is set from ``exp`` of each completed slot; the commit
-       overrides with the next slot's state including this cycle's
-       completions
-     - ``a_ready_exact``; unit test of both streams with skews 0 to 7
-   * - the commit moves ``E`` out of its chunk in the cycle that egrant grants
-       the next chunk of that context
-     - the commit takes the grant as its next chunk and sets ``exp`` on its
-       slot 0
-     - ``a_next_in_order``, ``a_alloc_head_clash``; unit test of grant skews
-       0 to 39
-   * - a chunk freed and granted again to the same context in the next cycle
-     - the free cleared ``exp`` and the slot states; the grant clears the
-       stamped flag and sets the fresh flag
-     - ``a_alloc_unused``, ``a_alloc_in_order``; unit test with one chunk
-   * - ``E`` read in P while B writes it
-     - forward B's write of the cycle before into H
-     - ``a_e_current`` against a reference copy
-   * - the loss sweep and an arrival on one slot in one cycle
-     - the accept stage sees the sweep's mark
-     - unit test at offsets -4 to +4
-   * - the sweep's evidence read missing a write of the cycle before
-     - forward from the writer stages
-     - ``a_sweep_evidence``, ``a_sweep_sent``, ``a_loss_not_early``
-   * - a VOQ_STATE return and a commit of the same context in one cycle
-     - ``ready`` from the returned slot's ``exp`` bit; the commit overrides
-     - unit test of return skews 0 to 23
-   * - a chunk free and an accept into that chunk in one cycle
-     - cannot happen: every slot of a freed chunk is settled
-     - ``a_free_no_accept``
-   * - a restart flush and an arrival of that source
-     - the source is pending from the request on, and arrivals drop as
-       restart; a cell accepted before is discarded by the flush
-     - unit test at skews -4 to +4
      - check
    * - one VOQ picked in consecutive cycles while its GRANT arrives
      - P2 forwards its own write and G's edge, eligibility counts picks in P1
@@ -1933,60 +1943,6 @@ output queues. The report side sits in ``lfa_icred_vs``, which holds the
 walker ``lfa_icred_walk``, the report stage and ``lfa_icred_flags``. The
 flags module keeps the per-VOQ flag bitmaps. ``lfa_icred_fifo`` and
 ``lfa_icred_rr`` are unchanged.
-   * - ``source_cap``
-     - one source with far more demand than its cap of 9 cycles allows, its
-       chunks freed at once
-     - grants at least 9 cycles apart (checked by the model), and 98 to 101
-       of them in 900 cycles
-   * - unit
-     - free clock
-     - gated clock
-   * - ltx link
-     - link state, fill count, LINK_INIT numbers, pending ``LINK_INIT``,
-       ``LINK_INIT_ACK``, ``LINK_CREDIT`` and ``LINK_SYNC`` requests, clear
-       hold-off, park state, owed park cell, retry timer
-     - credit counts and limits, the allocation seen, advertised limit,
-       class 3 and lower queues, queued words and row counts, word
-       sequencer, pending cells, transmit buffer, CRC, output queue
-   * - lrx link
-     - wake counter
-     - framing, hunt and CRC check, receive buffer, main and class 3
-       descriptor queues, credit accounting and advertised limit
-
-The ltx gate is closed only while the link is parked now and in the next
-cycle, link-up is high, and the sequencer and output queue are empty. The
-enable looks at the next park state, so the gated logic sees the cycle in
-which a clear or an unpark request takes the link out of ``PS_PARKED``, and
-an owed ``UNPARK`` leaves at once. The lrx gate is closed while the link is
-parked and up, no cell of the link is buffered or being read, no credit
-update is pending, and no word has arrived for four cycles. It opens in the
-cycle a word arrives, ``link_up`` falls or the link is cleared, so a
-``LINK_INIT`` from a far end that restarted is framed and answered. The
-shared link timers, the dispatcher and the read streams are not gated.
-Assertions (``a_gate_open_when_busy`` in ltx, ``a_gate_open_on_word`` in
-lrx) check that no clear, commit, buffer write, credit message, cell start or
-received word meets a closed gate.
-
-The testbench ``tb_lfa_link`` (``make test-unit``) runs ltx and lrx against
-a far-end model of every link written from the interface specification. It
-parks a link while class-3 cells are queued on it and checks that every
-offered cell arrives once, in order per link, with its payload and CRC. It
-also covers a lost ``PARK``, a lost and a duplicated ``PARK_ACK``, a lost
-``UNPARK_ACK``, a change of mind after ``PARK`` and during the drain, a
-park request that returns while ``UNPARK`` waits for its answer, an
-unpark that must reach the far end within 40 cycles, a ``LINK_INIT`` from
-the far end on a parked link (its first ``LINK_CREDIT`` must carry exactly
-the allocation), and link-up loss while draining, waiting and parked. In
-the phases ``disable with ready low`` and ``peer cleared with ready low``
-the PCS model holds ready low on every link while the block is disabled or
-one of two peers is cleared. Afterwards only a cell that had started may
-leave, one per link. Every other cell taken for that peer must be counted
-as dropped, the cell events must match the first words that moved, and once
-the links are idle the granules counted as sent must equal those the far
-ends received. In the phase ``class 3 behind class 0`` the far ends send
-256-byte class 0 cells whenever their credit allows and a short class 3 cell
-now and then, and each class 3 cell must reach a write stream within 12
-cycles of its last link word.
 
 Link transmit
 -------------
@@ -2171,6 +2127,53 @@ choosing it at once. Cells already in its queues are sent as usual, class 3
 first, and ``PARK`` goes only when both queues and the cell in transmission
 are empty and every class has its allocation back.
 
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - event
+     - next state and action
+   * - ``PS_ACTIVE``
+     - ``park_req`` high and the link ``UP``
+     - ``PS_DRAIN``. The link is no longer usable.
+   * - ``PS_DRAIN``
+     - ``park_req`` low
+     - ``PS_ACTIVE``
+   * - ``PS_DRAIN``
+     - commit queue empty, no cell in the sequencer, no commit this cycle,
+       and ``limit[c] - sent[c]`` equal to the allocation of the first
+       ``LINK_CREDIT`` after the clear for every class
+     - ``PS_PARK_WAIT``, ``PARK`` owed
+   * - ``PS_PARK_WAIT``
+     - ``PARK_ACK``
+     - ``PS_PARKED``, ``park_done``
+   * - ``PS_PARK_WAIT``
+     - second tick of the ``LINK_INIT_TIMEOUT`` timer since ``PARK`` left
+     - ``PARK`` owed again, ``park_retry``
+   * - ``PS_PARKED``
+     - ``park_req`` low
+     - ``PS_UNPARK_WAIT``, ``UNPARK`` owed
+   * - ``PS_UNPARK_WAIT``
+     - ``UNPARK_ACK``
+     - ``PS_ACTIVE``, or ``PS_DRAIN`` when ``park_req`` is high again,
+       ``unpark_done``, ``LINK_CREDIT`` owed
+   * - ``PS_UNPARK_WAIT``
+     - second timer tick since ``UNPARK`` left
+     - ``UNPARK`` owed again, ``park_retry``
+   * - any
+     - ``link_up`` low, or the link cleared by initialisation
+     - ``PS_ACTIVE``
+
+An owed park cell goes at the next cell boundary after a pending
+``LINK_INIT_ACK`` or ``LINK_INIT`` and ahead of ``LINK_CREDIT``,
+``LINK_SYNC`` and data. In ``PS_PARK_WAIT``, ``PS_PARKED`` and
+``PS_UNPARK_WAIT`` the link sends no ``LINK_CREDIT`` or ``LINK_SYNC``.
+``link_parked[l]`` is high in ``PS_PARKED`` once the sequencer and the
+output queue are empty, because a repeated ``PARK`` can still be leaving
+when the first ``PARK_ACK`` comes. The commit from the dispatcher lags its
+choice by a cycle, so a cell chosen in the last ``PS_ACTIVE`` cycle still
+joins the queue and leaves ahead of ``PARK``.
+
 When ``link_up`` falls, or a ``LINK_INIT`` clears the link, every cell in
 both queues is killed. A killed cell is not sent, and its rows are freed
 once its read stream has written them, class 3 queue first, so every slot
@@ -2209,6 +2212,65 @@ queue. Software clears peer 5. One cycle later the queue entry is killed and
 the VOQ_STATE is purged. The data cell is drained once its rows are
 written, without waiting for ready. When ready returns, the class 0 cell
 ends and the dead words of the VOQ_STATE are skipped.
+
+Clock gates
+~~~~~~~~~~~
+
+Each ltx link and each lrx link has one ``lfa_clk_gate``. The table lists
+what runs on which clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - free clock
+     - gated clock
+   * - ltx link
+     - link state, fill count, LINK_INIT numbers, pending ``LINK_INIT``,
+       ``LINK_INIT_ACK``, ``LINK_CREDIT`` and ``LINK_SYNC`` requests, clear
+       hold-off, park state, owed park cell, retry timer
+     - credit counts and limits, the allocation seen, advertised limit,
+       class 3 and lower queues, queued words and row counts, word
+       sequencer, pending cells, transmit buffer, CRC, output queue
+   * - lrx link
+     - wake counter
+     - framing, hunt and CRC check, receive buffer, main and class 3
+       descriptor queues, credit accounting and advertised limit
+
+The ltx gate is closed only while the link is parked now and in the next
+cycle, link-up is high, and the sequencer and output queue are empty. The
+enable looks at the next park state, so the gated logic sees the cycle in
+which a clear or an unpark request takes the link out of ``PS_PARKED``, and
+an owed ``UNPARK`` leaves at once. The lrx gate is closed while the link is
+parked and up, no cell of the link is buffered or being read, no credit
+update is pending, and no word has arrived for four cycles. It opens in the
+cycle a word arrives, ``link_up`` falls or the link is cleared, so a
+``LINK_INIT`` from a far end that restarted is framed and answered. The
+shared link timers, the dispatcher and the read streams are not gated.
+Assertions (``a_gate_open_when_busy`` in ltx, ``a_gate_open_on_word`` in
+lrx) check that no clear, commit, buffer write, credit message, cell start or
+received word meets a closed gate.
+
+The testbench ``tb_lfa_link`` (``make test-unit``) runs ltx and lrx against
+a far-end model of every link written from the interface specification. It
+parks a link while class-3 cells are queued on it and checks that every
+offered cell arrives once, in order per link, with its payload and CRC. It
+also covers a lost ``PARK``, a lost and a duplicated ``PARK_ACK``, a lost
+``UNPARK_ACK``, a change of mind after ``PARK`` and during the drain, a
+park request that returns while ``UNPARK`` waits for its answer, an
+unpark that must reach the far end within 40 cycles, a ``LINK_INIT`` from
+the far end on a parked link (its first ``LINK_CREDIT`` must carry exactly
+the allocation), and link-up loss while draining, waiting and parked. In
+the phases ``disable with ready low`` and ``peer cleared with ready low``
+the PCS model holds ready low on every link while the block is disabled or
+one of two peers is cleared. Afterwards only a cell that had started may
+leave, one per link. Every other cell taken for that peer must be counted
+as dropped, the cell events must match the first words that moved, and once
+the links are idle the granules counted as sent must equal those the far
+ends received. In the phase ``class 3 behind class 0`` the far ends send
+256-byte class 0 cells whenever their credit allows and a short class 3 cell
+now and then, and each class 3 cell must reach a write stream within 12
+cycles of its last link word.
 
 Order per VOQ
 ~~~~~~~~~~~~~
