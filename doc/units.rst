@@ -295,9 +295,8 @@ adopt, so none of them can be sent once the peer is synchronised again.
 Nothing of the old epoch leaves icred after the enable, or after the peer's
 bit is set again.
 
-ltx also takes nothing for a peer whose bit in ``PEER_MASK`` is clear. The
-peer is the destination of a data cell or VOQ_STATE and the source named in
-a GRANT. ltx reads the enable and the peer mask directly, so it takes nothing
+The peer that ltx looks up is the destination of a data cell or VOQ_STATE
+and the source named in a GRANT. ltx reads the enable and the peer mask directly, so it takes nothing
 from the first cycle in which the register holds the write, and icred and
 egrant may withdraw such an offer a cycle or two later. A cell that ltx took
 earlier and that has not started on its link is discarded there (see
