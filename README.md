@@ -283,6 +283,8 @@ reports (slack in ps, failing endpoints in parentheses). The first lfa_icred run
 | lfa_seg small, RTL of commit 0f00e92, hold margin 10 ps | routed: no unrouted net, 0 router DRC violations, `make pnr-report` passes | 4,144, 0 | +320.2 | +14.9 | +779.4 | +4.8 | the same, `make pnr-report PNR_RUNS=lfa_seg:small` |
 | lfa_ibuf small, RTL of commit 0f00e92, hold margin 15 ps | placed, ideal clocks | 20,980, 26 | +539.3 | -19.9 (169) | +855.9 | -47.9 (728) | `make pnr-run PNR_UNIT=lfa_ibuf PNR_SIZE=small HOLD_SLACK_MARGIN=15` |
 | lfa_ibuf small, RTL of commit 0f00e92, hold margin 15 ps | clock tree built, hold repaired (2,098 hold buffers) | 23,404, 26 | +360.2 | +30.6 | +772.3 | +15.0 | the same; detailed routing did not finish (Known issues) |
+| lfa_icred small, RTL of commit 0f00e92, hold margin 15 ps | placed, ideal clocks | 26,718 (26,937 after synthesis), 9 | +419.1 | -19.0 (3) | +798.5 | -45.1 (683) | `make pnr-run PNR_UNIT=lfa_icred PNR_SIZE=small HOLD_SLACK_MARGIN=15` |
+| lfa_icred small, RTL of commit 0f00e92, hold margin 15 ps | clock tree built, hold repaired (3,027 hold buffers) | 30,277, 9 | +170.1 | +18.1 | +721.9 | +15.0 | the same; detailed routing stopped unfinished (Known issues) |
 
 The hold misses before the clock tree are of the kind that `make synth`
 reports: flop outputs into the address and data pins of the register files,
@@ -613,6 +615,12 @@ Each line names the issue and its reason.
   which has not been run on the netlist of the present tree. The
   combinational cells of `make gate-sim` are their Liberty functions, proven
   equal to the PDK models, rather than the PDK models themselves.
+- The lfa_icred layout with a hold margin of 15 ps (RTL of commit 0f00e92)
+  met setup and hold at both corners after the clock tree, but its detailed
+  routing did not finish: the first pass ended with 7,783 violations after
+  about an hour at 9.3 GB, and the run was stopped 60% into the second pass
+  (4,152 violations), to free memory for the simulations. The lfa_icred RTL
+  has changed since.
 - The unit layouts time each port against a register of the unit, with the
   900 ps and 50 ps port delays of `syn/constraints.sdc`. Whether the paths
   between units fit these budgets is checked only by the flat timing of
