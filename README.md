@@ -227,7 +227,7 @@ chunks). `make pnr` runs the list below in this order, one layout at a time.
 
 | unit | size | small build after synthesis: cells, macros | why this size |
 |---|---|---|---|
-| lfa_icred | small | 26,054, 9 register files | the worst setup path of `make synth`, and hold misses into register-file pins before the clock tree |
+| lfa_icred | small | 26,937, 9 register files | the worst setup path of `make synth`, and hold misses into register-file pins before the clock tree |
 | lfa_egrant | small | 18,881, 7 register files, from RTL no later than commit 0fe7524 (before the GRANT drop at a disable and the per-node `STANDING` copy) | fits |
 | lfa_ibuf | small | 18,858, 16 single-port RAMs and 10 register files | fits, with the most macros of any unit |
 | lfa_pwr_csr | small | 18,763, none | fits |
@@ -237,9 +237,8 @@ chunks). `make pnr` runs the list below in this order, one layout at a time.
 | lfa_ltx | tiny | 41,933, 8 register files | past the limit |
 
 The cell counts come from the synthesis step of `make pnr` (flow synthesis,
-area mapping as in `make synth`). Those of lfa_seg and lfa_ibuf are from the
-RTL of commit 0f00e92, that of lfa_icred from a later tree than the rest, and the
-others from an earlier one, on which the sum over the units
+area mapping as in `make synth`). Those of lfa_seg, lfa_ibuf and lfa_icred are
+from the RTL of commit 0f00e92, and the others from an earlier tree, on which the sum over the units
 was 5% above the flat small build (197,249 cells then), because the flat
 synthesis optimizes across unit boundaries. lfa_rst_sync
 (two flops) is laid out only as part of the top level, which has no layout.
