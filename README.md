@@ -183,7 +183,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | zero-load latency of a 200-byte class-3 packet, first ingress beat to last egress beat | 90 cycles plus the switch latency | 88 cycles including the 16 of the switch | `make test-top` (`latency`) |
-| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 32 cycles (145 alone, 177 loaded), 47.7% delivered | `make test-top` (`review_r8_class3_vs_class0`) |
+| rise of the class-3 p99 latency (200-byte packets at 48% of line rate) while class 0 carries 4,114-byte packets back to back in both directions | at most 80 cycles | 35 cycles (145 alone, 180 loaded), 47.6% delivered | `make test-top` (`review_r8_class3_vs_class0`) |
 | the same rise with links 2 and up parked through `PARK_MASK` (class 3 at 24% of the two links) | at most 80 cycles | met, 76 cycles at large seed 150 (137 alone, 213 loaded) and 50 cycles at small seed 151 (155 alone, 205 loaded) | `make test-top` (`review_r8_two_links`) |
 | class-3 rate from one source to an idle destination | the whole bandwidth reserved for the top class | 99.5% of line rate | `make test-top` (`case_class3_rate`) |
 | class-3 rate with one flow at full rate each way at once | none is promised | not measured, no test runs it | none |
@@ -197,12 +197,12 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | throughput of the small build | none, the target covers four large adapters only | not measured | none |
 | one class-0 flow on a single link at the reset `LINK_ALLOC` (32 granules a class) | | not measured. A class then has one full cell in flight per link, so it fills a link only while the link's credit round trip is at most 34 cycles, and carries the full host rate spread over all links only while it is at most 64 (worked out in the interface specification, section Link credit). `throughput_pair` above runs at this allocation on every link | none |
 | one source of single-cell packets of 64 bytes to one destination, at reset pools, small build | none, the target covers four large adapters only | 35% of egress cycles (seed 276, `egress_small_cells` run outside the list, in the middle 80% of the 850 packets that arrived before the test stopped on too few arrivals). Such a source never owns its egress class, so it holds at most `CLASS_POOL[c] - OWNER_RESERVE` chunks per credit round trip, 2 in the small build (32 beats) against 12 in the large one (96 beats), and the pools already fill the reorder buffer with the standing credit of every peer (interface specification, section Destination side) | `make test-top` (`egress_small_cells`, small build) |
-| loss, four large adapters, the switch dropping one cell in 1,000 and corrupting one in 1,000 (ten times the rate of the requirement), `RESYNC_PERIOD` 1,024, seed 41 | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: 12 cells dropped and 13 corrupted, the 9 packets affected each counted in `LOST_CELL` and ended cut short, and the credit balances settled at cycle 16,187, 2,405 cycles before the last delivery (cycle 18,592), against a bound of 3,072 cycles after it (two resync periods and the 1,024 cycles of `IDLE_TIME`, after which an idle VOQ returns its credit) | `make test-top` (`loss4`, large4) |
+| loss, four large adapters, the switch dropping one cell in 1,000 and corrupting one in 1,000 (ten times the rate of the requirement), `RESYNC_PERIOD` 1,024, seed 41 | no hang, every affected packet dropped or marked whole, credit restored within two resync periods | met: 10 cells dropped and 11 corrupted, the 7 packets affected each counted in `LOST_CELL` and ended cut short, and the credit balances settled at cycle 16,184, 1,424 cycles before the last delivery (cycle 17,608), against a bound of 3,072 cycles after it (two resync periods and the 1,024 cycles of `IDLE_TIME`, after which an idle VOQ returns its credit) | `make test-top` (`loss4`, large4) |
 | a link parked with class-3 cells in flight | nothing lost, cells in order | met, link parked 159 cycles after the request (large build, seed 74) | `make test-top` (`park_class3`) |
 | links active 20 us after a 10% load starts, packets of 64 B to 64 KB, at reset values | at most 2 | met at seeds 114 and 119, 2 on both adapters from the load start (parked before it), no unpark | `make test-long` (`park_low_load`) |
 | the same after 4,000 cycles of full load on every link | at most 2 | at reset values the full-load phase runs on two parked-down links and leaves a backlog. Met at seeds 114 and 117 on both adapters, two links throughout and no unpark. Missed at seed 118, where the backlog report came during a burst, 2,054 to 3,078 cycles after the fall, and brought back four links until 13,318 to 14,342 cycles after it. With the park settings written when the load falls (`+park_settings`, older tree, not rerun) met at seeds 114 and 118 | `make test-long` (`park_after_full_load`) |
 | class-3 latency at 10% load with two links active (200-byte commands) | 90 cycles plus the switch latency alone, p99 at most 80 above that | with the class 3 egress queue of rob and the present park reset values: alone 88 to 91 cycles; p99 at the worse node 136, 165, 140, 167 and 142 cycles at seeds 114, 115, 116, 118 and 119 (met), 225 at seed 117 (node 3) and 192 at seed 120 (node 12) (missed), the same two figures as on the same tree without the class 3 egress queue | `make test-long` (`park_low_load`; seeds 115 to 118 and 120 run with the same build and arguments outside the list) |
-| a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,682 cycles, five links back (large build, seed 130), and 8,869 cycles, three of four links back (small build, seed 130, run outside the list) | `make test-top` (`park_backlog_unpark`) |
+| a third link back while two parked-down links are saturated (75% of host rate) | within 10,000 cycles of the load start | 8,667 cycles (large build, seed 130), and 8,869 cycles, three of four links back (small build, seed 130, run outside the list on an earlier tree) | `make test-top` (`park_backlog_unpark`) |
 | flop bits with a running clock per idle cycle, large build | under 5% | 3.92% on an earlier tree, not rerun since the write stream queues of rob were added | `make power-idle` |
 | flop bits of the large build (Yosys count, macros excluded) | under 50,000 | missed, 53,499, of which 51,788 behind clock gates; 52,195 on the tree just before the class 3 descriptor queues of lrx, and 50,296 before the write stream queues of rob (flop count step of `make power-idle` only) | `make power-idle` |
 | synthesis of the large build on ASAP7 (flat, area mapping, library clock-gate cells) | | 481,461 cells, 199 macros, 49,253 flop bits, no latch, 230,580 um2 (RTL before the class 3 egress queue, the host-load unpark, the admission factors and the icred split) | `make synth` |
@@ -211,7 +211,7 @@ through the switch-element model, whose fixed latency is 16 cycles.
 | worst hold slack before placement, ideal clocks | no negative slack | -2.1 ps at WC (488 endpoints), -51.9 ps at BC (11,590 endpoints), flop to register-file write data (same RTL) | `make synth` |
 | OpenSTA power, idle (registers test after synchronisation) | reported | 34.9 mW at WC, of which 31.1 mW in the macros (25.7 mW of it leakage) and 3.8 mW in standard cells; 35.9 mW at BC (31.1 mW in the macros, 4.8 mW in standard cells) (same RTL) | `make synth` |
 | OpenSTA power, full load (`throughput_pair`, a beat every cycle at ingress and egress) | reported | 108.1 mW at WC, of which 67.3 mW in the macros and 40.8 mW in standard cells; BC not finished (same RTL) | `make synth` |
-| line and branch coverage of the RTL over the unit tests and the CI list | 90% of lines and of branches in each build | met, large build 99.8% of lines (4,472 of 4,481) and 98.4% of branches (1,820 of 1,849), small build 99.6% (4,429 of 4,449) and 98.3% (1,813 of 1,845), 105 of 105 cover points hit | `make coverage` |
+| line and branch coverage of the RTL over the unit tests and the CI list | 90% of lines and of branches in each build | met, large build 99.8% of lines (4,652 of 4,661) and 98.5% of branches (1,868 of 1,897), small build 99.5% (4,608 of 4,629) and 98.3% (1,861 of 1,893), 114 of 114 cover points hit | `make coverage` |
 
 ## Layout and gate-level checks
 
