@@ -128,25 +128,23 @@ zlib (`zlib1g-dev`), rumur for `make model`, the OpenROAD flow scripts for
 
 CI must finish within 100 minutes on two cores and aims at 30 minutes on
 eight. A full `.ci/run` in a fresh clone with an empty home, build folder and
-compiler cache passed all six targets on the present tree in 921 s of wall
-time and 5,504 CPU seconds on eight cores, about 46 minutes of CPU per core
-on two. It has not been timed on two cores since the testbench changes
-below. An earlier timing on two cores, on a tree whose lfa_ibuf and lfa_rob
-unit testbenches still copied their per-cycle tasks at every call, took
-6,349 s.
+compiler cache passed all six targets on the present tree in 2,094 s of wall
+time and 11,987 CPU seconds on eight cores. That is about 100 minutes of CPU
+per core on two, at the limit (Known issues). It has not been timed on two
+cores.
 
 | target | wall on eight cores | CPU seconds |
 |---|---|---|
-| `make lint` | 28 s | 29 |
-| `make test` | 607 s | 3,882 |
-| `make elab` | 17 s | 30 |
-| `make coverage` | 8 s | 8 |
-| `make formal` | 27 s | 115 |
-| `make mutants` | 231 s | 1,438 |
+| `make lint` | 51 s | 52 |
+| `make test` | 1,160 s | 7,946 |
+| `make elab` | 40 s | 67 |
+| `make coverage` | 17 s | 17 |
+| `make formal` | 75 s | 282 |
+| `make mutants` | 744 s | 3,617 |
 
-Of `make test`, the four top-level builds took 1,492 CPU seconds in an
-earlier run of the same tree (small 260, large 352, small4 373, large4 507),
-the unit builds about 650 and the runs about 1,230. The small4 build runs in
+Of `make test`, the four top-level builds took 3,439 CPU seconds in the same
+run (small 565, large 833, small4 837, large4 1,204), the unit builds 1,197
+and the runs about 3,310. The small4 build runs in
 CI because the owner tests and `egress_c3_wait` need four adapters in the
 small build. Verilator copies a task into every place that calls it, so the
 work of a cycle of the lfa_ibuf and lfa_rob unit testbenches (drive, checks,
@@ -365,6 +363,13 @@ Each line names the issue and its reason.
   these tests and `long_backpressure` program 32,768. A loss timeout that
   counts only while cells of the flow's own class arrive would remove the
   dependence, and has not been reviewed.
+- CI took 11,987 CPU seconds in its last fresh-clone run, about 100
+  minutes on two cores, which leaves no margin. The egrant unit testbench
+  takes about 480 CPU seconds a seed on the large build, most of it in its
+  `guard_wrap` phase (1.05 million cycles), and each egrant mutant row that
+  survives runs it whole (M18 and M32, about 500 seconds each). Running that
+  phase on one build, or judging the two waived rows by a shorter run, are
+  the first cuts to make.
 - The discard at a block disable or peer clear adds logic that has not been
   through `make synth`: ltx looks up the peer of each of its four inputs in
   `PEER_MASK` (a 64-to-1 select in the large build) in front of its ready
